@@ -1,0 +1,634 @@
+Interface specification
+=======================
+
+Mweru-SpMV computes y = αAx + βy in IEEE 754 binary64 or binary32. Host
+software packs the sparse matrix A into one stream of values, one of column
+indices and one of structure entries per lane, cuts it into tiles, and posts a
+descriptor in a ring in memory. The engine reads the descriptor, the tables
+and the streams through its AXI4 read ports, rebuilds the row of every
+nonzero by replaying the host's dealing rule, and writes y and a completion
+record through its AXI4 write port. This document specifies everything that
+is visible at the ports, in the registers and in memory. Where it does not
+state an order, the order is free.
+
+Builds
+------
+
+One RTL ships in two builds. The top module ``mw_spmv_top`` takes the build
+from its parameters and refuses any other set at elaboration. The file lists
+``rtl/mw_large.f`` and ``rtl/mw_small.f`` select the builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+   * - ``LANES``
+     - 16
+     - 4
+   * - ``RD_PORTS`` (AXI4 read managers, 256-bit)
+     - 8
+     - 2
+   * - ``TILE_ENTRIES`` (x and y tile entries)
+     - 16,384
+     - 4,096
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` except ``qreq_n``. Read port ``p`` of a
+flattened bus occupies bits ``[p*W +: W]`` of a bus of ``RD_PORTS*W`` bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Engine clock, 400 MHz, also the clock of every bus port
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 subordinate control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - Byte address; bits 1:0 are ignored
+   * - ``s_apb_pwdata``, ``s_apb_prdata``
+     - in, out
+     - 32
+     - Write and read data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Write byte strobes, honoured on every writable register
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 1
+     - Transfer done, error for an unmapped address
+   * - ``m_axi_rd_ar*``
+     - out
+     - per port
+     - ``arvalid`` (1), ``araddr`` (48), ``arlen`` (8), ``arsize`` (3),
+       ``arburst`` (2), ``arid`` (4), ``arcache`` (4), ``arprot`` (3),
+       ``arlock`` (1), ``arqos`` (4); ``arready`` (1) is an input
+   * - ``m_axi_rd_r*``
+     - in
+     - per port
+     - ``rvalid`` (1), ``rdata`` (256), ``rresp`` (2), ``rlast`` (1),
+       ``rid`` (4); ``rready`` (1) is an output
+   * - ``m_axi_wr_aw*``
+     - out
+     - 1 port
+     - ``awvalid``, ``awaddr`` (48), ``awlen`` (8), ``awsize`` (3),
+       ``awburst`` (2), ``awid`` (4), ``awcache`` (4), ``awprot`` (3),
+       ``awlock``, ``awqos`` (4); ``awready`` is an input
+   * - ``m_axi_wr_w*``
+     - out
+     - 1 port
+     - ``wvalid``, ``wdata`` (256), ``wstrb`` (32), ``wlast``;
+       ``wready`` is an input
+   * - ``m_axi_wr_b*``
+     - in
+     - 1 port
+     - ``bvalid``, ``bresp`` (2), ``bid`` (4); ``bready`` is an output
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, registered
+   * - ``qreq_n``
+     - in
+     - 1
+     - Q-channel quiescence request, asynchronous, synchronized inside
+   * - ``qaccept_n``, ``qdeny``, ``qactive``
+     - out
+     - 1
+     - Q-channel accept, deny and activity
+
+Every read and write burst uses ID 0, ``size`` 5 (32 bytes), INCR bursts of
+1 to 8 beats that never cross a 256-byte boundary, ``lock`` 0 and the cache,
+protection and QoS values of ``AXI_ATTR``. Read data of one port return in
+order. ``rready`` is high at all times outside reset, because a read burst is
+issued only when its destination has room for all of it. ``rid`` and ``bid``
+are not checked.
+
+Registers
+---------
+
+The registers are 32 bits wide. An access to an offset not listed completes
+with ``pslverr`` high, reads zero and changes nothing. Writes to read-only
+registers are ignored without an error. ``pready`` is high in the access
+phase (no wait states) except in reset and while the Q-channel is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D570100
+     - Block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [7:0] lanes, [15:8] read ports, [20:16] log2 of the tile entries
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [1] ``RESUME`` (write 1, reads 0), [2] ``SLEEP_EN``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [1] ``HALTED``, [2] ``FATAL``, [3] ``QACCEPTED``,
+       [15:8] status of the last record written
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``DONE``, [1] ``ERROR``, [2] ``FATAL``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x018, 0x01C
+     - ``DRING_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - Descriptor ring base [31:5] and [47:32]; bits 4:0 read zero
+   * - 0x020
+     - ``DRING_SIZE``
+     - RW
+     - 0
+     - [15:0] entries
+   * - 0x024
+     - ``DRING_PROD``
+     - RW
+     - 0
+     - [15:0] producer index, written by software (the doorbell)
+   * - 0x028
+     - ``DRING_CONS``
+     - RO
+     - 0
+     - [15:0] consumer index: the next descriptor to start
+   * - 0x02C, 0x030
+     - ``CRING_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - Completion ring base [31:5] and [47:32]; bits 4:0 read zero
+   * - 0x034
+     - ``CRING_SIZE``
+     - RW
+     - 0
+     - [15:0] slots
+   * - 0x038
+     - ``CRING_WR``
+     - RO
+     - 0
+     - [15:0] write index: the slot of the next record
+   * - 0x03C
+     - ``CRING_RD``
+     - RW
+     - 0
+     - [15:0] read index, written by software
+   * - 0x040
+     - ``AXI_ATTR``
+     - RW
+     - 0x33
+     - [3:0] ARCACHE, [7:4] AWCACHE, [10:8] ARPROT, [14:12] AWPROT,
+       [19:16] ARQOS, [23:20] AWQOS
+   * - 0x044
+     - ``TIMEOUT``
+     - RW
+     - 0x100000
+     - Cycles without progress before a job fails with ``TIMEOUT``;
+       0 disables the watchdog
+   * - 0x048
+     - ``ECC_STATUS``
+     - W1C
+     - 0
+     - [15:0] corrected errors, [16] uncorrectable error seen
+   * - 0x04C
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - [0] x single-bit, [1] x double-bit, [2] y single-bit,
+       [3] y double-bit, applied to the next write of that memory
+   * - 0x050
+     - ``FATAL_TAG``
+     - RO
+     - 0
+     - Tag of the job that caused a fatal stop
+   * - 0x054
+     - ``FATAL_STATUS``
+     - RO
+     - 0
+     - [7:0] status of that job
+   * - 0x060
+     - ``CNT_JOBS``
+     - RO
+     - 0
+     - Records written
+   * - 0x064, 0x068
+     - ``CNT_NNZ_LO``, ``_HI``
+     - RO
+     - 0
+     - Nonzeros multiplied
+   * - 0x06C, 0x070
+     - ``CNT_BUSY_LO``, ``_HI``
+     - RO
+     - 0
+     - Cycles with a job in the datapath
+
+``BUSY`` is set while a job is in the datapath or a record is pending.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Ring bases and
+sizes must be written while ``ENABLE`` is 0; writes to them while it is 1 are
+ignored. ``ECC_STATUS`` and ``ECC_INJECT`` exist in the map, but the SECDED
+logic is not yet in the RTL: the status reads zero and injection has no
+effect (see the known issues in the README).
+
+Operation
+---------
+
+Software sets up both rings, writes ``ENABLE``, and posts work by writing
+descriptors into the descriptor ring and then advancing ``DRING_PROD``. Entry
+``i`` of the descriptor ring is at ``DRING_BASE + 128*i`` and slot ``i`` of the
+completion ring at ``CRING_BASE + 32*i``. Indices wrap from ``SIZE - 1`` to 0.
+The descriptor ring is empty when ``DRING_PROD`` equals ``DRING_CONS``, so it
+holds at most ``DRING_SIZE - 1`` descriptors.
+
+The engine fetches the next descriptor while the current job runs, validates
+it and holds it until the datapath can take it. ``DRING_CONS`` advances when a
+descriptor starts in the datapath, or when its invalid record is queued. The
+entries from ``DRING_CONS`` up to ``DRING_PROD`` belong to the engine except
+while the ring is halted.
+
+A descriptor is fetched only when a completion slot is free for it: the
+records written and not yet read (``CRING_WR - CRING_RD`` modulo the size),
+plus the jobs fetched whose record is not written, plus one, must not exceed
+``CRING_SIZE - 1``. Software frees slots by advancing ``CRING_RD``.
+
+Each descriptor gets exactly one record, in ring order, and ``CRING_WR``
+advances after the record's write response. ``IRQ_STATUS.DONE`` is set on that
+response when the descriptor had its ``IRQ`` flag set, and ``IRQ_STATUS.ERROR``
+when the record's status is not ``OK``.
+
+A job's reads begin once the previous job's writeback has issued its last
+burst, so only write responses and the record of one job can overlap the
+next job. A descriptor with ``FENCE`` starts only after every earlier job's
+record has its write response.
+
+After a record with a status other than ``OK``, the ring halts:
+``STATUS.HALTED`` is set and no descriptor is fetched or started. A descriptor
+that was fetched but had not started is discarded, so software may rewrite
+any entry from ``DRING_CONS`` on while the ring is halted. Writing
+``CTRL.RESUME`` leaves the halted state, and the engine fetches and validates
+that entry again. Clearing ``ENABLE`` stops new fetches after the current
+job; the job in the datapath completes.
+
+Memory formats
+--------------
+
+All multi-byte fields are little-endian. Every table and stream starts on a
+32-byte boundary. Address fields are 64 bits and must be zero above bit 47.
+The element size is 8 bytes in binary64 and 4 in binary32.
+
+Descriptor
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Size
+     - Field
+   * - 0x00
+     - 4
+     - Control: [7:0] opcode (0x01, SpMV), [8] precision (0 binary64,
+       1 binary32), [9] format (0 row-interleaved, 1 block-interleaved),
+       [10] ``FENCE``, [11] ``IRQ``, [23:16] lane count the matrix was packed
+       for; other bits are reserved and ignored
+   * - 0x04
+     - 4
+     - Tag, copied into the record
+   * - 0x08
+     - 4
+     - M, rows of A and y
+   * - 0x0C
+     - 4
+     - N, columns of A and rows of x
+   * - 0x10
+     - 4
+     - H, row tile height
+   * - 0x14
+     - 4
+     - W, column tile width
+   * - 0x18
+     - 8
+     - Reserved
+   * - 0x20
+     - 8
+     - α (binary32 in bits 31:0)
+   * - 0x28
+     - 8
+     - β (binary32 in bits 31:0)
+   * - 0x30
+     - 8
+     - x address
+   * - 0x38
+     - 8
+     - y address
+   * - 0x40
+     - 8
+     - Lane table address
+   * - 0x48
+     - 8
+     - Tile table address
+   * - 0x50
+     - 48
+     - Reserved
+
+A descriptor is valid when the opcode is 0x01; the lane count equals the
+build's ``LANES``; M and N are nonzero and below 2\ :sup:`31`; H and W are
+nonzero multiples of 32 no larger than ``TILE_ENTRIES``; the four addresses
+are 32-byte aligned and zero above bit 47; and neither the y region
+(M elements from the y address) nor the x region (N elements) reaches beyond
+2\ :sup:`48`. The lane table's stream addresses are checked in the same way
+when the table is read, before any stream is read.
+
+Lane table
+~~~~~~~~~~
+
+One 32-byte entry per lane, lane ``l`` at ``lane table + 32*l``: the value
+stream address at byte 0, the index stream address at byte 8, the structure
+stream address at byte 16, and 8 reserved bytes.
+
+Tile table
+~~~~~~~~~~
+
+One entry per tile in walk order (tile ``t`` at ``tile table + 8*LANES*t``).
+An entry holds one 64-bit word per lane, lane ``l`` at byte ``8*l``: bits 31:0
+are the lane's nonzero count in the tile and bits 63:32 its structure entry
+count in the tile.
+
+Streams
+~~~~~~~
+
+Each lane's three streams are packed and continuous across tiles: the entries
+of tile ``t+1`` follow those of tile ``t`` with no padding. The engine reads no
+byte beyond the last element that the tile table gives a lane, except within
+the last 32-byte beat of a stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Element
+   * - Value
+     - One element per nonzero in dealing order
+   * - Index
+     - 16 bits per nonzero, the column relative to the tile's first column
+   * - Structure
+     - 16 bits per entry, as below
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits 15:14
+     - Meaning
+     - Bits 13:0
+   * - ``0x``
+     - Row start (``CONT`` = 0), LENGTH in bits 14:0
+     - (part of LENGTH)
+   * - ``10``
+     - Block continuation (``CONT`` = 1), LENGTH 1 to 8 in bits 14:0
+     - LENGTH
+   * - ``11``
+     - Empty run
+     - Number of empty rows, 1 to 16,383
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Size
+     - Field
+   * - 0x00
+     - 4
+     - Tag
+   * - 0x04
+     - 1
+     - Status code
+   * - 0x05
+     - 1
+     - Unit detail: lane of a lane or decoder error, port of a read error,
+       otherwise 0
+   * - 0x06
+     - 2
+     - Bit 15 (bit 63 of the first 8 bytes) is 1 in every record; others 0
+   * - 0x08
+     - 8
+     - Detail: the burst address of a read or write error, the tile number in
+       walk order of a lane or decoder error, the ``DI`` bits of an invalid
+       descriptor, otherwise 0
+   * - 0x10
+     - 8
+     - Cycles from the job's start in the datapath to its end
+   * - 0x18
+     - 8
+     - Nonzeros multiplied
+
+Tiles and the dealing rule
+--------------------------
+
+Tiles are walked row tile by row tile and, inside a row tile, column tile by
+column tile. Tile (r, c) covers rows r·H up to min(M, (r+1)·H) and columns
+c·W up to min(N, (c+1)·W). Every row of the row tile appears in every tile of
+it.
+
+In the row-interleaved format an entry is one row of the tile (``CONT`` = 0,
+LENGTH up to the tile width, zero allowed). In the block-interleaved format
+the row's nonzeros in the tile are cut in stream order into blocks of eight,
+the last block holding one to eight; the first block is a row start and the
+others are continuations. A row with no nonzeros in the tile is one entry of
+LENGTH 0. In either format, consecutive empty rows that the dealing rule gives
+to one lane may be written as one empty-run entry.
+
+The dealing rule assigns the entries of each tile, in order, to lanes. Each
+lane has a finish time, 0 at the start of the tile. Each entry goes to the
+lane with the smallest finish time, the lowest-numbered lane on a tie, and
+that lane's finish time grows by the entry's LENGTH (0 for an empty run). A
+zero-length entry therefore leaves its lane first in line. The global order
+of a tile's entries is the order in which they were dealt. The row of an
+entry is the row tile's first row plus the number of rows started before it
+in global order; a row start starts one row, an empty run starts its count,
+and a continuation starts none. A lane's values and indices follow its own
+entries in order. The dealing rule is the condensed interleaved
+representation of *Expressing Sparse Computations on Spatial Architectures*
+with tie-breaking and empty runs fixed as above.
+
+Summation order
+---------------
+
+Every operation rounds to nearest even, accepts and produces subnormals, and
+returns the canonical quiet NaN (0x7FF8000000000000, or 0x7FC00000 in
+binary32) for every NaN result. Arithmetic is in the job's precision.
+
+1. Each product is a ⊗ x.
+2. A segment is the run of entries of one row that one lane takes in one tile
+   (in the row-interleaved format, one entry). Its products, numbered
+   k = 0, 1, … in stream order, go to slot k mod 8; a slot is the
+   left-to-right sum of its products. The segment sum is
+   ((s0 ⊕ s1) ⊕ (s2 ⊕ s3)) ⊕ ((s4 ⊕ s5) ⊕ (s6 ⊕ s7)), where an empty slot is
+   left out and a node with one present input passes that input unchanged.
+3. A row's tile sum is the left-to-right sum of its segments in global order
+   of their first entries.
+4. S, a row's sum over the row tile, is the left-to-right sum of its tile
+   sums in column tile order, over the tiles in which the row has nonzeros.
+   It is +0 if there are none.
+5. y = (α ⊗ S) ⊕ (β ⊗ y_old). When β is +0 or -0, y = α ⊗ S and y_old is not
+   read.
+
+The result depends only on the streams, so it is bit-identical under any
+memory latency or backpressure.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Cause
+   * - 0x00
+     - ``OK``
+     -
+   * - 0x01
+     - ``DESC_INVALID``
+     - A descriptor or lane table field fails validation
+   * - 0x02
+     - ``READ_ERROR``
+     - SLVERR or DECERR on any read beat of the job
+   * - 0x03
+     - ``WRITE_ERROR``
+     - SLVERR or DECERR on a y write response of the job
+   * - 0x04
+     - ``COLUMN_RANGE``
+     - A column index at or beyond the tile width
+   * - 0x05
+     - ``LENGTH_MISMATCH``
+     - Lane nonzero counts, row count, LENGTH over the tile width or over 8,
+       an empty run of 0, or a broken continuation rule
+   * - 0x06
+     - ``ECC_ERROR``
+     - Uncorrectable error in the x or y buffer
+   * - 0x07
+     - ``TIMEOUT``
+     - No progress for ``TIMEOUT`` cycles
+   * - 0x08
+     - ``PRIOR_WRITE_ERROR``
+     - The previous job failed on a write response while this job ran
+
+An error aborts its job. Dealing and new reads stop, no new write burst
+starts, and a burst whose address was already issued completes as it was
+assembled. Outstanding reads and writes drain, the record carries the first
+error's status, ``IRQ_STATUS.ERROR`` is set and the ring halts. A descriptor
+that fails validation issues no data read. When a write error of job k is
+reported after job k+1 has started, job k's record carries ``WRITE_ERROR``
+and job k+1 is aborted with ``PRIOR_WRITE_ERROR``.
+
+No write of an aborted job lands outside its y rows (M elements from its y
+address) and its completion slot, and no write burst of the job is issued
+after the error is detected. A row written before detection holds the value
+computed from the data as read, so you must treat y as undefined when a job
+reports an error.
+
+If the drain after an error does not finish within ``TIMEOUT`` cycles, for
+example because a read response never arrives, the engine stops: it writes no
+record, sets ``STATUS.FATAL``, ``FATAL_TAG``, ``FATAL_STATUS`` and
+``IRQ_STATUS.FATAL``, and accepts no work until reset. A write error on a
+record is also fatal.
+
+Shared resources and ordering
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where requests meet
+     - Outcome
+   * - Two updates of one y row
+     - Tile sums are added in column tile order; a row is written to memory
+       once per job
+   * - y rows of one job
+     - Written in increasing address order; each byte once
+   * - y rows of two jobs
+     - Job k+1's writes may issue before job k's responses return; a FENCE
+       descriptor waits for every earlier record's response
+   * - x bank reads by several lanes
+     - Order free; each lane receives its data in request order
+   * - Descriptor ring entry
+     - Read once per start; again after a halt and resume
+   * - Completion slot
+     - Written once per descriptor, in ring order, after every y write of the
+       job has its response
+   * - Read ports
+     - Order between ports is free; data of one port return in order
+   * - APB write in the cycle a descriptor fetch decides
+     - The fetch uses the indices registered before the write
+
+Reset
+-----
+
+``rst_n`` is synchronous and active low, and resets the whole engine: every
+register takes its reset value, both rings are disabled and every index is 0.
+While ``rst_n`` is low no port accepts a transfer: ``pready``, ``arvalid``,
+``rready``, ``awvalid``, ``wvalid`` and ``bready`` are low. An APB access in
+the first cycle after reset is served normally.
+
+AXI4 requires both sides of an interface to share their reset. An engine
+reset during traffic must therefore reset the interconnect ports it is
+attached to, or be applied only while the Q-channel is accepted (no
+transaction outstanding). Responses to transactions issued before the reset
+must not reach the engine after it.
+
+Q-channel
+---------
+
+The engine answers a quiescence request on ``qreq_n``. It accepts
+(``qaccept_n`` low) when no job is active, the ring is empty, disabled or
+halted, no descriptor fetch is in flight and no AXI transaction is
+outstanding. Otherwise it denies (``qdeny`` high) until ``qreq_n`` rises. The
+decision and the start of any descriptor fetch or resume are taken from the
+same registered state, so a doorbell in the deciding cycle is denied, and no
+AXI request is issued while a request is pending or accepted. ``qactive`` is
+high while work is pending, and also follows ``s_apb_psel`` through a
+combinational OR, so that a register access while the clock is stopped asks
+for the clock. While accepted, ``pready`` is held low, so an access waits
+until ``qreq_n`` rises, the engine leaves the accepted state and the access
+completes.

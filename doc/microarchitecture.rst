@@ -1,0 +1,340 @@
+Microarchitecture
+=================
+
+This guide describes the units inside ``mw_spmv_top`` and the interfaces between
+them. What is visible at the ports and registers is specified in the interface
+specification; this guide covers what a designer of one unit needs to know
+about its neighbours.
+
+All widths, field positions and codes come from ``rtl/mw_defs.vh``. Per-lane
+and per-port buses are flattened, lane ``l`` in bits ``[l*W +: W]``. Every
+handshake is valid and ready: a transfer happens in a cycle where both are
+high, valid never depends combinationally on ready, and data is held while
+valid is high and ready is low. All units share one clock and the synchronous
+active-low reset.
+
+Build parameters
+----------------
+
+Every unit that depends on the build takes the parameters below from the top.
+Derived values are computed inside each unit from these three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Meaning
+   * - ``LANES``
+     - 16
+     - 4
+     - Multiply lanes
+   * - ``RD_PORTS``
+     - 8
+     - 2
+     - AXI4 read managers, two lanes each
+   * - ``TILE_ENTRIES``
+     - 16384
+     - 4096
+     - x and y tile entries
+   * - ``X_REPLICAS``
+     - 2
+     - 1
+     - ``LANES / 8`` rounded up
+   * - ``X_BANKS``
+     - 16
+     - 8
+     - Banks per x replica
+   * - ``Y_BANKS``
+     - 8
+     - 4
+     - y banks
+   * - ``UPD_RATE``
+     - 2
+     - 1
+     - y updates per cycle
+   * - ``WB_ROWS``
+     - 4
+     - 2
+     - Writeback rows per cycle
+
+Job flow
+--------
+
+``mw_cmd`` fetches and validates descriptors and hands one job at a time to
+``mw_seq``. The sequencer reads the lane table and programs the stream bases
+into ``mw_fetch``, then reads the tile table ahead of use. Each tile entry is
+split three ways: the per-lane nonzero and structure counts become fetch
+credits, the same counts with the tile geometry go to ``mw_decode``, and each
+new row tile goes to ``mw_ybuf``. x tiles are loaded through ``mw_fetch`` into
+``mw_xbuf``, and the decoder is given the tiles of a column only after its x
+load is complete.
+
+``mw_decode`` replays the dealing rule from the heads of the structure FIFOs
+and sends each ``mw_lane`` its jobs. A lane pops one value and one index per
+nonzero, requests x, multiplies and passes products to its ``mw_racc``, which
+sums each segment in the fixed order and passes tile sums to ``mw_ybuf``.
+``mw_ybuf`` applies the tile sums, writes back the finished rows of the last
+column tile through ``mw_wr_mgr``, and tells the sequencer when the last burst
+of a row tile has been issued.
+
+Tokens
+------
+
+Three token streams carry a tile-end marker so that each unit knows where a
+tile ends without counting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Fields
+   * - Lane job, decoder to lane
+     - ``tile_end``, ``seg_first``, ``seg_last``, ``row``, ``len``,
+       ``width`` (columns in the tile), ``xbase`` (x buffer entry of the
+       tile's first column); see ``MW_LJOB_*``
+   * - Product, lane to accumulator
+     - ``data``, ``row``, ``first``, ``last``, ``tile_end``
+   * - Update, accumulator to y buffer
+     - ``data``, ``row``, ``tile_end``
+
+A token with ``tile_end`` set carries no work. Rows are relative to the row
+tile. In the row-interleaved format ``seg_first`` and ``seg_last`` are both set
+on every lane job.
+
+Unit interfaces
+---------------
+
+The lists below give every port of every unit. Clock and reset
+(``clk``, ``rst_n``) are omitted. ``abort`` from the sequencer is a level: while
+it is high a unit drops queued work and incoming data of the job, issues no new
+request, and raises ``idle`` once it holds nothing of the job. An outstanding
+AXI transaction is never dropped; its responses are consumed and discarded.
+
+mw_cmd
+~~~~~~
+
+.. code-block:: none
+
+   APB4:      s_apb_psel, s_apb_penable, s_apb_pwrite, s_apb_paddr[11:0],
+              s_apb_pwdata[31:0], s_apb_pstrb[3:0], s_apb_pprot[2:0],
+              s_apb_prdata[31:0], s_apb_pready, s_apb_pslverr
+   irq
+   Q-channel: qreq_n (raw, synchronized inside), qaccept_n, qdeny, qactive
+   descriptor read (to mw_fetch, port 0, always 4 beats):
+              m_dsc_req_valid, m_dsc_req_ready, m_dsc_req_addr[47:0]
+              s_dsc_rsp_valid, s_dsc_rsp_ready, s_dsc_rsp_data[255:0],
+              s_dsc_rsp_err, s_dsc_rsp_last
+   job (to mw_seq): m_job_valid, m_job_ready, m_job_id[1:0], m_job_tag[31:0],
+              m_job_prec, m_job_fmt, m_job_m[31:0], m_job_n[31:0],
+              m_job_h[31:0], m_job_w[31:0], m_job_alpha[63:0],
+              m_job_beta[63:0], m_job_xaddr[47:0], m_job_yaddr[47:0],
+              m_job_ltaddr[47:0], m_job_ttaddr[47:0]
+   job end (from mw_seq): s_end_valid, s_end_ready, s_end_id[1:0],
+              s_end_status[7:0], s_end_unit[7:0], s_end_detail[63:0],
+              s_end_nnz[63:0]
+   abort request (to mw_seq): m_abort_req, m_abort_status[7:0]
+   fatal (from mw_seq): s_fatal (drain time limit expired)
+   record write (to mw_wr_mgr): m_rec_valid, m_rec_ready, m_rec_addr[47:0],
+              m_rec_data[255:0]
+              s_rec_bvalid, s_rec_berr   (response of the record write)
+   write tracking (from mw_wr_mgr): s_wr_busy[1:0], s_wr_error[1:0],
+              m_wr_clear[1:0]   (per job slot = job id bit 0)
+   settings:  axi_attr[31:0], timeout[31:0], sleep_en
+   activity:  s_rd_idle, s_wr_idle (no AXI transaction outstanding)
+
+The job is offered only when ``mw_seq`` is ready, which it is when it is idle
+or when the current job's writeback has issued its last burst. The record of a
+job is written once ``s_end`` has been received for it and ``s_wr_busy`` of
+its slot is low; its status is the end status, or ``WRITE_ERROR`` if that was
+``OK`` and ``s_wr_error`` of its slot is set. If ``s_wr_error`` rises for a job
+whose end has been reported while a later job runs, ``m_abort_req`` is raised
+with ``PRIOR_WRITE_ERROR``. The Q-channel logic (``mw_pwr``) sits inside the
+command processor's hierarchy.
+
+mw_seq
+~~~~~~
+
+.. code-block:: none
+
+   job from mw_cmd, job end to mw_cmd, abort request and fatal (as above)
+   table read (to mw_fetch, port 0, 1 to 8 beats, no 256-byte crossing):
+              m_tbl_req_valid, m_tbl_req_ready, m_tbl_req_addr[47:0],
+              m_tbl_req_beats[3:0]
+              s_tbl_rsp_valid, s_tbl_rsp_ready, s_tbl_rsp_data[255:0],
+              s_tbl_rsp_err, s_tbl_rsp_last
+   stream bases (to mw_fetch, one lane at a time):
+              m_lane_valid, m_lane_ready, m_lane_index[3:0],
+              m_lane_val_addr[47:0], m_lane_idx_addr[47:0],
+              m_lane_str_addr[47:0]
+   fetch credits (to mw_fetch, one tile at a time in walk order):
+              m_credit_valid, m_credit_ready, m_credit_nnz[LANES*32],
+              m_credit_str[LANES*32], m_credit_last
+   x load (to mw_fetch; mw_xbuf samples count and base on the same
+   handshake and has no ready, because only one load runs at a time):
+              m_xload_valid, m_xload_ready, m_xload_addr[47:0],
+              m_xload_count[14:0], m_xload_base[14:0]
+              s_xload_done (pulse from mw_xbuf, load complete)
+   decoder tiles (to mw_decode, one per tile in walk order):
+              m_dtile_valid, m_dtile_ready, m_dtile_nnz[LANES*32],
+              m_dtile_str[LANES*32], m_dtile_rows[14:0],
+              m_dtile_width[14:0], m_dtile_xbase[14:0],
+              m_dtile_first_col, m_dtile_last_col
+   row tiles (to mw_ybuf, one per row tile):
+              m_ytile_valid, m_ytile_ready, m_ytile_rows[14:0],
+              m_ytile_addr[47:0], m_ytile_cols[31:0], m_ytile_last_job
+              s_ytile_issued (pulse from mw_ybuf, last burst of a row tile issued)
+   lane progress: s_lane_tile_done[LANES] (pulse per lane, all x of a tile read)
+                  s_lane_fire[LANES] (one per product retired)
+   errors:    s_rd_err_valid, s_rd_err_port[3:0], s_rd_err_addr[47:0]
+              s_dec_err_valid, s_dec_err_lane[3:0]
+              s_lane_err[LANES]
+              s_ecc_err_valid
+   job settings out: job_prec, job_fmt, job_alpha[63:0], job_beta[63:0],
+                     job_id[1:0]
+   abort, and s_idle_* from every unit (fetch, decode, lanes, accumulators,
+   x buffer, y buffer, write manager)
+
+The sequencer counts tiles in walk order and reports the tile number of a
+lane or decoder error in the detail field. It holds ``m_dtile`` for the
+tiles of column tile ``c`` until the x load of ``c`` is done, and starts the
+load of column tile ``c+1`` into the same buffer only after every lane has
+reported the end of the last tile that reads it.
+
+mw_fetch and mw_rd_mgr
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: none
+
+   AXI4 read managers: m_axi_rd_* flattened per port (see the top level)
+   descriptor and table clients (as above), port 0 only
+   stream bases, fetch credits, x load request (as above)
+   x load beats (to mw_xbuf, per port):
+              m_xld_valid[RD_PORTS], m_xld_ready[RD_PORTS],
+              m_xld_data[RD_PORTS*256], m_xld_entry[RD_PORTS*15],
+              m_xld_count[RD_PORTS*4]   (entries in the beat, 1 to 8)
+   y_old (from mw_ybuf, returned in request order):
+              s_yold_req_valid, s_yold_req_ready, s_yold_req_addr[47:0],
+              s_yold_req_beats[3:0]
+              m_yold_rsp_valid, m_yold_rsp_ready, m_yold_rsp_data[255:0],
+              m_yold_rsp_err
+   values (to lanes):  m_val_valid[LANES], m_val_ready[LANES],
+                       m_val_data[LANES*64]
+   indices (to lanes): m_idx_valid[LANES], m_idx_ready[LANES],
+                       m_idx_data[LANES*16]
+   structure window (to mw_decode):
+              m_str_count[LANES*3]  (entries visible, 0 to 4)
+              m_str_data[LANES*64]  (entry 0 in bits 15:0)
+              s_str_pop[LANES*3]    (entries taken this cycle, at most count)
+   read error: m_rd_err_valid, m_rd_err_port[3:0], m_rd_err_addr[47:0]
+   job_prec, axi_attr, abort, idle (no read outstanding, FIFOs empty)
+
+Lane ``l`` is served by port ``l / 2``. Port 0 also carries descriptors and
+tables. x loads and y_old reads are cut into 256-byte chunks dealt round robin
+over all ports. Binary32 values are delivered in the low 32 bits.
+
+mw_decode
+~~~~~~~~~
+
+.. code-block:: none
+
+   decoder tiles (from mw_seq), structure window (from mw_fetch)
+   lane jobs: m_ljob_valid[LANES], m_ljob_ready[LANES],
+              m_ljob_data[LANES*MW_LJOB_W]
+   row marks (to mw_ybuf, last column tile only):
+              m_rmark_valid, m_rmark_ready, m_rmark_upto[14:0],
+              m_rmark_set[LANES], m_rmark_row[LANES*15], m_rmark_final
+   combiner order (block format): m_order_valid, m_order_ready,
+              m_order_lane[3:0]
+   error: m_err_valid, m_err_lane[3:0]
+   job_fmt, abort, idle
+
+A row mark says that every row below ``upto`` has been dealt and that the
+rows named by ``set`` have a nonzero entry in the tile. ``final`` marks the
+last mark of the row tile, with ``upto`` equal to its row count.
+
+mw_lane
+~~~~~~~
+
+.. code-block:: none
+
+   lane job (from mw_decode), value and index (from mw_fetch)
+   x request: m_xreq_valid, m_xreq_ready, m_xreq_addr[14:0]
+   x return:  s_xrsp_valid, s_xrsp_ready, s_xrsp_data[63:0]
+   product:   m_prod_valid, m_prod_ready, m_prod_data[63:0],
+              m_prod_row[14:0], m_prod_first, m_prod_last, m_prod_tile_end
+   m_tile_done (pulse), m_fire (pulse per product), m_err (pulse)
+   job_prec, abort, idle
+
+mw_racc
+~~~~~~~
+
+.. code-block:: none
+
+   product (from mw_lane)
+   update:    m_upd_valid, m_upd_ready, m_upd_data[63:0], m_upd_row[14:0],
+              m_upd_tile_end
+   job_prec, abort, idle
+
+mw_xbuf
+~~~~~~~
+
+.. code-block:: none
+
+   x requests and returns, per lane (as in mw_lane, flattened)
+   x load request (from mw_seq), x load beats (from mw_fetch)
+   s_xload_done (to mw_seq)
+   abort, idle
+
+mw_ybuf
+~~~~~~~
+
+.. code-block:: none
+
+   row tiles (from mw_seq), updates per lane (from mw_racc, flattened)
+   row marks (from mw_decode)
+   y_old request and return (to and from mw_fetch)
+   write bursts (to mw_wr_mgr):
+              m_wb_valid, m_wb_ready, m_wb_addr[47:0], m_wb_len[2:0],
+              m_wb_last_of_job
+              m_wbd_valid, m_wbd_ready, m_wbd_data[255:0], m_wbd_strb[31:0],
+              m_wbd_last
+   s_ytile_issued (to mw_seq), m_ecc_err
+   job_prec, job_alpha, job_beta, job_id, abort, idle
+
+The address and length of a burst are offered only when all of its beats are
+in the staging buffer.
+
+mw_wr_mgr
+~~~~~~~~~
+
+.. code-block:: none
+
+   AXI4 write manager: m_axi_wr_*
+   write bursts (from mw_ybuf), record write (from mw_cmd)
+   write tracking (to mw_cmd): wr_busy[1:0], wr_error[1:0], wr_clear[1:0]
+   job_id, axi_attr, idle
+
+Leaf modules
+------------
+
+.. code-block:: none
+
+   mw_fifo #(WIDTH, DEPTH)
+      s_valid, s_ready, s_data[WIDTH], m_valid, m_ready, m_data[WIDTH],
+      count[$clog2(DEPTH+1)], flush
+   mw_ram_sp #(WIDTH, DEPTH)          read data one cycle after en & !we
+      en, we, addr, wdata[WIDTH], rdata[WIDTH], sleep
+   mw_ram_1r1w #(WIDTH, DEPTH)        read data one cycle after ren
+      wen, waddr, wdata[WIDTH], ren, raddr, rdata[WIDTH], sleep
+   mw_clk_gate                        en, test_en, gclk
+   mw_sync #(WIDTH, RESET_VALUE)      d[WIDTH], q[WIDTH]
+   mw_fp_add                          in_valid, prec, a[64], b[64],
+                                      out_valid, out_data[64]
+   mw_fp_mul                          in_valid, prec, a[64], b[64],
+                                      out_valid, out_data[64]
+
+The floating-point units have fixed latencies ``MW_FP_ADD_LAT`` and
+``MW_FP_MUL_LAT`` and no stall. Binary32 operands and results use the low 32
+bits, and the high 32 bits of a binary32 result are zero.
