@@ -1,0 +1,62 @@
+# Mweru-SpMV
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+BUILD     ?= build
+export TMPDIR ?= /tmp
+
+BUILDS     := large small
+MODELS     := $(sort $(wildcard dv/models/*.v))
+CHECKERS   := $(sort $(wildcard dv/chk/*.sv))
+UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-decode test-fetch test-xbuf
+TOP_TESTS  := test-top-large test-top-small
+
+.PHONY: all lint elab test unit-tests top-tests throughput synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint: $* build, Verilator -Wall"
+	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP --top-module mw_spmv_top -f rtl/mw_$*.f \
+	  dv/lint/waivers.vlt $(MODELS)
+	@echo "lint: $* build, slang"
+	$(SLANG) --quiet --top mw_spmv_top -f rtl/mw_$*.f $(MODELS) $(CHECKERS)
+
+# Elaborate every shipped build with Yosys and check the netlist
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab-$*
+	@echo "elab: $* build"
+	MW_BUILD=$* $(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl
+
+test: unit-tests top-tests
+
+unit-tests: $(UNIT_TESTS)
+
+top-tests: $(TOP_TESTS)
+
+# Synthesize one unit and time it at the slow corner (make synth UNIT=mw_fp_add)
+# Run the mutants whose units have joined CI
+MUTANTS_CI := $(shell awk -F'\t' 'NR > 1 && $$8 == "yes" {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
+
+mutants: $(addprefix mutant-,$(MUTANTS_CI))
+	@echo "mutants: $(words $(MUTANTS_CI)) run, all killed"
+
+mutant-%:
+	@dv/mutants/run.sh $*
+
+synth:
+	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) sta
+
+clean:
+	rm -rf $(BUILD)
+
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/tests/cases.mk
+-include dv/tb/tb.mk

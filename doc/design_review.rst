@@ -1,0 +1,172 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by working concrete
+cases through it: operations that meet on one piece of state, full queues,
+errors and resets in mid-operation, and the rate and latency budgets. Each row
+below is a fault that the review could show with a failing case. The plan
+was changed for each one, and the last column names the test or run that
+covers it in this repository. Rows R1 to R13 come from the first review of the
+plan and S1 to S5 from a second one.
+
+A covering test marked *not yet run* exists in the test plan but depends on a
+unit or feature that is not in the RTL yet; the README's known issues list
+names it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Writeback waited for the decoder to check the whole tile. In the large
+       row-interleaved benchmark (one tile of 7,143 rows) writeback then ran
+       after the lanes, giving about 74% of peak against 85%.
+     - High
+     - Writeback follows the completion frontier without waiting for the
+       length check. "No stray write" means no write outside the job's y rows
+       and completion slot and none after detection, and the decoder refuses
+       a row beyond the row tile before dealing it.
+     - Row-interleaved throughput (``make throughput``); length-mismatch
+       abort cases of ``make test-top-large`` and ``test-top-small`` with the
+       write monitor
+   * - R2
+     - A 256-entry index FIFO holds two 128-index bursts. With whole-burst
+       reservation and 200 cycles of latency a lane got 256 indices per about
+       340 cycles, 0.75 nonzeros per cycle.
+     - High
+     - Lane FIFOs hold 200 cycles of latency plus 64 of queueing plus one
+       burst: at least 384 values, 512 indices and 512 structure entries.
+     - ``make test-fetch`` (sustained per-lane rate at 200 cycles of
+       latency); ``make throughput``
+   * - R3
+     - In the small build's block benchmark about 4,000 zero-length entries
+       per column tile swamp a 128-entry structure FIFO.
+     - High
+     - Empty-run structure entry and a 512-entry structure FIFO.
+     - ``make test-decode`` (runs of 1 and 16,383 rows at tile and lane
+       edges); empty-run cases of the top-level tests; block throughput
+       *not yet run*
+   * - R4
+     - The completion frontier could not tell a row that gets no update in
+       the last column tile from one still in flight, giving an early write
+       or a hang.
+     - High
+     - The decoder sends the y buffer, in row order, whether each row has a
+       nonzero entry in the last column tile.
+     - ``make test-decode`` (row marks); top-level cases with empty rows in
+       the last column tile and rows whose nonzeros lie only in earlier tiles
+   * - R5
+     - The row benchmark set W = N = 7,143, not a multiple of 32, so its
+       descriptor would be refused.
+     - Medium
+     - W is N rounded up to a multiple of 32.
+     - ``make throughput``
+   * - R6
+     - Job k+1 read while job k wrote back, so an error in either left the
+       owning job unclear and job k's rows could be lost.
+     - High
+     - Every transfer and error belongs to one job. Job k+1 reads only after
+       job k has issued its last burst, records are written in job order,
+       and a late write error of job k aborts job k+1 with its own record.
+     - Top-level prior-write-error and back-to-back read-error cases
+   * - R7
+     - A y read with an uncorrectable error, or a y_old beat with SLVERR,
+       inside a burst whose address was already issued: a corrupt row is
+       written or the W channel waits forever.
+     - High
+     - A burst is assembled whole and checked before its address is issued.
+     - Top-level y_old SLVERR case; double-bit injection *not yet run*
+       (SECDED not in the RTL)
+   * - R8
+     - A doorbell in the cycle the quiescence request is seen, or a resume
+       after acceptance, starts a descriptor fetch in the stopped state.
+     - High
+     - Acceptance and any fetch or resume start come from one registered
+       state, and a doorbell then only raises QACTIVE.
+     - Top-level Q-channel case with the request in the doorbell cycle; the
+       harness fails on any AXI valid while accepted
+   * - R9
+     - In ping-pong mode the sleep rule put the second x half to sleep, so
+       the next tile's load was lost.
+     - High
+     - The sleep extent covers the used part of both halves, and a macro
+       wakes before its load.
+     - *Not yet run* (ping-pong halves and bank sleep not in the RTL); the
+       RAM wrapper checker fails on any access to a sleeping macro
+   * - R10
+     - Six descriptors with a four-slot completion ring: records 5 and 6
+       overwrite unread records 1 and 2.
+     - Medium
+     - Software owns a completion read index, and a descriptor is fetched
+       only when a completion slot is free for it.
+     - Top-level small-completion-ring case with a slow reader
+   * - R11
+     - The decoder loop as first written (minimum of 16 finish times, tie
+       mask, add) needs about 5 ns, two cycles a step.
+     - High
+     - Countdown replay: the loop is a zero test and a load.
+     - ``make test-decode`` (16 tied lanes served every cycle);
+       ``make synth UNIT=mw_decode``
+   * - R12
+     - With one x grant per lane per cycle a separable allocator grants about
+       90% of cycles, giving about 82% in the large row benchmark.
+     - High
+     - Each lane presents its two oldest unserved requests and can receive
+       two grants per cycle.
+     - ``make test-xbuf`` (grant rate, 8 lanes, uniform random columns);
+       ``make throughput``
+   * - R13
+     - Block benchmark, large build: writeback at 2 rows per cycle with
+       y_old on one port needs about 2,700 cycles, mostly after the lanes.
+     - High
+     - Writeback at 4 rows per cycle (large) and 2 (small), y_old spread
+       over all ports.
+     - Block throughput *not yet run* (combiner not in the RTL)
+   * - S1
+     - Two column tiles; a long row is its lane's last entry of tile 0 and
+       tile 1 is empty. Tile 0 ends at the decoder while the lane still works
+       on the row, tile 1 marks no row as pending, and writeback writes
+       α·0 + β·y_old for the row with good status.
+     - High
+     - The writeback of a row tile starts, and its frontier moves, only
+       after every update of the earlier column tiles has been written.
+     - Top-level case with a long last row in tile 0 and an empty last tile
+   * - S2
+     - After the Q-channel is accepted the clock may stop, so a doorbell
+       write can be lost (PREADY high) or hang the bus (PREADY low) with
+       nothing asking for the clock.
+     - High
+     - QACTIVE is the registered pending-work signal ORed with PSEL, and
+       PREADY is held low while accepted, so the waiting write completes
+       after the engine leaves quiescence.
+     - Top-level Q-channel case with an APB write while accepted
+   * - S3
+     - A read response that never arrives: the watchdog fires but the abort
+       waits forever for the drain, so no record or interrupt is ever seen.
+     - High
+     - The drain has a time limit. When it expires the engine latches a
+       fatal status and the job's tag in registers, raises the error
+       interrupt without a memory record and takes no work until reset.
+     - Top-level lost-response case
+   * - S4
+     - A reset in mid-traffic clears the record of outstanding bursts while
+       the fabric still returns their data, which the next job then takes
+       as its descriptor.
+     - High
+     - AXI4 requires both sides of an interface to share a reset. The
+       interface specification requires the interconnect ports to be reset
+       with the engine, or the reset to be applied only while quiescent.
+     - Top-level reset-in-traffic case, with the memory model reset alongside
+   * - S5
+     - After an error halt the engine could run a stale prefetched copy of a
+       descriptor that software rewrote during the halt.
+     - Medium
+     - A prefetched descriptor that has not started is discarded on halt and
+       fetched again after resume; software may edit unstarted entries while
+       halted.
+     - Top-level halt, rewrite and resume case

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Waivers for the shipped builds, each with its reason

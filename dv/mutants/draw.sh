@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# Draw RTL lines for mutation and append their rows to the mutant table
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+count=${1:-30}
+seed=${2:-mweru-spmv}
+table=dv/mutants/mutants.tsv
+
+# Operators in the order they are tried on a line: old, new
+old_ops=(' == ' ' != ' ' && ' ' || ' ' >= ' ' > ' ' < ' ' + ' ' - ' ' & ' ' | ' "1'b1" "1'b0")
+new_ops=(' != ' ' == ' ' || ' ' && ' ' > ' ' >= ' ' <= ' ' - ' ' + ' ' | ' ' & ' "1'b0" "1'b1")
+control='valid|ready|state|count|done|abort|idle|last|first|full|empty|grant|credit|busy|halt|fence|pending|err'
+
+# List candidate lines as file<TAB>line<TAB>text
+candidates() {
+  grep -n -H -E "( == | != | && | \|\| | >= | > | < | \+ | - | & | \| |1'b[01])" rtl/mw_*.v |
+    grep -v -E ':[0-9]+:\s*(//|`|localparam|parameter|input|output|wire|reg |integer|genvar|module|\$)' |
+    sed -E 's/^([^:]+):([0-9]+):/\1\t\2\t/'
+}
+
+seen=$(mktemp)
+[ -f "$table" ] && cut -f2,3 "$table" >"$seen"
+random_source() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null; }
+
+pick() {
+  candidates | grep -v -F -f <(sed 's/$/\t/' "$seen") | grep -E "$1" "$2" |
+    shuf -n "$3" --random-source=<(random_source)
+}
+
+[ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\tin_ci\n' >"$table"
+next=$(($(wc -l <"$table")))
+
+# Append one row with the first operator that applies
+add_row() {
+  local file=$1 line=$2 text=$3 class=$4 i old new test
+  for i in "${!old_ops[@]}"; do
+    old=${old_ops[$i]}
+    new=${new_ops[$i]}
+    if [[ "$text" == *"$old"* ]]; then
+      case "$file" in
+        rtl/mw_fp_add.v | rtl/mw_fp_round.v | rtl/mw_fp_lzc.v | rtl/mw_fp_unpack.v) test=test-fp-add ;;
+        rtl/mw_fp_mul.v | rtl/mw_fp_csa.v) test=test-fp-mul ;;
+        rtl/mw_racc*.v) test=test-racc ;;
+        rtl/mw_decode*.v) test=test-decode ;;
+        rtl/mw_fetch*.v | rtl/mw_rd_mgr.v) test=test-fetch ;;
+        rtl/mw_xbuf*.v) test=test-xbuf ;;
+        rtl/mw_fifo.v) test=test-fifo ;;
+        *) test=test-top-small ;;
+      esac
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\tno\n' "M$next" "$file" "$line" "$class" \
+        "$(echo "$text" | sed -E 's/^\s+//')" "$(echo "${text/"$old"/"$new"}" | sed -E 's/^\s+//')" \
+        "$test" >>"$table"
+      next=$((next + 1))
+      return
+    fi
+  done
+}
+
+half=$((count / 2))
+while IFS=$'\t' read -r file line text; do add_row "$file" "$line" "$text" control; done \
+  < <(pick "$control" -i "$half")
+while IFS=$'\t' read -r file line text; do add_row "$file" "$line" "$text" datapath; done \
+  < <(pick "$control" -iv "$((count - half))")
+rm -f "$seen"
+echo "draw: table has $((next - 1)) rows"

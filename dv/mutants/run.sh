@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Apply one mutant to a copy of the tree and run its catching test
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+id=$1
+build=${BUILD:-build}
+table=dv/mutants/mutants.tsv
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "mutant $id: not in the table"; exit 2; }
+IFS=$'\t' read -r _ file line _ old new test _ <<<"$row"
+
+# Copy the tracked tree and any uncommitted RTL
+work=$build/mutants/$id
+rm -rf "$work"
+mkdir -p "$work"
+git ls-files -co --exclude-standard | grep -v "^$build/" | tar -cf - -T - | tar -xf - -C "$work"
+
+# Apply the fault to its line, which must still hold the old text
+python3 - "$work/$file" "$line" "$old" "$new" <<'PY' || { echo "mutant $id: line gone"; exit 2; }
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[line - 1].strip() != old:
+    sys.exit(1)
+lines[line - 1] = lines[line - 1].replace(old, new)
+open(path, "w").write("\n".join(lines))
+PY
+
+# Run the catching test; a build error or a wall-clock time-out is no kill
+log=$work/run.log
+timeout 1200 make -C "$work" BUILD=build "$test" >"$log" 2>&1
+status=$?
+if [ $status -eq 124 ]; then
+  echo "mutant $id: time-out ($test)"
+  exit 2
+elif grep -q "Exiting due to" "$log"; then
+  echo "mutant $id: build error ($test)"
+  exit 2
+elif [ $status -ne 0 ]; then
+  echo "mutant $id: killed by $test"
+  exit 0
+fi
+echo "mutant $id: survived $test"
+exit 1

@@ -1,0 +1,134 @@
+/* Mweru-SpMV register and memory format definitions */
+
+#ifndef MW_SPMV_REGS_H
+#define MW_SPMV_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets */
+#define MW_REG_ID             0x000u
+#define MW_REG_BUILD          0x004u
+#define MW_REG_CTRL           0x008u
+#define MW_REG_STATUS         0x00Cu
+#define MW_REG_IRQ_STATUS     0x010u
+#define MW_REG_IRQ_ENABLE     0x014u
+#define MW_REG_DRING_BASE_LO  0x018u
+#define MW_REG_DRING_BASE_HI  0x01Cu
+#define MW_REG_DRING_SIZE     0x020u
+#define MW_REG_DRING_PROD     0x024u
+#define MW_REG_DRING_CONS     0x028u
+#define MW_REG_CRING_BASE_LO  0x02Cu
+#define MW_REG_CRING_BASE_HI  0x030u
+#define MW_REG_CRING_SIZE     0x034u
+#define MW_REG_CRING_WR       0x038u
+#define MW_REG_CRING_RD       0x03Cu
+#define MW_REG_AXI_ATTR       0x040u
+#define MW_REG_TIMEOUT        0x044u
+#define MW_REG_ECC_STATUS     0x048u
+#define MW_REG_ECC_INJECT     0x04Cu
+#define MW_REG_FATAL_TAG      0x050u
+#define MW_REG_FATAL_STATUS   0x054u
+#define MW_REG_CNT_JOBS       0x060u
+#define MW_REG_CNT_NNZ_LO     0x064u
+#define MW_REG_CNT_NNZ_HI     0x068u
+#define MW_REG_CNT_BUSY_LO    0x06Cu
+#define MW_REG_CNT_BUSY_HI    0x070u
+
+#define MW_ID_VALUE           0x4D570100u
+
+/* CTRL */
+#define MW_CTRL_ENABLE        (1u << 0)
+#define MW_CTRL_RESUME        (1u << 1)
+#define MW_CTRL_SLEEP_EN      (1u << 2)
+
+/* STATUS */
+#define MW_STATUS_BUSY        (1u << 0)
+#define MW_STATUS_HALTED      (1u << 1)
+#define MW_STATUS_FATAL       (1u << 2)
+#define MW_STATUS_QACCEPTED   (1u << 3)
+#define MW_STATUS_LAST(v)     (((v) >> 8) & 0xFFu)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define MW_IRQ_DONE           (1u << 0)
+#define MW_IRQ_ERROR          (1u << 1)
+#define MW_IRQ_FATAL          (1u << 2)
+
+/* BUILD */
+#define MW_BUILD_LANES(v)     ((v) & 0xFFu)
+#define MW_BUILD_RD_PORTS(v)  (((v) >> 8) & 0xFFu)
+#define MW_BUILD_LOG2_TILE(v) (((v) >> 16) & 0x1Fu)
+
+/* AXI_ATTR */
+#define MW_ATTR(arcache, awcache, arprot, awprot, arqos, awqos)                \
+  (((arcache) & 0xFu) | (((awcache) & 0xFu) << 4) | (((arprot) & 7u) << 8) | \
+   (((awprot) & 7u) << 12) | (((arqos) & 0xFu) << 16) | (((awqos) & 0xFu) << 20))
+
+/* Descriptor control word */
+#define MW_OPCODE_SPMV        0x01u
+#define MW_DESC_PREC_B32      (1u << 8)
+#define MW_DESC_FMT_BLOCK     (1u << 9)
+#define MW_DESC_FENCE         (1u << 10)
+#define MW_DESC_IRQ           (1u << 11)
+#define MW_DESC_LANES(n)      (((uint32_t)(n) & 0xFFu) << 16)
+
+/* Structure stream entries */
+#define MW_SE_CONT            0x8000u
+#define MW_SE_ROW(len)        ((uint16_t)((len) & 0x7FFFu))
+#define MW_SE_BLOCK(len)      ((uint16_t)(MW_SE_CONT | ((len) & 0xFu)))
+#define MW_SE_EMPTY_RUN(n)    ((uint16_t)(0xC000u | ((n) & 0x3FFFu)))
+#define MW_SE_MAX_RUN         16383u
+
+/* Status codes */
+#define MW_ST_OK                0x00u
+#define MW_ST_DESC_INVALID      0x01u
+#define MW_ST_READ_ERROR        0x02u
+#define MW_ST_WRITE_ERROR       0x03u
+#define MW_ST_COLUMN_RANGE      0x04u
+#define MW_ST_LENGTH_MISMATCH   0x05u
+#define MW_ST_ECC_ERROR         0x06u
+#define MW_ST_TIMEOUT           0x07u
+#define MW_ST_PRIOR_WRITE_ERROR 0x08u
+
+/* Descriptor, 128 bytes */
+struct mw_desc {
+  uint32_t ctrl;
+  uint32_t tag;
+  uint32_t m;
+  uint32_t n;
+  uint32_t h;
+  uint32_t w;
+  uint64_t reserved0;
+  uint64_t alpha;
+  uint64_t beta;
+  uint64_t x_addr;
+  uint64_t y_addr;
+  uint64_t lane_table;
+  uint64_t tile_table;
+  uint64_t reserved1[6];
+};
+
+/* Lane table entry, 32 bytes */
+struct mw_lane_entry {
+  uint64_t values;
+  uint64_t indices;
+  uint64_t structure;
+  uint64_t reserved;
+};
+
+/* Tile table word, one per lane and tile */
+#define MW_TT_WORD(nnz, entries) (((uint64_t)(entries) << 32) | (uint32_t)(nnz))
+
+/* Completion record, 32 bytes */
+struct mw_record {
+  uint32_t tag;
+  uint8_t status;
+  uint8_t unit;
+  uint16_t flags; /* bit 15 set in every record */
+  uint64_t detail;
+  uint64_t cycles;
+  uint64_t nonzeros;
+};
+
+#define MW_RECORD_VALID 0x8000u
+
+#endif

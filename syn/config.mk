@@ -1,0 +1,23 @@
+# OpenROAD flow configuration for one Mweru-SpMV unit or build
+
+export PLATFORM             = asap7
+export DESIGN_NAME         ?= mw_fp_add
+export DESIGN_NICKNAME      = $(DESIGN_NAME)
+export MW_ROOT             ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES        = $(shell sed -n 's|^rtl/|$(MW_ROOT)/rtl/|p' $(MW_ROOT)/rtl/mw_rtl.f)
+export VERILOG_INCLUDE_DIRS = $(MW_ROOT)/rtl
+export SDC_FILE             = $(MW_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export SYNTH_HIERARCHICAL   = 1
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO     = 2 2
+export GDS_ALLOW_EMPTY      = fake.*
+export ADDER_MAP_FILE       :=
+export ADDITIONAL_LEFS      = $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef)
+export ADDITIONAL_LIBS      = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib)
+export CORE_UTILIZATION     = 40
+export PLACE_DENSITY        = 0.55
