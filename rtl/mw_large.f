@@ -1,0 +1,1 @@
+-f rtl/mw_rtl.f

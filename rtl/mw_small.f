@@ -1,0 +1,2 @@
++define+MW_BUILD_SMALL
+-f rtl/mw_rtl.f
