@@ -20,7 +20,7 @@ all: lint test elab
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $* build, Verilator -Wall"
 	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP --top-module mw_spmv_top -f rtl/mw_$*.f \
 	  dv/lint/waivers.vlt $(MODELS)
@@ -30,7 +30,7 @@ lint-%:
 # Elaborate every shipped build with Yosys and check the netlist
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab-$*
 	@echo "elab: $* build"
 	MW_BUILD=$* $(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl

@@ -19,5 +19,5 @@ sta: synth
 
 synth:
 	mkdir -p $(WORK)
-	cd $(WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
+	cd $(WORK) && MW_ROOT=$(abspath ..) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
 	  DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) NUM_CORES=$(NPROC) synth

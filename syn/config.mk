@@ -3,9 +3,9 @@
 export PLATFORM             = asap7
 export DESIGN_NAME         ?= mw_fp_add
 export DESIGN_NICKNAME      = $(DESIGN_NAME)
-export MW_ROOT             ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES        = $(shell sed -n 's|^rtl/|$(MW_ROOT)/rtl/|p' $(MW_ROOT)/rtl/mw_rtl.f)
 export VERILOG_INCLUDE_DIRS = $(MW_ROOT)/rtl
+export VERILOG_DEFINES      = -DMW_ASAP7_CELLS
 export SDC_FILE             = $(MW_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc

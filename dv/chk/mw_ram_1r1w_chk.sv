@@ -1,0 +1,71 @@
+// Bound checker of mw_ram_1r1w: no access while asleep, addresses in range,
+// and read data against a shadow copy of the words written (checked in the
+// cycle after the read, for words written since time zero).
+//
+// Read-during-write rule: a read and a write of the same address in one cycle
+// return the OLD data (the word before that write). The shadow is read
+// before the write of the same cycle takes effect, so a_rdata checks it.
+
+module mw_ram_1r1w_chk #(
+    parameter int WIDTH = 64,
+    parameter int DEPTH = 384
+) (
+    input logic                                         clk,
+    input logic                                         wen,
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] waddr,
+    input logic [                            WIDTH-1:0] wdata,
+    input logic                                         ren,
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] raddr,
+    input logic [                            WIDTH-1:0] rdata,
+    input logic                                         sleep
+);
+
+  a_no_access_asleep :
+  assert property (@(posedge clk) !((wen || ren) && sleep))
+  else $error("mw_ram_1r1w_chk %m: access while asleep");
+  a_waddr_range :
+  assert property (@(posedge clk) wen |-> int'(waddr) < DEPTH)
+  else $error("mw_ram_1r1w_chk %m: write address %0d out of range", waddr);
+  a_raddr_range :
+  assert property (@(posedge clk) ren |-> int'(raddr) < DEPTH)
+  else $error("mw_ram_1r1w_chk %m: read address %0d out of range", raddr);
+
+  logic [WIDTH-1:0] shadow     [DEPTH];
+  logic             known      [DEPTH];
+  logic             rd_q;
+  logic             rd_known_q;
+  logic [WIDTH-1:0] rd_exp_q;
+
+  always @(posedge clk) begin
+    rd_q <= 1'b0;
+    if (wen && !sleep && int'(waddr) < DEPTH) begin
+      shadow[waddr] <= wdata;
+      known[waddr]  <= 1'b1;
+    end
+    if (ren && !sleep && int'(raddr) < DEPTH) begin
+      rd_q       <= 1'b1;
+      rd_known_q <= known[raddr] === 1'b1;
+      rd_exp_q   <= shadow[raddr];  // old word on a same-address write
+    end
+    if (rd_q && rd_known_q) begin
+      a_rdata :
+      assert (rdata == rd_exp_q)
+      else $error("mw_ram_1r1w_chk %m: read %h, expected %h", rdata, rd_exp_q);
+    end
+  end
+
+endmodule
+
+bind mw_ram_1r1w mw_ram_1r1w_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_mw_ram_1r1w_chk (
+    .clk  (clk),
+    .wen  (wen),
+    .waddr(waddr),
+    .wdata(wdata),
+    .ren  (ren),
+    .raddr(raddr),
+    .rdata(rdata),
+    .sleep(sleep)
+);

@@ -1,0 +1,31 @@
+// Simulation model of the ASAP7 platform macro fakeram7_64x25 (64 words x 25 bits,
+// single port), written from the platform pin list. Not for synthesis.
+// Registered read: rd_out takes the addressed word one cycle after a cycle
+// with ce_in & !we_in. After a write (no write-through) or a cycle with ce_in
+// low, rd_out is X.
+
+module fakeram7_64x25 (
+    output reg  [24:0] rd_out,
+    input  wire [ 5:0] addr_in,
+    input  wire        we_in,
+    input  wire [24:0] wd_in,
+    input  wire        clk,
+    input  wire        ce_in
+);
+
+  reg [24:0] mem[0:63];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= {25{1'bx}};
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end else begin
+      rd_out <= {25{1'bx}};
+    end
+  end
+
+endmodule
