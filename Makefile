@@ -35,7 +35,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build"
 	MW_BUILD=$* $(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl
 
-test: unit-tests top-tests
+test: unit-tests model-check top-tests
 
 unit-tests: $(UNIT_TESTS)
 

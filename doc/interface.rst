@@ -468,7 +468,9 @@ Tiles and the dealing rule
 Tiles are walked row tile by row tile and, inside a row tile, column tile by
 column tile. Tile (r, c) covers rows r·H up to min(M, (r+1)·H) and columns
 c·W up to min(N, (c+1)·W). Every row of the row tile appears in every tile of
-it.
+it. The tile width is the number of columns the tile covers, min(W, N − c·W),
+so the last column tile can be narrower than W; every check against the tile
+width uses this number.
 
 In the row-interleaved format an entry is one row of the tile (``CONT`` = 0,
 LENGTH up to the tile width, zero allowed). In the block-interleaved format
@@ -486,7 +488,8 @@ zero-length entry therefore leaves its lane first in line. The global order
 of a tile's entries is the order in which they were dealt. The row of an
 entry is the row tile's first row plus the number of rows started before it
 in global order; a row start starts one row, an empty run starts its count,
-and a continuation starts none. A lane's values and indices follow its own
+and a continuation starts none, because it belongs to the row of the last row
+start before it. A lane's values and indices follow its own
 entries in order. The dealing rule is the condensed interleaved
 representation of *Expressing Sparse Computations on Spatial Architectures*
 with tie-breaking and empty runs fixed as above.
@@ -543,7 +546,7 @@ Errors
    * - 0x05
      - ``LENGTH_MISMATCH``
      - Lane nonzero counts, row count, LENGTH over the tile width or over 8,
-       an empty run of 0, or a broken continuation rule
+       an empty run of 0, or a broken continuation rule (see below)
    * - 0x06
      - ``ECC_ERROR``
      - Uncorrectable error in the x or y buffer
@@ -553,6 +556,13 @@ Errors
    * - 0x08
      - ``PRIOR_WRITE_ERROR``
      - The previous job failed on a write response while this job ran
+
+A continuation is valid only in a block-interleaved job, with LENGTH 1 to 8,
+and only when the entry dealt just before it in global order is a row start
+or a continuation of LENGTH 8. A lane's nonzero count fails when its entries'
+LENGTHs in the tile would exceed the tile table's count or fall short of it at
+its last entry, and the row count fails when the tile's entries would start a
+row beyond the row tile or start fewer rows than the row tile holds.
 
 An error aborts its job. Dealing and new reads stop, no new write burst
 starts, and a burst whose address was already issued completes as it was

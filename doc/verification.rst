@@ -1,0 +1,486 @@
+Verification
+============
+
+The engine is checked at job level against a reference model that was written
+from the interface specification alone. A test case starts as a short JSON
+definition in ``dv/tests/cases/``. The packer (``dv/packer/mw_pack.py``) builds
+A, x and y0 from it with numpy's seeded generator and scipy.sparse, cuts A into
+tiles, deals every tile to the lanes and writes a memory image, a setup file
+and the matrices. The Verilator testbench loads the image into its AXI memory
+model, runs the jobs and dumps y. The C++ reference model
+(``dv/model/mw_ref_model.cpp``) runs the same jobs on the same image and must
+agree with the RTL bit for bit. ``dv/check/mw_check.py`` then checks y, from
+either source, against SciPy's CSR product and against exact rational sums.
+
+The packer and the model share no code. The packer deals rows to lanes from
+the CSR matrix, and the model rebuilds every row from the structure streams
+alone, so a model result that passes the checks shows that the packer, the
+dealing rule and the summation order agree.
+
+Test inputs
+-----------
+
+The packer writes three files per case into ``$(BUILD)/cases/``. None of them
+is committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``<case>.img``
+     - Memory image as text. Lines beginning with ``#`` are comments.
+       ``@<hex>`` sets the current byte address. Any other line is hex bytes,
+       two digits per byte in increasing address order with no spaces,
+       written from the current address, which then advances. Unwritten bytes
+       read as 0.
+   * - ``<case>.json``
+     - Setup of the rings and the expected outcome of every job
+   * - ``<case>.npz``
+     - A, x, y0, α and β of every job, for the checks
+
+The image holds every descriptor in its ring entry (job ``i`` in entry ``i``),
+and for each job the lane table, tile table, the three streams of every lane,
+x and y0. Regions are separated by gaps of at least 256 bytes, every region
+starts on a 32-byte boundary at a varying offset inside a 256-byte window, and
+every address is below 2\ :sup:`40`. Job ``i`` is placed from
+``job_base + i * job_stride`` (16 MiB apart from 0x1000000 by default).
+
+The setup file has these keys:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``build``
+     - ``large`` or ``small``
+   * - ``dring_base``, ``dring_size``, ``cring_base``, ``cring_size``
+     - Ring registers to program (integers)
+   * - ``jobs``
+     - One object per descriptor, in ring order
+   * - ``npz``
+     - Name of the matrix file
+
+Each job object has the keys below. The testbench may ignore the ones marked
+as extra.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``desc_addr``, ``tag``
+     - Descriptor address and the tag the record must carry
+   * - ``prec``, ``fmt``
+     - ``b64`` or ``b32``, ``row`` or ``block``
+   * - ``m``, ``y_addr``
+     - The y region to dump after the job (M elements)
+   * - ``expect_status``
+     - Status code of the job's record
+   * - ``inject``
+     - List of ``{"kind": "rresp"|"bresp", "addr": a, "resp": 2|3}``. The
+       memory model answers the read beat, or the write burst, that contains
+       byte ``a`` with that response, once.
+   * - ``n``, ``h``, ``w``, ``nnz``, ``tiles`` (extra)
+     - Descriptor dimensions, nonzeros and tile count. ``nnz`` is the count
+       that a record with status ``OK`` must carry.
+   * - ``or_discarded`` (extra)
+     - The job may also end without a record, because the error of the job
+       before it can halt the ring before this one starts
+
+The testbench programs the rings, writes ``ENABLE``, rings the doorbell with
+the number of jobs and reads the completions. After a record with a status
+other than ``OK`` it writes ``CTRL.RESUME``, so that the rest of the jobs run.
+Cases tagged ``resume`` depend on this.
+
+The matrix file holds, for job ``i``, the arrays ``j<i>_data``,
+``j<i>_indices``, ``j<i>_indptr`` and ``j<i>_shape`` of the CSR matrix and
+``j<i>_x``, ``j<i>_y0``, ``j<i>_alpha`` and ``j<i>_beta``, all in the job's
+precision. For a job with a planted error the arrays hold the matrix before
+the error was planted.
+
+y dump
+~~~~~~
+
+A y dump (``<case>.y.bin`` from the testbench, ``<case>.model.y.bin`` from the
+model) holds one record per job in ring order. Each record is a 32-byte
+header followed by ``count`` elements of y, little-endian, in the job's
+precision. A job whose status is not ``OK`` may dump no elements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Size
+     - Field
+   * - 0x00
+     - 4
+     - ``MWY1``
+   * - 0x04
+     - 4
+     - Job index
+   * - 0x08
+     - 1
+     - Status of the record
+   * - 0x09
+     - 1
+     - 1 for binary32, else 0
+   * - 0x0C
+     - 4
+     - ``count``, elements that follow (M, or 0)
+   * - 0x10
+     - 8
+     - y address
+   * - 0x18
+     - 8
+     - Nonzeros multiplied, from the record
+
+Case definitions
+----------------
+
+A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
+name is unique across the files. A case gives ``build``, ``seed``, optional
+ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
+``resume``) and a list of ``jobs``. The seed of job ``i`` is
+``(seed, i)``, so editing one job leaves the others unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job key
+     - Meaning
+   * - ``matrix``
+     - Recipe (below)
+   * - ``h``, ``w``
+     - Tile height and width. The default is the tile entries of the build,
+       or M and N rounded up to 32 where that is smaller.
+   * - ``prec``, ``fmt``
+     - Precision and stream format
+   * - ``alpha``, ``beta``
+     - A number, a name (``nan``, ``inf``, ``-inf``, ``-0``) or raw bits in
+       hex (``0x7FF4000000000001``)
+   * - ``y0``
+     - ``uniform`` (default), ``positive``, ``nan`` or ``big`` (0.75 of the
+       largest finite value)
+   * - ``empty_runs``
+     - How runs of zero-length rows are written: ``max`` (default, runs of
+       up to 16,383), ``none`` (one LENGTH 0 entry each), ``ones`` (runs of
+       1) or ``mixed`` (random split)
+   * - ``order``
+     - ``shuffled`` permutes the nonzeros of every row in the stream
+   * - ``fence``, ``irq``, ``reserved_bits``
+     - Descriptor flags (``reserved_bits`` fills every reserved bit and
+       byte)
+   * - ``plant``
+     - One error, below
+   * - ``inject``
+     - Responses to inject: ``kind``, ``resp``, ``target`` (``value``,
+       ``index``, ``structure``, ``lane_table``, ``tile_table``, ``x``,
+       ``y``), ``lane`` and ``element`` (a number, ``middle`` or ``last``)
+   * - ``expect_status``, ``or_discarded``
+     - Override the expected status
+
+.. list-table::
+   :header-rows: 1
+
+   * - Recipe
+     - Matrix
+   * - ``random``
+     - M rows of ``row_nnz`` [low, high] nonzeros at distinct uniform
+       columns. With ``"cols": "tile_local"`` row r lies in column tile r mod
+       the tile count.
+   * - ``pattern``
+     - ``groups`` of [rows, low, high] in row order, optional ``col_range``
+   * - ``specials``
+     - One row per named kind (NaN, infinities, signed zeros, subnormal
+       products, overflow in each summation step). Columns 0 to 7 of x hold
+       the special x values.
+   * - ``throughput_row``
+     - 200,000 nonzeros, rows of 8 to 48 at distinct uniform columns,
+       N = min(M, tile entries), W = N rounded up to 32, H = tile entries
+   * - ``throughput_block``
+     - One row of 50,000 nonzeros over N = 65,536 columns, other rows of 8
+       to 48 in column tile r mod the tile count, W = half the tile entries,
+       H = tile entries
+
+Planted errors are made only in ways the specification defines, one per job,
+and placed in the last tile of the job unless ``tile`` says otherwise, so that
+no later tile reads a shifted stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plant
+     - Change
+     - Status
+   * - ``column_range``
+     - One index set to ``at`` (a number, ``width`` or ``last`` for 0xFFFF)
+     - ``COLUMN_RANGE``
+   * - ``tile_nnz``
+     - Tile table nonzero count of ``lane`` changed by ``delta``
+     - ``LENGTH_MISMATCH``
+   * - ``rows_extra``, ``rows_missing``
+     - One row start added at the end of the tile, or the last row removed
+     - ``LENGTH_MISMATCH``
+   * - ``length_over_width``
+     - One entry of LENGTH W + 1 (row format) or 9 (block format), with
+       valid indices and matching counts
+     - ``LENGTH_MISMATCH``
+   * - ``empty_run_zero``
+     - Empty run of 0 rows at the start of the tile
+     - ``LENGTH_MISMATCH``
+   * - ``continuation_row_format``, ``continuation_first``
+     - A continuation in a row-format job, or as the first entry of a tile
+     - ``LENGTH_MISMATCH``
+   * - ``desc`` with ``field``
+     - ``opcode``, ``lanes``, ``m_zero``, ``n_big``, ``h_not_32``,
+       ``w_over_tile``, ``w_zero``, ``x_align``, ``tile_table_align``,
+       ``y_high``, ``y_end``, ``lane_table_align``, ``lane_table_high``
+     - ``DESC_INVALID``
+
+Reference model
+---------------
+
+``dv/model/mw_ref_model.h`` declares the model. ``MwMem`` is a sparse byte
+memory that loads an image with ``load_img``. ``mw_ref_run_job(mem,
+desc_addr, lanes, tile_entries)`` reads and validates the descriptor and the
+lane table, walks the tiles, replays the dealing rule from the tile table
+counts and the structure streams, forms every product, applies the summation
+order, writes y into ``mem`` and returns an ``MwJobResult`` with the status and
+the number of products. It reports ``DESC_INVALID``, ``COLUMN_RANGE`` and
+``LENGTH_MISMATCH`` from the data. ``READ_ERROR``, ``WRITE_ERROR`` and
+``PRIOR_WRITE_ERROR`` come from injection, which only the testbench knows, so
+the model returns ``OK`` for those jobs. When a job fails, y is undefined and
+the model leaves it partly written.
+
+Arithmetic uses ``double`` and ``float`` with round to nearest even and no
+flushing. Every NaN result is replaced by the canonical quiet NaN after each
+operation, because the host keeps NaN payloads. You must compile the model
+with ``-ffp-contract=off``, so that no fused multiply-add changes a rounding,
+and without ``-march=native``.
+
+The model checks a continuation entry more strictly than the packer needs:
+it must be in a block-format job, follow a row start or continuation of
+LENGTH 8 in global order and have a LENGTH of 1 to 8. LENGTH and column
+indices are checked against the width of the tile, which is less than W in
+the last column tile when W does not divide N.
+
+``dv/model/mw_ref_main.cpp`` runs every job of a case in ring order on one
+memory and writes a y dump::
+
+   mw_ref_main --build small --img case.img --out case.model.y.bin 0x10000 0x10080
+
+Result checks
+-------------
+
+``mw_check.py`` compares every status with ``expect_status`` and, for a job
+with status ``OK``, the product count with ``nnz`` and every element of y. A
+row is checked by one of the rules below, chosen from its inputs (the row's
+values, the x entries it uses, α, and β and y_old when β is not zero).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Rule
+   * - Every input finite, Σ\|terms\| not above the largest finite value
+     - \|y − ŷ\| ≤ γ\ :sub:`n` Σ\|terms\| + n·η
+   * - Every input finite, Σ\|terms\| exactly 0
+     - y is a zero, and where every product is a signed zero its sign is the
+       one IEEE 754 gives for any order
+   * - Every input finite, Σ\|terms\| above the largest finite value
+     - If every term has one sign and \|ŷ\|(1 − γ\ :sub:`n`) exceeds the
+       largest finite value, y is the infinity of that sign. Otherwise the
+       row is counted as exempt.
+   * - An input NaN or infinite
+     - y has the class (NaN, +inf or −inf) of the exact evaluation in the
+       extended reals, with S formed before α is applied
+
+The terms are α·a\ :sub:`ij`·x\ :sub:`j` and β·y_old, ŷ is their exact sum, n
+is the row length plus 2, γ\ :sub:`n` = nu/(1 − nu) with u = 2\ :sup:`−53` or
+2\ :sup:`−24`, and η is half the smallest subnormal (2\ :sup:`−1075` or
+2\ :sup:`−150`). The n·η term is the underflow part of the standard error
+model, without which a subnormal product could fail a correct result.
+
+The SciPy check takes ŷ from SciPy's CSR product in binary64 and widens the
+bound by γ\ :sub:`n+1` Σ\|terms\| + n·2\ :sup:`−1075` for SciPy's own rounding.
+The exact check takes ŷ and Σ\|terms\| as ``fractions.Fraction`` and applies the
+bound as written. It runs on every job with at most 5,000 nonzeros
+(``--exact-limit``). The checks print, per job, how many rows each rule
+covered and the largest error as a fraction of its bound. The committed
+cases contain no exempt rows.
+
+Test cases
+----------
+
+Every case below exists for both builds (``small_<name>`` and
+``large_<name>``) unless the table gives one build. The requirement column
+refers to the requirements' corner cases, invariants and targets, and the
+finding column to the design review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 18 12
+
+   * - Case
+     - Covers
+     - Requirement
+     - Finding
+   * - ``small_row_one_tile``
+     - One tile, rows of 0 to 12 nonzeros
+     - Accuracy
+     -
+   * - ``tiles``
+     - M = 1,000 by N = 777 over several row and column tiles with a narrow
+       last tile, both formats and precisions, shuffled stream order
+     - Accuracy, each nonzero once
+     - R4
+   * - ``random_rows``
+     - Rows of 8 to 48 nonzeros, both formats and precisions
+     - Accuracy
+     -
+   * - ``zero_single_rows``
+     - Zero-length rows mixed with single-nonzero rows, every empty-run
+       policy
+     - Corner case
+     - R3
+   * - ``back_to_back_single``
+     - Long runs of one-nonzero rows, then rows of 9 that cut into blocks
+     - Row accumulator rate
+     -
+   * - ``wide_row``
+     - A row spanning every column and several column tiles, dealt over all
+       lanes in the block format
+     - Corner case
+     -
+   * - ``empty_runs``
+     - Empty runs at the start and end of a tile and of a lane, a whole row
+       tile of empty rows and runs of 1, with runs of 16,383 in the large
+       build
+     - Corner case
+     - R3
+   * - ``tile_local_rows``
+     - Rows whose nonzeros lie in one column tile, so that many rows are
+       empty in the last column tile
+     - Each nonzero once
+     - R4
+   * - ``long_row_empty_tile``
+     - A long row as its lane's last entry of tile 0 and an empty last
+       column tile
+     - Each nonzero once
+     - S1
+   * - ``ping_pong``
+     - W at most half the tile entries with several column tiles
+     - Accuracy
+     - R9
+   * - ``ring``
+     - Six jobs of mixed format and precision with a four-slot completion
+       ring and mixed ``FENCE`` and ``IRQ`` flags, for a testbench that
+       advances ``CRING_RD`` slowly
+     - Command processor
+     - R10
+   * - ``high_address``
+     - Rings and data above 2\ :sup:`32`, every reserved bit set
+     - Command processor
+     -
+   * - ``specials``
+     - NaN with payloads, signalling NaN, infinities, inf − inf, 0 × inf,
+       signed zero products, subnormal products, overflow in the product,
+       slot, tree, tile sum and S steps, β = 0 and −0
+     - Corner case
+     -
+   * - ``small_scale_steps``
+     - Overflow in α ⊗ S, in β ⊗ y_old and in the final sum
+     - Corner case
+     -
+   * - ``alpha_beta``
+     - β = +0 and −0 with y0 all NaN, α = ±inf, NaN, −0 and subnormal,
+       β = NaN and −inf
+     - Corner case
+     -
+   * - ``column_range_w``, ``column_range_first_tile``
+     - Index equal to W, or 0xFFFF in the first tile, after an OK job
+     - Corner case, no stray write
+     - R1
+   * - ``column_range_narrow_tile``
+     - Index equal to the width of a narrow last tile but below W
+     - Corner case
+     -
+   * - ``nnz_count_high``, ``nnz_count_low``, ``rows_extra``,
+       ``rows_missing``, ``length_over_width``, ``length_over_block``,
+       ``empty_run_zero``, ``continuation_row_format``,
+       ``continuation_first``
+     - One length error each, after an OK job
+     - Corner case, no stray write
+     - R1
+   * - ``desc_invalid``
+     - Thirteen invalid descriptors, resumed after each, then a valid one
+     - Command processor
+     -
+   * - ``rresp_value``, ``rresp_index``, ``rresp_structure``,
+       ``rresp_tables``, ``rresp_x``
+     - SLVERR or DECERR on a read in mid-job
+     - SLVERR on a read
+     -
+   * - ``rresp_y_old``
+     - SLVERR on a y_old beat
+     - SLVERR on a read
+     - R7
+   * - ``bresp_y``
+     - Write error on the first, middle and last y burst
+     - Error status
+     -
+   * - ``rresp_next_job``
+     - Read error on job k+1's lane table while job k writes back
+     - Error ownership
+     - R6
+   * - ``bresp_last_write``
+     - Write error on job k's last burst, after which job k+1 reports
+       ``PRIOR_WRITE_ERROR`` or never starts
+     - Error ownership
+     - R6
+   * - ``resume_after_error``
+     - Jobs after a failed one, run after ``RESUME``
+     - Command processor
+     - S5
+   * - ``reset_traffic``
+     - Three jobs for the testbench to interrupt with ``rst_n`` in
+       mid-traffic, resetting the memory model with the engine, then to run
+       again in full with an APB access in the first cycle after reset
+     - Reset
+     - S4
+   * - ``throughput_row``
+     - Row-interleaved throughput matrix, binary64, α and β nonzero
+     - 85% of peak
+     - R1, R2, R5, R12
+   * - ``throughput_block``
+     - Block-interleaved throughput matrix
+     - 80% of peak
+     - R3, R13
+
+``column_range_narrow_tile`` expects ``COLUMN_RANGE`` because the
+specification bounds the index by the tile width, and the tile (r, c) covers
+only the columns below N.
+
+Running
+-------
+
+The make fragment ``dv/tests/cases.mk`` packs cases and runs the model checks.
+Include it from the top-level Makefile, or call it directly from the
+repository root::
+
+   make -f dv/tests/cases.mk BUILD=build cases            # pack every case but the throughput ones
+   make -f dv/tests/cases.mk BUILD=build build/cases/small_tiles.img
+   make -f dv/tests/cases.mk BUILD=build -j2 model-check  # model and checks on every case
+   make -f dv/tests/cases.mk BUILD=build model-check-throughput
+
+To pack or check one case by hand::
+
+   python3 dv/packer/mw_pack.py --out build/cases small_specials
+   python3 dv/check/mw_check.py build/cases/small_specials.json --run-model build/model/mw_ref_main
+   python3 dv/check/mw_check.py build/cases/small_specials.json --y build/sim/small_specials.y.bin
+
+``mw_pack.py --list`` prints the case names, and ``--tag``, ``--skip-tag`` and
+``--build`` filter them. The scripts print their progress, and the check
+ends with ``PASS`` or ``FAIL`` and exits with status 1 on any failure.

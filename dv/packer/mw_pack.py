@@ -1,0 +1,522 @@
+#!/usr/bin/env python3
+# Mweru-SpMV test case packer
+
+import argparse
+import json
+import struct
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from mw_recipes import BUILDS, FLOAT_TYPES, build_matrix, draw_values, round_up, scalar  # noqa: E402
+
+CASE_DIR = Path(__file__).resolve().parents[2] / "dv" / "tests" / "cases"
+
+ST_OK = 0x00
+ST_DESC_INVALID = 0x01
+ST_READ_ERROR = 0x02
+ST_WRITE_ERROR = 0x03
+ST_COLUMN_RANGE = 0x04
+ST_LENGTH_MISMATCH = 0x05
+
+DESC_BYTES = 128
+LANE_ENTRY_BYTES = 32
+BEAT = 32
+RUN_MAX = 16383
+BLOCK = 8
+
+SE_CONT = 0x8000
+SE_EMPTY = 0xC000
+
+PLANT_STATUS = {
+    "column_range": ST_COLUMN_RANGE,
+    "tile_nnz": ST_LENGTH_MISMATCH,
+    "rows_extra": ST_LENGTH_MISMATCH,
+    "rows_missing": ST_LENGTH_MISMATCH,
+    "length_over_width": ST_LENGTH_MISMATCH,
+    "empty_run_zero": ST_LENGTH_MISMATCH,
+    "continuation_row_format": ST_LENGTH_MISMATCH,
+    "continuation_first": ST_LENGTH_MISMATCH,
+    "desc": ST_DESC_INVALID,
+}
+
+
+def load_cases():
+    cases = {}
+    for path in sorted(CASE_DIR.glob("*.json")):
+        with open(path) as handle:
+            group = json.load(handle)
+        for name, definition in group["cases"].items():
+            if name in cases:
+                raise SystemExit(f"case {name} defined twice")
+            cases[name] = definition
+    return cases
+
+
+# Tile cutting
+
+def row_tile_pieces(matrix, row_start, row_end, width, tiles_across, shuffle_rng):
+    """For every row of the row tile, its nonzeros per column tile in stream order."""
+    pieces = []
+    for row in range(row_start, row_end):
+        begin, end = matrix.indptr[row], matrix.indptr[row + 1]
+        columns = matrix.indices[begin:end].astype(np.int64)
+        values = matrix.data[begin:end]
+        if shuffle_rng is not None and len(columns) > 1:
+            order = shuffle_rng.permutation(len(columns))
+            columns = columns[order]
+            values = values[order]
+        tile_of = columns // width
+        order = np.argsort(tile_of, kind="stable")
+        columns = columns[order]
+        values = values[order]
+        bounds = np.searchsorted(tile_of[order], np.arange(tiles_across + 1))
+        per_tile = []
+        for column_tile in range(tiles_across):
+            first, last = bounds[column_tile], bounds[column_tile + 1]
+            per_tile.append((columns[first:last] - column_tile * width, values[first:last]))
+        pieces.append(per_tile)
+    return pieces
+
+
+def tile_entries(pieces, column_tile, fmt):
+    """Structure entries of one tile in row order, as (word, indices, values)."""
+    entries = []
+    for per_tile in pieces:
+        indices, values = per_tile[column_tile]
+        count = len(indices)
+        if fmt == "row" or count == 0:
+            entries.append((count, indices, values))
+            continue
+        for first in range(0, count, BLOCK):
+            last = min(count, first + BLOCK)
+            word = (last - first) | (SE_CONT if first else 0)
+            entries.append((word, indices[first:last], values[first:last]))
+    return entries
+
+
+def is_zero_length(entry):
+    return entry[0] == 0
+
+
+def merge_empty(entries, policy, rng):
+    """Write consecutive zero-length entries as empty runs according to the policy."""
+    if policy == "none":
+        return entries
+    merged = []
+    position = 0
+    while position < len(entries):
+        if not is_zero_length(entries[position]):
+            merged.append(entries[position])
+            position += 1
+            continue
+        end = position
+        while end < len(entries) and is_zero_length(entries[end]):
+            end += 1
+        remaining = end - position
+        while remaining:
+            if policy == "max":
+                take, as_run = min(remaining, RUN_MAX), True
+            elif policy == "ones":
+                take, as_run = 1, True
+            else:
+                take = int(rng.integers(1, min(remaining, RUN_MAX) + 1))
+                as_run = bool(rng.integers(0, 4))
+            if as_run:
+                merged.append((SE_EMPTY | take, None, None))
+            else:
+                merged.extend(entries[position:position + take])
+            position += take
+            remaining -= take
+        position = end
+    return merged
+
+
+def entry_length(word):
+    if word & SE_CONT and word & 0x4000:
+        return 0
+    return word & 0x7FFF
+
+
+def deal(entries, lanes):
+    finish = [0] * lanes
+    dealt = [[] for _ in range(lanes)]
+    order = range(lanes)
+    for entry in entries:
+        lane = min(order, key=finish.__getitem__)
+        dealt[lane].append(entry)
+        finish[lane] += entry_length(entry[0])
+    return dealt
+
+
+# Planted structure errors
+
+def plant_entries(entries, plant, width, tile_width, fmt, value_dtype):
+    kind = plant["kind"]
+    entries = list(entries)
+    with_values = [position for position, entry in enumerate(entries) if entry[1] is not None and len(entry[1])]
+    if kind == "column_range":
+        position = with_values[len(with_values) // 2]
+        word, indices, values = entries[position]
+        indices = indices.copy()
+        at = plant.get("at", "width")
+        bad = {"width": width, "last": 0xFFFF}.get(at, at)
+        indices[len(indices) // 2] = bad
+        entries[position] = (word, indices, values)
+    elif kind == "length_over_width":
+        position = with_values[0]
+        word, indices, values = entries[position]
+        limit = tile_width if fmt == "row" else BLOCK
+        extra = limit + 1 - len(indices)
+        indices = np.concatenate([indices, np.zeros(extra, dtype=indices.dtype)])
+        values = np.concatenate([values, np.full(extra, 0.5, dtype=values.dtype)])
+        entries[position] = ((word & SE_CONT) | (limit + 1), indices, values)
+    elif kind == "rows_extra":
+        entries.append((0, np.zeros(0, dtype=np.int64), np.zeros(0, dtype=value_dtype)))
+    elif kind == "rows_missing":
+        while entries and entries[-1][0] & SE_CONT and not entries[-1][0] & 0x4000:
+            entries.pop()
+        entries.pop()
+    elif kind == "empty_run_zero":
+        entries.insert(0, (SE_EMPTY, None, None))
+    elif kind == "continuation_row_format":
+        position = with_values[0]
+        word, indices, values = entries[position]
+        entries.insert(position + 1, (SE_CONT | 1, indices[:1].copy(), values[:1].copy()))
+    elif kind == "continuation_first":
+        word, indices, values = entries[with_values[0]]
+        entries.insert(0, (SE_CONT | 1, indices[:1].copy(), values[:1].copy()))
+    return entries
+
+
+# Memory image
+
+class Image:
+    def __init__(self):
+        self.regions = []
+
+    def put(self, address, data, label):
+        if address % BEAT:
+            raise ValueError(f"{label} at 0x{address:x} is not 32-byte aligned")
+        self.regions.append((address, bytes(data), label))
+
+    def check_overlap(self):
+        ordered = sorted(self.regions)
+        for (first, data, label), (second, _, other) in zip(ordered, ordered[1:]):
+            if first + len(data) > second:
+                raise ValueError(f"{label} overlaps {other}")
+
+    def write(self, path):
+        self.check_overlap()
+        with open(path, "w") as handle:
+            handle.write("# Mweru-SpMV memory image\n")
+            for address, data, label in sorted(self.regions):
+                handle.write(f"# {label}\n@{address:x}\n")
+                text = data.hex().upper()
+                for offset in range(0, len(text), 2 * BEAT):
+                    handle.write(text[offset:offset + 2 * BEAT] + "\n")
+
+
+class Allocator:
+    def __init__(self, base, rng):
+        self.cursor = base
+        self.rng = rng
+
+    def take(self, size):
+        # Vary the offset inside a 256-byte window so that bursts split differently
+        start = round_up(self.cursor + 256, 256) + BEAT * int(self.rng.integers(0, 8))
+        self.cursor = start + max(size, 1)
+        return start
+
+
+def element_bytes(prec):
+    return 8 if prec == "b64" else 4
+
+
+def scalar_bytes(value, prec):
+    if prec == "b64":
+        return np.array([value], dtype=np.float64).tobytes()
+    return np.array([value], dtype=np.float32).tobytes() + bytes(4)
+
+
+# Job packing
+
+def pack_job(job, job_index, image, allocator, build, rng_seed):
+    lanes = BUILDS[build]["lanes"]
+    tile_limit = BUILDS[build]["tile_entries"]
+    prec = job.get("prec", "b64")
+    fmt = job.get("fmt", "row")
+    dtype = FLOAT_TYPES[prec]
+    rng = np.random.default_rng([rng_seed, job_index])
+
+    # Build A, x and y0
+    matrix, x_given, shape = build_matrix(rng, job["matrix"], prec, build)
+    m, n = matrix.shape
+    h = job.get("h", shape.get("h", min(tile_limit, round_up(m, 32))))
+    w = job.get("w", shape.get("w", min(tile_limit, round_up(n, 32))))
+    x = x_given if x_given is not None else draw_values(rng, n, job.get("values", "uniform"), prec)
+    y0_kind = job.get("y0", "uniform")
+    if y0_kind == "nan":
+        y0 = np.full(m, np.nan, dtype=dtype)
+    elif y0_kind == "big":
+        y0 = np.full(m, np.finfo(dtype).max * 0.75, dtype=dtype)
+    elif y0_kind == "positive":
+        y0 = rng.uniform(0.5, 1.0, size=m).astype(dtype)
+    else:
+        y0 = draw_values(rng, m, job.get("values", "uniform"), prec)
+    alpha = scalar(job.get("alpha", 1.0), prec)
+    beta = scalar(job.get("beta", 0.0), prec)
+
+    # Cut tiles and deal their entries
+    plant = job.get("plant")
+    row_tiles = (m + h - 1) // h
+    column_tiles = (n + w - 1) // w
+    tile_count = row_tiles * column_tiles
+    plant_tile = None
+    if plant and plant["kind"] != "desc":
+        plant_tile = plant.get("tile", tile_count - 1)
+        if plant_tile < 0:
+            plant_tile += tile_count
+    shuffle_rng = rng if job.get("order") == "shuffled" else None
+    policy = job.get("empty_runs", "max")
+    lane_words = [[] for _ in range(lanes)]
+    lane_indices = [[] for _ in range(lanes)]
+    lane_values = [[] for _ in range(lanes)]
+    tile_table = np.zeros((tile_count, lanes), dtype=np.uint64)
+    tile = 0
+    for row_tile in range(row_tiles):
+        row_start = row_tile * h
+        row_end = min(m, row_start + h)
+        pieces = row_tile_pieces(matrix, row_start, row_end, w, column_tiles, shuffle_rng)
+        for column_tile in range(column_tiles):
+            width = min(n, (column_tile + 1) * w) - column_tile * w
+            entries = merge_empty(tile_entries(pieces, column_tile, fmt), policy, rng)
+            if tile == plant_tile and plant["kind"] != "tile_nnz":
+                entries = plant_entries(entries, plant, width, w, fmt, dtype)
+            dealt = deal(entries, lanes)
+            for lane in range(lanes):
+                nonzeros = 0
+                for word, indices, values in dealt[lane]:
+                    lane_words[lane].append(word)
+                    if indices is not None and len(indices):
+                        lane_indices[lane].append(indices)
+                        lane_values[lane].append(values)
+                        nonzeros += len(indices)
+                tile_table[tile, lane] = nonzeros | (len(dealt[lane]) << 32)
+            if tile == plant_tile and plant["kind"] == "tile_nnz":
+                lane = plant.get("lane", 0)
+                delta = plant.get("delta", 1)
+                tile_table[tile, lane] = int(tile_table[tile, lane]) + delta
+            tile += 1
+
+    # Place the tables and streams
+    size = element_bytes(prec)
+    lane_table_addr = allocator.take(LANE_ENTRY_BYTES * lanes)
+    tile_table_addr = allocator.take(8 * lanes * tile_count)
+    lane_table = bytearray(LANE_ENTRY_BYTES * lanes)
+    stream_addr = {}
+    for lane in range(lanes):
+        words = np.array(lane_words[lane], dtype=np.uint16)
+        indices = (np.concatenate(lane_indices[lane]) if lane_indices[lane] else np.zeros(0)).astype(np.uint16)
+        values = (np.concatenate(lane_values[lane]) if lane_values[lane] else np.zeros(0)).astype(dtype)
+        value_addr = allocator.take(values.nbytes)
+        index_addr = allocator.take(indices.nbytes)
+        structure_addr = allocator.take(words.nbytes)
+        stream_addr[lane] = {"value": value_addr, "index": index_addr, "structure": structure_addr,
+                             "counts": (len(values), len(indices), len(words))}
+        image.put(value_addr, values.tobytes(), f"job {job_index} lane {lane} values")
+        image.put(index_addr, indices.tobytes(), f"job {job_index} lane {lane} indices")
+        image.put(structure_addr, words.tobytes(), f"job {job_index} lane {lane} structure")
+        struct.pack_into("<QQQ", lane_table, LANE_ENTRY_BYTES * lane, value_addr, index_addr, structure_addr)
+    x_addr = allocator.take(size * n)
+    y_addr = allocator.take(size * m)
+    image.put(lane_table_addr, lane_table, f"job {job_index} lane table")
+    image.put(tile_table_addr, tile_table.astype("<u8").tobytes(), f"job {job_index} tile table")
+    image.put(x_addr, np.asarray(x, dtype=dtype).tobytes(), f"job {job_index} x")
+    image.put(y_addr, np.asarray(y0, dtype=dtype).tobytes(), f"job {job_index} y")
+
+    # Descriptor fields
+    fields = {
+        "opcode": 0x01, "lanes": lanes, "m": m, "n": n, "h": h, "w": w,
+        "x_addr": x_addr, "y_addr": y_addr, "lane_table": lane_table_addr, "tile_table": tile_table_addr,
+    }
+    if plant and plant["kind"] == "desc":
+        corrupt_descriptor(fields, plant, lane_table, lane_table_addr, image, job_index)
+    control = (fields["opcode"] | (int(prec == "b32") << 8) | (int(fmt == "block") << 9)
+               | (int(job.get("fence", False)) << 10) | (int(job.get("irq", True)) << 11)
+               | ((fields["lanes"] & 0xFF) << 16))
+    reserved = job.get("reserved_bits", False)
+    if reserved:
+        control |= 0xFF00F000
+    tag = job.get("tag", 0x5A000000 | (job_index << 8) | (rng_seed & 0xFF))
+    descriptor = bytearray(DESC_BYTES)
+    struct.pack_into("<IIIIII", descriptor, 0, control, tag, fields["m"], fields["n"], fields["h"], fields["w"])
+    descriptor[0x20:0x28] = scalar_bytes(alpha, prec)
+    descriptor[0x28:0x30] = scalar_bytes(beta, prec)
+    struct.pack_into("<QQQQ", descriptor, 0x30, fields["x_addr"], fields["y_addr"],
+                     fields["lane_table"], fields["tile_table"])
+    if reserved:
+        descriptor[0x18:0x20] = bytes(range(0xA0, 0xA8))
+        descriptor[0x50:0x80] = bytes((0x3C + offset) & 0xFF for offset in range(48))
+
+    # Expected status and injected responses
+    if "expect_status" in job:
+        expect = job["expect_status"]
+    elif plant:
+        expect = PLANT_STATUS[plant["kind"]]
+    else:
+        expect = ST_OK
+    regions = {"lane_table": lane_table_addr, "tile_table": tile_table_addr,
+               "x": x_addr, "y": y_addr}
+    inject = []
+    for item in job.get("inject", []):
+        address = inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count)
+        inject.append({"kind": item["kind"], "addr": address, "resp": item.get("resp", 2)})
+        if "expect_status" not in job and not plant:
+            expect = ST_READ_ERROR if item["kind"] == "rresp" else ST_WRITE_ERROR
+
+    setup = {"tag": tag, "prec": prec, "fmt": fmt, "m": m, "y_addr": y_addr,
+             "expect_status": expect, "inject": inject, "n": n, "h": h, "w": w,
+             "nnz": int(matrix.nnz), "tiles": tile_count}
+    if job.get("or_discarded"):
+        setup["or_discarded"] = True
+    arrays = {"data": matrix.data, "indices": matrix.indices, "indptr": matrix.indptr,
+              "shape": np.array(matrix.shape), "x": np.asarray(x, dtype=dtype),
+              "y0": np.asarray(y0, dtype=dtype), "alpha": np.array(alpha, dtype=dtype),
+              "beta": np.array(beta, dtype=dtype)}
+    return descriptor, setup, arrays
+
+
+def corrupt_descriptor(fields, plant, lane_table, lane_table_addr, image, job_index):
+    field = plant["field"]
+    if field == "opcode":
+        fields["opcode"] = 0x02
+    elif field == "lanes":
+        fields["lanes"] = fields["lanes"] // 2
+    elif field == "m_zero":
+        fields["m"] = 0
+    elif field == "n_big":
+        fields["n"] = 1 << 31
+    elif field == "h_not_32":
+        fields["h"] = fields["h"] - 16
+    elif field == "w_over_tile":
+        fields["w"] = 2 * 16384
+    elif field == "w_zero":
+        fields["w"] = 0
+    elif field == "x_align":
+        fields["x_addr"] += 16
+    elif field == "tile_table_align":
+        fields["tile_table"] += 8
+    elif field == "y_high":
+        fields["y_addr"] |= 1 << 48
+    elif field == "y_end":
+        fields["y_addr"] = (1 << 48) - BEAT
+    elif field in ("lane_table_align", "lane_table_high"):
+        address = struct.unpack_from("<Q", lane_table, 8)[0]
+        address = address + 16 if field == "lane_table_align" else address | (1 << 52)
+        struct.pack_into("<Q", lane_table, 8, address)
+        image.regions = [region for region in image.regions if region[0] != lane_table_addr]
+        image.put(lane_table_addr, lane_table, f"job {job_index} lane table")
+    else:
+        raise ValueError(f"unknown descriptor field {field}")
+
+
+def inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count):
+    target = item["target"]
+    element = item.get("element", 0)
+    if target in ("value", "index", "structure"):
+        lane = item.get("lane", 0)
+        counts = dict(zip(("value", "index", "structure"), stream_addr[lane]["counts"]))
+        step = {"value": size, "index": 2, "structure": 2}[target]
+        limit = counts[target]
+        base = stream_addr[lane][target]
+    elif target == "tile_table":
+        step, limit, base = 8 * lanes, tile_count, regions[target]
+    elif target == "lane_table":
+        step, limit, base = LANE_ENTRY_BYTES, lanes, regions[target]
+    else:
+        step, limit, base = size, (n if target == "x" else m), regions[target]
+    if element == "last":
+        element = limit - 1
+    elif element == "middle":
+        element = limit // 2
+    if not 0 <= element < limit:
+        raise ValueError(f"injection element {element} outside {target}")
+    address = base + element * step
+    return address - address % BEAT
+
+
+def pack_case(name, definition, out_dir):
+    build = definition["build"]
+    seed = definition.get("seed", 1)
+    jobs = definition["jobs"]
+    dring_size = definition.get("dring_size", max(8, len(jobs) + 1))
+    cring_size = definition.get("cring_size", max(8, len(jobs) + 1))
+    if dring_size < len(jobs) + 1:
+        raise SystemExit(f"{name}: descriptor ring too small for {len(jobs)} jobs")
+    dring_base = int(str(definition.get("dring_base", "0x10000")), 0)
+    cring_base = int(str(definition.get("cring_base", "0x20000")), 0)
+    job_base = int(str(definition.get("job_base", "0x1000000")), 0)
+    job_stride = int(str(definition.get("job_stride", "0x1000000")), 0)
+
+    image = Image()
+    setup_jobs = []
+    arrays = {}
+    for index, job in enumerate(jobs):
+        print(f"[pack] {name}: job {index} ({job['matrix']['recipe']}, {job.get('prec', 'b64')}, "
+              f"{job.get('fmt', 'row')})", flush=True)
+        allocator = Allocator(job_base + index * job_stride, np.random.default_rng([seed, index, 7]))
+        descriptor, setup, job_arrays = pack_job(job, index, image, allocator, build, seed)
+        desc_addr = dring_base + DESC_BYTES * index
+        image.put(desc_addr, descriptor, f"descriptor {index}")
+        setup = {"desc_addr": desc_addr, **setup}
+        setup_jobs.append(setup)
+        for key, value in job_arrays.items():
+            arrays[f"j{index}_{key}"] = value
+        if allocator.cursor > job_base + (index + 1) * job_stride:
+            raise SystemExit(f"{name}: job {index} does not fit in its stride")
+
+    out_dir.mkdir(parents=True, exist_ok=True)
+    image.write(out_dir / f"{name}.img")
+    np.savez(out_dir / f"{name}.npz", **arrays)
+    setup = {"build": build, "dring_base": dring_base, "dring_size": dring_size,
+             "cring_base": cring_base, "cring_size": cring_size,
+             "jobs": setup_jobs, "npz": f"{name}.npz"}
+    with open(out_dir / f"{name}.json", "w") as handle:
+        json.dump(setup, handle, indent=1)
+    total = sum(job["nnz"] for job in setup_jobs)
+    print(f"[pack] {name}: {len(jobs)} jobs, {total} nonzeros, written to {out_dir}", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Pack Mweru-SpMV test cases")
+    parser.add_argument("cases", nargs="*", help="case names")
+    parser.add_argument("--out", type=Path, default=Path("build/cases"))
+    parser.add_argument("--list", action="store_true", help="print the case names")
+    parser.add_argument("--tag", action="append", default=[], help="list only cases with this tag")
+    parser.add_argument("--skip-tag", action="append", default=[], help="leave out cases with this tag")
+    parser.add_argument("--build", help="list only cases of this build")
+    args = parser.parse_args()
+
+    cases = load_cases()
+    if args.list:
+        for name, definition in cases.items():
+            tags = set(definition.get("tags", []))
+            if args.tag and not tags.intersection(args.tag):
+                continue
+            if tags.intersection(args.skip_tag):
+                continue
+            if args.build and definition["build"] != args.build:
+                continue
+            print(name)
+        return
+    for name in args.cases:
+        if name not in cases:
+            raise SystemExit(f"unknown case {name}")
+        pack_case(name, cases[name], args.out)
+
+
+if __name__ == "__main__":
+    main()

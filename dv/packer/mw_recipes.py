@@ -1,0 +1,272 @@
+# Matrix recipes for the packer
+
+import numpy as np
+import scipy.sparse as sp
+
+BUILDS = {
+    "large": {"lanes": 16, "tile_entries": 16384},
+    "small": {"lanes": 4, "tile_entries": 4096},
+}
+
+FLOAT_TYPES = {"b64": np.float64, "b32": np.float32}
+
+# Raw bit patterns of the special values
+SPECIAL_BITS = {
+    "b64": {
+        "snan": 0x7FF0000000000123,
+        "qnan_payload": 0xFFF8000000000ABC,
+    },
+    "b32": {
+        "snan": 0x7F800123,
+        "qnan_payload": 0xFFC00ABC,
+    },
+}
+
+
+def round_up(value, step):
+    return (value + step - 1) // step * step
+
+
+def from_bits(bits, prec):
+    if prec == "b64":
+        return np.array([bits], dtype=np.uint64).view(np.float64)[0]
+    return np.array([bits], dtype=np.uint32).view(np.float32)[0]
+
+
+def scalar(value, prec):
+    """Turn a case scalar (number, name or raw hex bits) into the job precision."""
+    dtype = FLOAT_TYPES[prec]
+    if isinstance(value, str):
+        text = value.strip().lower()
+        if text.startswith("0x"):
+            return from_bits(int(text, 16), prec)
+        names = {"nan": np.nan, "inf": np.inf, "+inf": np.inf, "-inf": -np.inf,
+                 "-0": -0.0, "+0": 0.0, "0": 0.0}
+        if text in names:
+            return dtype(names[text])
+        return dtype(float(text))
+    return dtype(value)
+
+
+def draw_values(rng, count, kind, prec):
+    dtype = FLOAT_TYPES[prec]
+    if kind == "integer":
+        magnitude = rng.integers(1, 9, size=count)
+        sign = rng.choice([-1, 1], size=count)
+        return (magnitude * sign).astype(dtype)
+    return rng.uniform(-1.0, 1.0, size=count).astype(dtype)
+
+
+def draw_columns(rng, length, n, low=0, high=None):
+    high = n if high is None else min(high, n)
+    width = high - low
+    length = min(length, width)
+    if length * 4 < width:
+        picked = set()
+        while len(picked) < length:
+            picked.update(rng.integers(low, high, size=length - len(picked)).tolist())
+        return np.sort(np.fromiter(picked, dtype=np.int64))
+    return np.sort(rng.choice(width, size=length, replace=False) + low)
+
+
+def csr_from_rows(rows, m, n, dtype):
+    indptr = np.zeros(m + 1, dtype=np.int64)
+    lengths = [len(columns) for columns, _ in rows]
+    indptr[1:] = np.cumsum(lengths)
+    if indptr[-1]:
+        indices = np.concatenate([columns for columns, _ in rows]).astype(np.int32)
+        data = np.concatenate([values for _, values in rows]).astype(dtype)
+    else:
+        indices = np.zeros(0, dtype=np.int32)
+        data = np.zeros(0, dtype=dtype)
+    return sp.csr_matrix((data, indices, indptr), shape=(m, n))
+
+
+# Row-length recipes
+
+def lengths_random(rng, recipe):
+    low, high = recipe.get("row_nnz", [8, 48])
+    return rng.integers(low, high + 1, size=recipe["m"]).tolist()
+
+
+def lengths_pattern(rng, recipe):
+    lengths = []
+    for group in recipe["groups"]:
+        count, low, high = group
+        lengths.extend(rng.integers(low, high + 1, size=count).tolist())
+    return lengths
+
+
+def build_structured(rng, recipe, prec):
+    n = recipe["n"]
+    if recipe["recipe"] == "random":
+        lengths = lengths_random(rng, recipe)
+    else:
+        lengths = lengths_pattern(rng, recipe)
+    m = len(lengths)
+    tile_local = recipe.get("cols") == "tile_local"
+    width = recipe.get("w", n)
+    tiles = (n + width - 1) // width
+    rows = []
+    for row, length in enumerate(lengths):
+        if tile_local:
+            low = (row % tiles) * width
+            columns = draw_columns(rng, length, n, low, low + width)
+        else:
+            columns = draw_columns(rng, length, n, *recipe.get("col_range", [0, n]))
+        values = draw_values(rng, len(columns), recipe.get("values", "uniform"), prec)
+        rows.append((columns, values))
+    return csr_from_rows(rows, m, n, FLOAT_TYPES[prec])
+
+
+# Throughput matrices
+
+def build_throughput_row(rng, recipe, prec, build):
+    tile_entries = BUILDS[build]["tile_entries"]
+    total = recipe.get("nnz", 200000)
+    lengths = []
+    while sum(lengths) < total:
+        lengths.append(int(rng.integers(8, 49)))
+    lengths[-1] -= sum(lengths) - total
+    if lengths[-1] < 8:
+        tail = lengths.pop()
+        lengths[-1] += tail
+    m = len(lengths)
+    n = min(m, tile_entries)
+    rows = []
+    for length in lengths:
+        columns = draw_columns(rng, length, n)
+        rows.append((columns, draw_values(rng, len(columns), "uniform", prec)))
+    shape = {"h": tile_entries, "w": round_up(n, 32)}
+    return csr_from_rows(rows, m, n, FLOAT_TYPES[prec]), shape
+
+
+def build_throughput_block(rng, recipe, prec, build):
+    tile_entries = BUILDS[build]["tile_entries"]
+    total = recipe.get("nnz", 200000)
+    n = 65536
+    width = tile_entries // 2
+    tiles = n // width
+    wide = total // 4
+    lengths = []
+    while sum(lengths) < total - wide:
+        lengths.append(int(rng.integers(8, 49)))
+    lengths[-1] -= sum(lengths) - (total - wide)
+    if lengths[-1] < 8:
+        tail = lengths.pop()
+        lengths[-1] += tail
+    wide_row = len(lengths) // 2
+    lengths.insert(wide_row, wide)
+    m = len(lengths)
+    rows = []
+    for row, length in enumerate(lengths):
+        if row == wide_row:
+            columns = draw_columns(rng, length, n)
+        else:
+            low = (row % tiles) * width
+            columns = draw_columns(rng, length, n, low, low + width)
+        rows.append((columns, draw_values(rng, len(columns), "uniform", prec)))
+    shape = {"h": tile_entries, "w": width}
+    return csr_from_rows(rows, m, n, FLOAT_TYPES[prec]), shape
+
+
+# Special values
+
+def build_specials(rng, recipe, prec):
+    """Rows that each carry one special value through one step of the summation order.
+
+    Columns 0 to 7 hold special x values and every other column holds an
+    ordinary value, so that a row picks its special operand by column.
+    """
+    dtype = FLOAT_TYPES[prec]
+    info = np.finfo(dtype)
+    big = dtype(info.max) * dtype(0.75)
+    tiny_exp = -1060 if prec == "b64" else -140
+    n = recipe.get("n", 200)
+    x = rng.uniform(0.5, 1.0, size=n).astype(dtype)
+    x_special = [np.nan, np.inf, -np.inf, -0.0, 0.0, 2.0 ** (info.maxexp // 2 + 4),
+                 2.0 ** (tiny_exp // 2), 0.0]
+    x[:8] = np.array(x_special).astype(dtype)
+
+    # Assign the signalling NaN in its own type, because a conversion would quiet it
+    x[7] = from_bits(SPECIAL_BITS[prec]["snan"], prec)
+    x[8] = dtype(1.0)
+    special_columns = {"nan": 0, "inf": 1, "ninf": 2, "nzero": 3, "pzero": 4,
+                       "huge": 5, "tinyish": 6, "snan": 7, "one": 8}
+
+    def ordinary(count, low=-1.0):
+        columns = draw_columns(rng, count, n, 9, n - 1)
+        return columns, rng.uniform(low, 1.0, size=len(columns)).astype(dtype)
+
+    def row_with(specials, filler, low=-1.0):
+        columns, values = ordinary(filler, low)
+        columns = list(columns)
+        values = list(values)
+        for position, (column, value) in enumerate(specials):
+            slot = min(position * 3, len(columns))
+            columns.insert(slot, column)
+            values.insert(slot, dtype(value))
+        return np.array(columns), np.array(values, dtype=dtype)
+
+    one = special_columns["one"]
+    kinds = {
+        "nan_a": lambda: row_with([(one, from_bits(SPECIAL_BITS[prec]["qnan_payload"], prec))], 11),
+        "snan_a": lambda: row_with([(one, from_bits(SPECIAL_BITS[prec]["snan"], prec))], 3),
+        "nan_x": lambda: row_with([(special_columns["nan"], 0.5)], 9),
+        "snan_x": lambda: row_with([(special_columns["snan"], 0.5)], 0),
+        "inf_a": lambda: row_with([(one, np.inf)], 10),
+        "nan_late": lambda: row_with([(n - 1, np.nan)], 20),
+        "ninf_late": lambda: row_with([(n - 1, -np.inf)], 20),
+        "ninf_a": lambda: row_with([(one, -np.inf)], 17),
+        "inf_x": lambda: row_with([(special_columns["inf"], -2.0)], 5),
+        "inf_minus_inf": lambda: row_with([(special_columns["inf"], 1.0),
+                                           (special_columns["ninf"], 1.0)], 12),
+        "zero_times_inf": lambda: row_with([(special_columns["inf"], 0.0)], 6),
+        "nzero_products": lambda: row_with([(special_columns["nzero"], 3.0),
+                                            (special_columns["pzero"], -1.0),
+                                            (one, -0.0)], 0),
+        "mixed_zero_products": lambda: row_with([(special_columns["nzero"], 3.0),
+                                                 (special_columns["pzero"], 1.0)], 0),
+        "subnormal_products": lambda: (
+            np.array([special_columns["tinyish"]] + list(range(9, 9 + 15))),
+            np.concatenate([[dtype(2.0 ** (tiny_exp // 2 + 1))],
+                            (rng.uniform(-1.0, 1.0, 15) * 2.0 ** tiny_exp)]).astype(dtype)),
+        "overflow_product": lambda: row_with([(special_columns["huge"],
+                                               2.0 ** (info.maxexp // 2 + 4))], 4, 0.25),
+        "overflow_slot": lambda: (np.array([one] + list(range(9, 16)) + [16]),
+                                  np.array([big] + [1.0] * 7 + [big], dtype=dtype)),
+        "overflow_tree": lambda: (np.array([one, 9, 10]), np.array([big, big, 1.0], dtype=dtype)),
+        "overflow_negative": lambda: (np.array([one, 9, 10, 11]),
+                                      np.array([-big, -1.0, -big, -big], dtype=dtype)),
+        "overflow_tiles": lambda: (np.array([one, n - 1]),
+                                   np.array([big, big], dtype=dtype)),
+        "overflow_blocks": lambda: (np.array([one] + list(range(9, 24)) + [24]),
+                                    np.array([big] + [0.5] * 15 + [big], dtype=dtype)),
+        "empty": lambda: (np.zeros(0, dtype=np.int64), np.zeros(0, dtype=dtype)),
+        "ordinary": lambda: ordinary(int(rng.integers(1, 20))),
+        "big_sum": lambda: (np.array([one]), np.array([big], dtype=dtype)),
+    }
+    rows = []
+    for kind in recipe["rows"]:
+        columns, values = kinds[kind]()
+        order = np.argsort(columns, kind="stable")
+        rows.append((np.asarray(columns)[order], np.asarray(values, dtype=dtype)[order]))
+    matrix = csr_from_rows(rows, len(rows), n, dtype)
+    return matrix, x
+
+
+def build_matrix(rng, recipe, prec, build):
+    """Return (A, x or None, shape overrides) for one job."""
+    kind = recipe["recipe"]
+    if kind in ("random", "pattern"):
+        return build_structured(rng, recipe, prec), None, {}
+    if kind == "throughput_row":
+        matrix, shape = build_throughput_row(rng, recipe, prec, build)
+        return matrix, None, shape
+    if kind == "throughput_block":
+        matrix, shape = build_throughput_block(rng, recipe, prec, build)
+        return matrix, None, shape
+    if kind == "specials":
+        matrix, x = build_specials(rng, recipe, prec)
+        return matrix, x, {}
+    raise ValueError(f"unknown recipe {kind}")

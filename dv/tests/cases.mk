@@ -1,0 +1,35 @@
+# Test case images
+
+BUILD ?= build
+PYTHON ?= python3
+CXX ?= g++
+
+MW_CASE_DEFS := $(wildcard dv/tests/cases/*.json)
+MW_PACK := dv/packer/mw_pack.py
+MW_PACK_SRC := $(MW_PACK) dv/packer/mw_recipes.py
+MW_CASE_OUT := $(BUILD)/cases
+MW_MODEL := $(BUILD)/model/mw_ref_main
+MW_MODEL_SRC := dv/model/mw_ref_model.h dv/model/mw_ref_model.cpp dv/model/mw_ref_main.cpp
+MW_MODEL_FLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
+
+MW_CASES := $(shell $(PYTHON) $(MW_PACK) --list --skip-tag throughput)
+MW_THROUGHPUT_CASES := $(shell $(PYTHON) $(MW_PACK) --list --tag throughput)
+
+# Pack one case
+$(MW_CASE_OUT)/%.img $(MW_CASE_OUT)/%.json $(MW_CASE_OUT)/%.npz: $(MW_CASE_DEFS) $(MW_PACK_SRC)
+	$(PYTHON) $(MW_PACK) --out $(MW_CASE_OUT) $*
+
+# Build the model driver
+$(MW_MODEL): $(MW_MODEL_SRC)
+	mkdir -p $(@D)
+	$(CXX) $(MW_MODEL_FLAGS) -o $@ dv/model/mw_ref_model.cpp dv/model/mw_ref_main.cpp
+
+# Run the model on one case and check its y
+$(MW_CASE_OUT)/%.model.ok: $(MW_CASE_OUT)/%.img $(MW_MODEL) dv/check/mw_check.py
+	$(PYTHON) dv/check/mw_check.py $(MW_CASE_OUT)/$*.json --run-model $(MW_MODEL)
+	touch $@
+
+.PHONY: cases model-check model-check-throughput
+cases: $(MW_CASES:%=$(MW_CASE_OUT)/%.img)
+model-check: $(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok)
+model-check-throughput: $(MW_THROUGHPUT_CASES:%=$(MW_CASE_OUT)/%.model.ok)
