@@ -1,0 +1,141 @@
+// Structure decoder checker
+
+`include "mw_defs.vh"
+
+module mw_decode_chk #(
+    parameter LANES = 16,
+    parameter TILE_ENTRIES = 16384
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           s_dtile_valid,
+    input logic                           s_dtile_ready,
+    input logic [LANES*`MW_STR_WIN_W-1:0] s_str_count,
+    input logic [LANES*`MW_STR_WIN_W-1:0] m_str_pop,
+    input logic [              LANES-1:0] m_ljob_valid,
+    input logic [              LANES-1:0] m_ljob_ready,
+    input logic [   LANES*`MW_LJOB_W-1:0] m_ljob_data,
+    input logic                           m_rmark_valid,
+    input logic                           m_rmark_ready,
+    input logic [          `MW_ROW_W-1:0] m_rmark_upto,
+    input logic [              LANES-1:0] m_rmark_set,
+    input logic [    LANES*`MW_ROW_W-1:0] m_rmark_row,
+    input logic                           m_rmark_final,
+    input logic                           m_order_valid,
+    input logic                           m_order_ready,
+    input logic [                    3:0] m_order_lane,
+    input logic                           m_err_valid,
+    input logic                           abort,
+    input logic                           idle,
+    input logic                           tile_active_reg
+);
+
+  localparam WIN_W = `MW_STR_WIN_W;
+  localparam JOB_W = `MW_LJOB_W;
+  localparam ROW_W = `MW_ROW_W;
+
+  logic error_seen;
+
+  // Track a reported error until abort
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) error_seen <= 1'b0;
+    else if (m_err_valid) error_seen <= 1'b1;
+  end
+
+  // Nothing is taken in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_dtile_ready && (m_str_pop == '0));
+
+  // Nothing is dealt after an error
+  a_error_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) error_seen |-> (m_str_pop == '0));
+
+  a_error_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_err_valid |=> !m_err_valid);
+
+  a_abort_pops :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> (m_str_pop == '0));
+
+  a_tile_once :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      s_dtile_valid && s_dtile_ready |-> !tile_active_reg);
+
+  // Idle holds nothing
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> (m_ljob_valid == '0) && !m_rmark_valid && !m_order_valid && !tile_active_reg);
+
+  // Row marks and combiner order hold while not taken
+  logic mark_held;
+  logic [ROW_W+LANES+LANES*ROW_W:0] mark_before;
+  logic order_held;
+  logic [3:0] order_before;
+  wire [ROW_W+LANES+LANES*ROW_W:0] mark = {m_rmark_final, m_rmark_row, m_rmark_set, m_rmark_upto};
+
+  always_ff @(posedge clk) begin
+    mark_held    <= rst_n && !abort && m_rmark_valid && !m_rmark_ready;
+    mark_before  <= mark;
+    order_held   <= rst_n && !abort && m_order_valid && !m_order_ready;
+    order_before <= m_order_lane;
+  end
+
+  a_rmark_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      mark_held |-> m_rmark_valid && (mark == mark_before));
+
+  a_order_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      order_held |-> m_order_valid && (m_order_lane == order_before));
+
+  a_order_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_order_valid |-> (32'(m_order_lane) < LANES));
+
+  a_rmark_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rmark_valid && m_rmark_final |-> (m_rmark_set == '0));
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane++) begin : g_lane
+      logic [JOB_W-1:0] job;
+      logic             job_held;
+      logic [JOB_W-1:0] job_before;
+
+      assign job = m_ljob_data[lane*JOB_W+:JOB_W];
+
+      // Remember an offered job that was not taken
+      always_ff @(posedge clk) begin
+        job_held   <= rst_n && !abort && m_ljob_valid[lane] && !m_ljob_ready[lane];
+        job_before <= job;
+      end
+
+      a_pop_visible :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_str_pop[lane*WIN_W+:WIN_W] <= s_str_count[lane*WIN_W+:WIN_W]);
+
+      a_job_stable :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          job_held |-> m_ljob_valid[lane] && (job == job_before));
+
+      a_job_length :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_ljob_valid[lane] && !job[`MW_LJOB_TILE_END] |-> (job[`MW_LJOB_LEN] != '0));
+
+      a_job_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_ljob_valid[lane] && !job[`MW_LJOB_TILE_END] |-> (32'(job[`MW_LJOB_ROW]) < TILE_ENTRIES));
+
+      a_mark_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_rmark_valid && m_rmark_set[lane] |->
+          (m_rmark_row[lane*ROW_W+:ROW_W] < m_rmark_upto));
+    end
+  endgenerate
+
+endmodule
+
+bind mw_decode mw_decode_chk #(
+    .LANES(LANES),
+    .TILE_ENTRIES(TILE_ENTRIES)
+) u_mw_decode_chk (.*);

@@ -1,0 +1,99 @@
+// Multiply lane checker
+
+`include "mw_defs.vh"
+
+module mw_lane_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s_ljob_valid,
+    input logic                      s_ljob_ready,
+    input logic [    `MW_LJOB_W-1:0] s_ljob_data,
+    input logic                      s_val_valid,
+    input logic                      s_val_ready,
+    input logic                      s_idx_valid,
+    input logic                      s_idx_ready,
+    input logic                      m_xreq_valid,
+    input logic                      m_xreq_ready,
+    input logic [   `MW_XADDR_W-1:0] m_xreq_addr,
+    input logic                      s_xrsp_valid,
+    input logic                      s_xrsp_ready,
+    input logic                      m_prod_valid,
+    input logic                      m_prod_ready,
+    input logic [      `MW_FP_W-1:0] m_prod_data,
+    input logic [     `MW_ROW_W-1:0] m_prod_row,
+    input logic                      m_prod_first,
+    input logic                      m_prod_last,
+    input logic                      m_prod_tile_end,
+    input logic                      m_err,
+    input logic                      abort,
+    input logic                      idle,
+    input logic                      out_push,
+    input logic                      out_ready,
+    input logic                      mul_valid,
+    input logic [`MW_FP_MUL_LAT-1:0] delay_valid_reg,
+    input logic [`MW_FP_MUL_LAT-1:0] delay_end_reg
+);
+
+  localparam LAST = `MW_FP_MUL_LAT - 1;
+
+  logic error_seen;
+  logic xreq_held;
+  logic [`MW_XADDR_W-1:0] xreq_before;
+  logic prod_held;
+  logic [`MW_FP_W+`MW_ROW_W+2:0] prod_before;
+  wire [`MW_FP_W+`MW_ROW_W+2:0] prod = {
+    m_prod_tile_end, m_prod_last, m_prod_first, m_prod_row, m_prod_data
+  };
+
+  // Track offers that were not taken, and a column fault until abort
+  always_ff @(posedge clk) begin
+    xreq_held   <= rst_n && !abort && m_xreq_valid && !m_xreq_ready;
+    xreq_before <= m_xreq_addr;
+    prod_held   <= rst_n && !abort && m_prod_valid && !m_prod_ready;
+    prod_before <= prod;
+    if (!rst_n || abort) error_seen <= 1'b0;
+    else if (m_err) error_seen <= 1'b1;
+  end
+
+  // Nothing is taken in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !s_ljob_ready && !s_val_ready && !s_idx_ready && !s_xrsp_ready);
+
+  a_xreq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      xreq_held |-> m_xreq_valid && (m_xreq_addr == xreq_before));
+
+  a_prod_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      prod_held |-> m_prod_valid && (prod == prod_before));
+
+  // Values and indices are taken in pairs
+  a_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_val_ready == s_idx_ready) && (!s_val_ready || (s_val_valid && s_idx_valid)));
+
+  a_job_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ljob_valid && !s_ljob_data[`MW_LJOB_TILE_END] |-> (s_ljob_data[`MW_LJOB_LEN] != '0));
+
+  a_err_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_err |=> !m_err);
+
+  a_err_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) error_seen |-> !m_xreq_valid);
+
+  // Multiplier results line up with their tags
+  a_mul_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      mul_valid == (delay_valid_reg[LAST] && !delay_end_reg[LAST]));
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !m_prod_valid && !m_xreq_valid);
+
+endmodule
+
+bind mw_lane mw_lane_chk u_mw_lane_chk (.*);

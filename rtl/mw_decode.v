@@ -1,0 +1,607 @@
+// Structure decoder
+
+`include "mw_defs.vh"
+
+module mw_decode #(
+    parameter LANES = 16,
+    // Bounds the row counts in the bound checker only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter TILE_ENTRIES = 16384
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   s_dtile_valid,
+    output wire                                   s_dtile_ready,
+    input  wire [            LANES*`MW_CNT_W-1:0] s_dtile_nnz,
+    input  wire [            LANES*`MW_CNT_W-1:0] s_dtile_str,
+    input  wire [                  `MW_ROW_W-1:0] s_dtile_rows,
+    input  wire [                  `MW_LEN_W-1:0] s_dtile_width,
+    input  wire [                `MW_XADDR_W-1:0] s_dtile_xbase,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                                   s_dtile_first_col,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                                   s_dtile_last_col,
+    input  wire [        LANES*`MW_STR_WIN_W-1:0] s_str_count,
+    input  wire [LANES*`MW_STR_W*`MW_STR_WIN-1:0] s_str_data,
+    output wire [        LANES*`MW_STR_WIN_W-1:0] m_str_pop,
+    output wire [                      LANES-1:0] m_ljob_valid,
+    input  wire [                      LANES-1:0] m_ljob_ready,
+    output wire [           LANES*`MW_LJOB_W-1:0] m_ljob_data,
+    output wire                                   m_rmark_valid,
+    input  wire                                   m_rmark_ready,
+    output wire [                  `MW_ROW_W-1:0] m_rmark_upto,
+    output wire [                      LANES-1:0] m_rmark_set,
+    output wire [            LANES*`MW_ROW_W-1:0] m_rmark_row,
+    output wire                                   m_rmark_final,
+    output wire                                   m_order_valid,
+    input  wire                                   m_order_ready,
+    output wire [                            3:0] m_order_lane,
+    output wire                                   m_err_valid,
+    output wire [                            3:0] m_err_lane,
+    input  wire                                   job_fmt,
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                                   abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire                                   idle
+);
+
+  localparam WIN_W = `MW_STR_WIN_W;
+  localparam WINDOW_W = `MW_STR_W * `MW_STR_WIN;
+  localparam LEN_W = `MW_LEN_W;
+  localparam ROW_W = `MW_ROW_W;
+  localparam CNT_W = `MW_CNT_W;
+  localparam XADDR_W = `MW_XADDR_W;
+  localparam JOB_W = `MW_LJOB_W;
+  localparam LANE_W = 4;
+  localparam SUM_W = ROW_W + 6;
+
+  // Per-lane scan payload fields
+  localparam PL_BEFORE = 0;
+  localparam PL_TOTAL = SUM_W;
+  localparam PL_LEN = 2 * SUM_W;
+  localparam PL_NONZERO = PL_LEN + LEN_W;
+  localparam PL_CONT = PL_NONZERO + 1;
+  localparam PL_LEAVE = PL_CONT + 1;
+  localparam PL_ERROR = PL_LEAVE + 1;
+  localparam PL_HAS = PL_ERROR + 1;
+  localparam PL_FULL = PL_HAS + 1;
+  localparam PL_W = PL_FULL + 1;
+  localparam PAYLOAD_W = LANES * PL_W + 1;
+
+  // Tile registers
+  reg tile_active_reg;
+  reg [LANES-1:0] lane_active_reg;
+  reg [LANES*LEN_W-1:0] count_reg;
+  reg [LANES*CNT_W-1:0] str_left_reg;
+  reg [LANES*CNT_W-1:0] nnz_left_reg;
+  reg [ROW_W-1:0] rows_reg;
+  reg [LEN_W-1:0] width_reg;
+  reg [XADDR_W-1:0] xbase_reg;
+  reg last_col_reg;
+  reg err_reg;
+  reg err_valid_reg;
+  reg [LANE_W-1:0] err_lane_reg;
+
+  // Replay record
+  reg rec_valid_reg;
+  reg [LANES*WINDOW_W-1:0] rec_entries_reg;
+  reg [LANES*WIN_W-1:0] rec_popped_reg;
+  reg [LANES-1:0] rec_nonzero_reg;
+  reg [LANES-1:0] rec_leave_reg;
+  reg [LANES-1:0] rec_last_reg;
+  reg rec_tile_end_reg;
+
+  // Row placement stage
+  reg place_valid_reg;
+  reg [LANES*SUM_W-1:0] place_first_reg;
+  reg [LANES*SUM_W-1:0] place_end_reg;
+  reg [SUM_W-1:0] place_total_reg;
+  reg [LANES*LEN_W-1:0] place_len_reg;
+  reg [LANES-1:0] place_nonzero_reg;
+  reg [LANES-1:0] place_cont_reg;
+  reg [LANES-1:0] place_leave_reg;
+  reg [LANES-1:0] place_error_reg;
+  reg place_tile_end_reg;
+  reg carry_full_reg;
+  reg [SUM_W-1:0] row_base_reg;
+  reg [LANES*ROW_W-1:0] last_row_reg;
+  reg [LANES-1:0] last_row_valid_reg;
+
+  // Output items
+  reg [LANES-1:0] item_valid_reg;
+  reg [LANES*JOB_W-1:0] item_data_reg;
+  reg [LANES-1:0] item_known_reg;
+  reg mark_valid_reg;
+  reg [ROW_W-1:0] mark_upto_reg;
+  reg [LANES-1:0] mark_set_reg;
+  reg [LANES*ROW_W-1:0] mark_row_reg;
+  reg mark_final_reg;
+  reg order_valid_reg;
+  reg [LANES-1:0] order_mask_reg;
+
+  wire stall;
+  wire out_busy;
+  wire scan_busy;
+  wire advance = rst_n && !abort && !err_reg && !stall;
+  wire front_run = advance && tile_active_reg;
+  wire tile_take = s_dtile_valid && s_dtile_ready && !abort;
+
+  // Replay front
+  wire [LANES-1:0] found;
+  wire [LANES-1:0] leave;
+  wire [LANES*WIN_W-1:0] pop_done;
+  wire [LANES*WIN_W-1:0] pop_zero;
+  wire [LANES*LEN_W-1:0] load_len;
+  wire [LANES-1:0] serve;
+  wire [LANES-1:0] incomplete;
+  wire [LANES-1:0] go;
+  wire [LANES-1:0] done;
+  wire [LANES-1:0] last_entry;
+  wire [LANES*WIN_W-1:0] pop;
+  reg [LANES-1:0] blocked;
+  wire step_done = (incomplete == {LANES{1'b0}});
+  wire [LANES-1:0] active_next = lane_active_reg & ~(done & leave);
+  wire rec_valid_next = front_run && ((done != {LANES{1'b0}}) || (pop != {(LANES * WIN_W) {1'b0}}));
+  wire tile_end_next = front_run && (active_next == {LANES{1'b0}});
+
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_front
+      wire [LEN_W-1:0] count = count_reg[lane*LEN_W+:LEN_W];
+      wire [CNT_W-1:0] left = str_left_reg[lane*CNT_W+:CNT_W];
+      wire [WIN_W-1:0] done_pop = pop_done[lane*WIN_W+:WIN_W];
+
+      mw_decode_window u_window (
+          .window  (s_str_data[lane*WINDOW_W+:WINDOW_W]),
+          .visible (s_str_count[lane*WIN_W+:WIN_W]),
+          .left    (left),
+          .found   (found[lane]),
+          .leave   (leave[lane]),
+          .pop_done(pop_done[lane*WIN_W+:WIN_W]),
+          .pop_zero(pop_zero[lane*WIN_W+:WIN_W]),
+          .load_len(load_len[lane*LEN_W+:LEN_W])
+      );
+
+      assign serve[lane] = lane_active_reg[lane] && (count == {LEN_W{1'b0}});
+      assign incomplete[lane] = serve[lane] && !found[lane] && !leave[lane];
+      assign go[lane] = front_run && serve[lane] && !blocked[lane];
+      assign done[lane] = go[lane] && (found[lane] || leave[lane]);
+      assign last_entry[lane] = (left == {{(CNT_W - WIN_W) {1'b0}}, done_pop});
+      assign pop[lane*WIN_W+:WIN_W] = done[lane] ? done_pop :
+          (go[lane] ? pop_zero[lane*WIN_W+:WIN_W] : {WIN_W{1'b0}});
+      assign m_str_pop[lane*WIN_W+:WIN_W] = pop[lane*WIN_W+:WIN_W];
+
+      // Step the lane count. A served lane loads LENGTH less one because time moves on in
+      // the same cycle, and the full LENGTH when the step halts for a lane above it.
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          count_reg[lane*LEN_W+:LEN_W] <= {LEN_W{1'b0}};
+        end else if (tile_take) begin
+          count_reg[lane*LEN_W+:LEN_W] <= {LEN_W{1'b0}};
+        end else if (front_run) begin
+          if (done[lane] && found[lane]) begin
+            count_reg[lane*LEN_W+:LEN_W] <= step_done ?
+                load_len[lane*LEN_W+:LEN_W] - 1'b1 : load_len[lane*LEN_W+:LEN_W];
+          end else if (lane_active_reg[lane] && !serve[lane] && step_done) begin
+            count_reg[lane*LEN_W+:LEN_W] <= count - 1'b1;
+          end
+        end
+      end
+
+      // Count down the structure entries
+      always @(posedge clk) begin
+        if (tile_take) begin
+          str_left_reg[lane*CNT_W+:CNT_W] <= s_dtile_str[lane*CNT_W+:CNT_W];
+        end else if (front_run && go[lane]) begin
+          str_left_reg[lane*CNT_W+:CNT_W] <= left -
+              {{(CNT_W - WIN_W) {1'b0}}, pop[lane*WIN_W+:WIN_W]};
+        end
+      end
+    end
+  endgenerate
+
+  // Hold back every lane above the first one still waiting
+  integer index;
+  always @(*) begin
+    blocked[0] = 1'b0;
+    for (index = 1; index < LANES; index = index + 1) begin
+      blocked[index] = blocked[index-1] || incomplete[index-1];
+    end
+  end
+
+  // Tile control
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      tile_active_reg <= 1'b0;
+      lane_active_reg <= {LANES{1'b0}};
+    end else if (tile_take) begin
+      tile_active_reg <= 1'b1;
+      lane_active_reg <= {LANES{1'b1}};
+    end else if (front_run) begin
+      tile_active_reg <= !tile_end_next;
+      lane_active_reg <= active_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tile_take) begin
+      rows_reg <= s_dtile_rows;
+      width_reg <= s_dtile_width;
+      xbase_reg <= s_dtile_xbase;
+      last_col_reg <= s_dtile_last_col;
+    end
+  end
+
+  assign s_dtile_ready = rst_n && (abort || (!tile_active_reg && !err_reg && !rec_valid_reg &&
+      !scan_busy && !place_valid_reg));
+
+  // Capture the replay record
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      rec_valid_reg <= 1'b0;
+    end else if (advance) begin
+      rec_valid_reg <= rec_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_valid_next) begin
+      rec_entries_reg <= s_str_data;
+      rec_popped_reg <= pop;
+      rec_nonzero_reg <= done & found;
+      rec_leave_reg <= done & leave;
+      rec_last_reg <= done & found & last_entry;
+      rec_tile_end_reg <= tile_end_next;
+    end
+  end
+
+  // Entry checks and lane row counts
+  wire [LANES*SUM_W-1:0] rows_before;
+  wire [LANES*SUM_W-1:0] rows_total;
+  wire [      LANES-1:0] has_entry;
+  wire [      LANES-1:0] last_full;
+  wire [LANES*LEN_W-1:0] entry_len;
+  wire [      LANES-1:0] entry_cont;
+  wire [      LANES-1:0] entry_error;
+  wire [LANES*CNT_W-1:0] nnz_left_next;
+  wire [LANES*SUM_W-1:0] scan_sum_in;
+  wire [      LANES-1:0] scan_has_in;
+  wire [      LANES-1:0] scan_full_in;
+  wire [  PAYLOAD_W-1:0] scan_payload_in;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_entry
+      mw_decode_entry #(
+          .SUM_W(SUM_W)
+      ) u_entry (
+          .entries      (rec_entries_reg[lane*WINDOW_W+:WINDOW_W]),
+          .popped       (rec_popped_reg[lane*WIN_W+:WIN_W]),
+          .nonzero      (rec_nonzero_reg[lane]),
+          .leave        (rec_leave_reg[lane]),
+          .last         (rec_last_reg[lane]),
+          .fmt          (job_fmt),
+          .width        (width_reg),
+          .nnz_left     (nnz_left_reg[lane*CNT_W+:CNT_W]),
+          .rows_before  (rows_before[lane*SUM_W+:SUM_W]),
+          .rows_total   (rows_total[lane*SUM_W+:SUM_W]),
+          .has_entry    (has_entry[lane]),
+          .last_full    (last_full[lane]),
+          .length       (entry_len[lane*LEN_W+:LEN_W]),
+          .cont         (entry_cont[lane]),
+          .error        (entry_error[lane]),
+          .nnz_left_next(nnz_left_next[lane*CNT_W+:CNT_W])
+      );
+
+      // Shift by one lane so that the scan gives what lies below each lane
+      if (lane == 0) begin : g_bottom
+        assign scan_sum_in[SUM_W-1:0] = {SUM_W{1'b0}};
+        assign scan_has_in[0] = 1'b0;
+        assign scan_full_in[0] = 1'b0;
+      end else begin : g_above
+        assign scan_sum_in[lane*SUM_W+:SUM_W] = rows_total[(lane-1)*SUM_W+:SUM_W];
+        assign scan_has_in[lane] = has_entry[lane-1];
+        assign scan_full_in[lane] = last_full[lane-1];
+      end
+
+      assign scan_payload_in[lane*PL_W+PL_BEFORE+:SUM_W] = rows_before[lane*SUM_W+:SUM_W];
+      assign scan_payload_in[lane*PL_W+PL_TOTAL+:SUM_W] = rows_total[lane*SUM_W+:SUM_W];
+      assign scan_payload_in[lane*PL_W+PL_LEN+:LEN_W] = entry_len[lane*LEN_W+:LEN_W];
+      assign scan_payload_in[lane*PL_W+PL_NONZERO] = rec_nonzero_reg[lane];
+      assign scan_payload_in[lane*PL_W+PL_CONT] = entry_cont[lane];
+      assign scan_payload_in[lane*PL_W+PL_LEAVE] = rec_leave_reg[lane];
+      assign scan_payload_in[lane*PL_W+PL_ERROR] = entry_error[lane];
+      assign scan_payload_in[lane*PL_W+PL_HAS] = has_entry[lane];
+      assign scan_payload_in[lane*PL_W+PL_FULL] = last_full[lane];
+
+      // Track the lane nonzero count
+      always @(posedge clk) begin
+        if (tile_take) begin
+          nnz_left_reg[lane*CNT_W+:CNT_W] <= s_dtile_nnz[lane*CNT_W+:CNT_W];
+        end else if (advance && rec_valid_reg) begin
+          nnz_left_reg[lane*CNT_W+:CNT_W] <= nnz_left_next[lane*CNT_W+:CNT_W];
+        end
+      end
+    end
+  endgenerate
+
+  assign scan_payload_in[PAYLOAD_W-1] = rec_tile_end_reg;
+
+  // Lane-order prefix of the rows started
+  wire                   scan_valid;
+  wire [LANES*SUM_W-1:0] scan_sum;
+  wire [      LANES-1:0] scan_has;
+  wire [      LANES-1:0] scan_full;
+  wire [  PAYLOAD_W-1:0] scan_payload;
+
+  mw_decode_scan #(
+      .LANES    (LANES),
+      .SUM_W    (SUM_W),
+      .PAYLOAD_W(PAYLOAD_W)
+  ) u_scan (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (advance),
+      .flush    (abort),
+      .s_valid  (rec_valid_reg),
+      .s_sum    (scan_sum_in),
+      .s_has    (scan_has_in),
+      .s_full   (scan_full_in),
+      .s_payload(scan_payload_in),
+      .m_valid  (scan_valid),
+      .m_sum    (scan_sum),
+      .m_has    (scan_has),
+      .m_full   (scan_full),
+      .m_payload(scan_payload),
+      .busy     (scan_busy)
+  );
+
+  // Place each lane's entries relative to the record
+  wire [LANES*SUM_W-1:0] first_next;
+  wire [LANES*SUM_W-1:0] end_next;
+  wire [      LANES-1:0] error_next;
+  wire [      LANES-1:0] previous_full;
+  wire [      LANES-1:0] lane_has;
+  wire [      LANES-1:0] lane_full;
+  wire                   scan_tile_end = scan_payload[PAYLOAD_W-1];
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_place
+      wire [SUM_W-1:0] below = scan_sum[lane*SUM_W+:SUM_W];
+      wire [SUM_W-1:0] lead_rows = scan_payload[lane*PL_W+PL_BEFORE+:SUM_W];
+      wire [SUM_W-1:0] total = scan_payload[lane*PL_W+PL_TOTAL+:SUM_W];
+      wire             nonzero = scan_payload[lane*PL_W+PL_NONZERO];
+      wire             cont = scan_payload[lane*PL_W+PL_CONT];
+
+      assign previous_full[lane] = scan_has[lane] ? scan_full[lane] : carry_full_reg;
+      assign lane_has[lane] = scan_payload[lane*PL_W+PL_HAS];
+      assign lane_full[lane] = scan_payload[lane*PL_W+PL_FULL];
+
+      // A continuation belongs to the row started last, one below the count
+      assign first_next[lane*SUM_W+:SUM_W] = below + lead_rows -
+          {{(SUM_W - 1) {1'b0}}, nonzero && cont};
+      assign end_next[lane*SUM_W+:SUM_W] = below + total;
+      assign error_next[lane] = scan_payload[lane*PL_W+PL_ERROR] ||
+          (nonzero && cont && !previous_full[lane]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      place_valid_reg <= 1'b0;
+      carry_full_reg  <= 1'b0;
+    end else if (advance) begin
+      place_valid_reg <= scan_valid;
+      if (scan_valid) begin
+        carry_full_reg <= !scan_tile_end && (lane_has[LANES-1] ? lane_full[LANES-1] :
+            previous_full[LANES-1]);
+      end
+    end
+  end
+
+  integer field;
+  always @(posedge clk) begin
+    if (advance && scan_valid) begin
+      place_first_reg <= first_next;
+      place_end_reg <= end_next;
+      place_total_reg <= end_next[(LANES-1)*SUM_W+:SUM_W];
+      place_error_reg <= error_next;
+      place_tile_end_reg <= scan_tile_end;
+      for (field = 0; field < LANES; field = field + 1) begin
+        place_len_reg[field*LEN_W+:LEN_W] <= scan_payload[field*PL_W+PL_LEN+:LEN_W];
+        place_nonzero_reg[field] <= scan_payload[field*PL_W+PL_NONZERO];
+        place_cont_reg[field] <= scan_payload[field*PL_W+PL_CONT];
+        place_leave_reg[field] <= scan_payload[field*PL_W+PL_LEAVE];
+      end
+    end
+  end
+
+  // Rows, checks and lane items
+  wire [SUM_W-1:0] rows_wide = {{(SUM_W - ROW_W) {1'b0}}, rows_reg};
+  wire [SUM_W-1:0] rows_after = row_base_reg + place_total_reg;
+  wire [LANES*SUM_W-1:0] entry_row;
+  wire [LANES-1:0] lane_error;
+  wire [LANES-1:0] seg_first;
+  wire [LANES-1:0] item_next;
+  wire [LANES*JOB_W-1:0] item_data_next;
+  wire [LANES-1:0] item_known_next;
+  wire [LANES-1:0] row_start = place_nonzero_reg & ~place_cont_reg;
+  wire rows_short = place_tile_end_reg && (rows_after != rows_wide);
+  wire error_any = place_valid_reg && ((lane_error != {LANES{1'b0}}) || rows_short);
+  wire place_take = advance && place_valid_reg && !error_any;
+  wire mark_next = last_col_reg && (place_tile_end_reg || (rows_after != row_base_reg));
+  wire [LANES-1:0] order_mask_next = place_nonzero_reg & seg_first;
+  wire order_next = (job_fmt == `MW_FMT_BLOCK) && (order_mask_next != {LANES{1'b0}});
+  reg [LANE_W-1:0] error_lane;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_item
+      wire [SUM_W-1:0] row = row_base_reg + place_first_reg[lane*SUM_W+:SUM_W];
+      wire [SUM_W-1:0] lane_end = row_base_reg + place_end_reg[lane*SUM_W+:SUM_W];
+      wire [LEN_W-1:0] length = place_len_reg[lane*LEN_W+:LEN_W];
+      wire             nonzero = place_nonzero_reg[lane];
+      wire             full = (length == `MW_BLOCK_LEN);
+      reg  [JOB_W-1:0] job;
+
+      assign entry_row[lane*SUM_W+:SUM_W] = row;
+      assign lane_error[lane] = place_error_reg[lane] || (lane_end > rows_wide);
+      assign seg_first[lane] = !(place_cont_reg[lane] && last_row_valid_reg[lane] &&
+          (last_row_reg[lane*ROW_W+:ROW_W] == row[ROW_W-1:0]));
+      assign item_next[lane] = nonzero || place_leave_reg[lane];
+
+      // Leave seg_last open on a full block
+      assign item_known_next[lane] = !nonzero || (job_fmt == `MW_FMT_ROW) || !full;
+
+      always @(*) begin
+        job = {JOB_W{1'b0}};
+        job[`MW_LJOB_TILE_END] = !nonzero;
+        if (nonzero) begin
+          job[`MW_LJOB_SEG_FIRST] = seg_first[lane];
+          job[`MW_LJOB_SEG_LAST] = item_known_next[lane];
+          job[`MW_LJOB_ROW] = row[ROW_W-1:0];
+          job[`MW_LJOB_LEN] = length;
+          job[`MW_LJOB_WIDTH] = width_reg;
+          job[`MW_LJOB_XBASE] = xbase_reg;
+        end
+      end
+
+      assign item_data_next[lane*JOB_W+:JOB_W] = job;
+
+      // Remember the lane's last row in the tile
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          last_row_valid_reg[lane] <= 1'b0;
+        end else if (place_take) begin
+          if (place_tile_end_reg) begin
+            last_row_valid_reg[lane] <= 1'b0;
+          end else if (nonzero) begin
+            last_row_valid_reg[lane] <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (place_take && nonzero) begin
+          last_row_reg[lane*ROW_W+:ROW_W] <= row[ROW_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // Report the lowest lane in error. A row count that falls short at tile end belongs to no
+  // lane and reports lane 0.
+  always @(*) begin
+    error_lane = {LANE_W{1'b0}};
+    for (index = LANES - 1; index >= 0; index = index - 1) begin
+      if (lane_error[index]) error_lane = index[LANE_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      row_base_reg <= {SUM_W{1'b0}};
+    end else if (place_take) begin
+      row_base_reg <= place_tile_end_reg ? {SUM_W{1'b0}} : rows_after;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      err_reg <= 1'b0;
+      err_valid_reg <= 1'b0;
+      err_lane_reg <= {LANE_W{1'b0}};
+    end else begin
+      err_valid_reg <= 1'b0;
+      if (advance && error_any) begin
+        err_reg <= 1'b1;
+        err_valid_reg <= 1'b1;
+        err_lane_reg <= error_lane;
+      end
+    end
+  end
+
+  assign m_err_valid = err_valid_reg;
+  assign m_err_lane  = err_lane_reg;
+
+  // Load the output items
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      item_valid_reg  <= {LANES{1'b0}};
+      mark_valid_reg  <= 1'b0;
+      order_valid_reg <= 1'b0;
+    end else if (advance) begin
+      item_valid_reg  <= place_take ? item_next : {LANES{1'b0}};
+      mark_valid_reg  <= place_take && mark_next;
+      order_valid_reg <= place_take && order_next;
+    end
+  end
+
+  integer item;
+  always @(posedge clk) begin
+    if (place_take) begin
+      for (item = 0; item < LANES; item = item + 1) begin
+        if (item_next[item]) begin
+          item_data_reg[item*JOB_W+:JOB_W] <= item_data_next[item*JOB_W+:JOB_W];
+          item_known_reg[item] <= item_known_next[item];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (place_take && mark_next) begin
+      mark_upto_reg  <= place_tile_end_reg ? rows_reg : rows_after[ROW_W-1:0];
+      mark_set_reg   <= row_start;
+      mark_final_reg <= place_tile_end_reg;
+      for (item = 0; item < LANES; item = item + 1) begin
+        mark_row_reg[item*ROW_W+:ROW_W] <= entry_row[item*SUM_W+:ROW_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (place_take && order_next) begin
+      order_mask_reg <= order_mask_next;
+    end
+  end
+
+  // Output queues
+  mw_decode_out #(
+      .LANES(LANES)
+  ) u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .advance      (advance),
+      .freeze       (err_reg),
+      .stall        (stall),
+      .busy         (out_busy),
+      .item_valid   (item_valid_reg),
+      .item_data    (item_data_reg),
+      .item_known   (item_known_reg),
+      .mark_valid   (mark_valid_reg),
+      .mark_upto    (mark_upto_reg),
+      .mark_set     (mark_set_reg),
+      .mark_row     (mark_row_reg),
+      .mark_final   (mark_final_reg),
+      .order_valid  (order_valid_reg),
+      .order_mask   (order_mask_reg),
+      .m_ljob_valid (m_ljob_valid),
+      .m_ljob_ready (m_ljob_ready),
+      .m_ljob_data  (m_ljob_data),
+      .m_rmark_valid(m_rmark_valid),
+      .m_rmark_ready(m_rmark_ready),
+      .m_rmark_upto (m_rmark_upto),
+      .m_rmark_set  (m_rmark_set),
+      .m_rmark_row  (m_rmark_row),
+      .m_rmark_final(m_rmark_final),
+      .m_order_valid(m_order_valid),
+      .m_order_ready(m_order_ready),
+      .m_order_lane (m_order_lane)
+  );
+
+  assign idle = !tile_active_reg && !rec_valid_reg && !scan_busy && !place_valid_reg &&
+      (item_valid_reg == {LANES{1'b0}}) && !mark_valid_reg && !order_valid_reg && !out_busy;
+
+endmodule
