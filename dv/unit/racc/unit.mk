@@ -1,0 +1,24 @@
+# Row accumulator unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+RACC_UNIT_DIR := dv/unit/racc
+RACC_PARAMS ?=
+RACC_SEEDS := $(shell cat dv/tests/cases/racc_seeds.txt)
+RACC_RTL := rtl/mw_racc.v rtl/mw_fp_add.v rtl/mw_fp_unpack.v rtl/mw_fp_round.v \
+	rtl/mw_fp_lzc.v rtl/mw_fp_csa.v
+RACC_CHK := dv/chk/mw_racc_chk.sv dv/chk/mw_fp_add_chk.sv
+
+.PHONY: test-racc
+
+test-racc:
+	@echo "test-racc: building"
+	@mkdir -p $(BUILD)/test-racc
+	@$(VERILATOR) -Wall -Wno-fatal --cc --exe --build -j 2 --assert -Irtl -Idv/chk \
+		$(RACC_PARAMS) --top-module mw_racc -Mdir $(BUILD)/test-racc/obj -CFLAGS "-O1 -ffp-contract=off" \
+		$(RACC_RTL) $(RACC_CHK) $(RACC_UNIT_DIR)/tb_racc.cpp -o Vtb \
+		> $(BUILD)/test-racc/build.log 2>&1 \
+		|| (cat $(BUILD)/test-racc/build.log; echo "test-racc: FAIL (build)"; exit 1)
+	@set -e; for seed in $(RACC_SEEDS); do $(BUILD)/test-racc/obj/Vtb $$seed; done
+	@echo "test-racc: PASS"
