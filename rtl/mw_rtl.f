@@ -28,6 +28,7 @@ rtl/mw_ram_sp.v
 rtl/mw_rd_mgr.v
 rtl/mw_seq.v
 rtl/mw_seq_tbl.v
+rtl/mw_seq_tiles.v
 rtl/mw_seq_walk.v
 rtl/mw_sync.v
 rtl/mw_wr_mgr.v
@@ -36,5 +37,6 @@ rtl/mw_xbuf_bank.v
 rtl/mw_xbuf_lane.v
 rtl/mw_xbuf_replica.v
 rtl/mw_ybuf.v
+rtl/mw_ybuf_flags.v
 rtl/mw_ybuf_wb.v
 rtl/mw_spmv_top.v

@@ -1,0 +1,161 @@
+// Mweru-SpMV command processor checker
+
+`include "mw_defs.vh"
+
+module mw_cmd_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_apb_pready,
+    input logic         qaccept_n,
+    input logic         m_dsc_req_valid,
+    input logic         m_dsc_req_ready,
+    input logic [ 47:0] m_dsc_req_addr,
+    input logic         s_dsc_rsp_ready,
+    input logic         m_job_valid,
+    input logic         m_job_ready,
+    input logic [ 31:0] m_job_tag,
+    input logic [  1:0] m_job_id,
+    input logic         s_end_valid,
+    input logic         s_end_ready,
+    input logic [  1:0] s_end_id,
+    input logic [  1:0] job_id_reg,
+    input logic         m_rec_valid,
+    input logic         m_rec_ready,
+    input logic [ 47:0] m_rec_addr,
+    input logic [255:0] m_rec_data,
+    input logic         rec_wait_reg,
+    input logic         s_rec_bvalid,
+    input logic         dp_active_reg,
+    input logic [  1:0] jobs_open_reg,
+    input logic [  2:0] rq_count_reg,
+    input logic         hold_fence,
+    input logic         fetch_allowed,
+    input logic         cring_room_reg,
+    input logic         halted_reg,
+    input logic         fatal_reg,
+    input logic         head_ready,
+    input logic         ctrl_enable,
+    input logic [ 15:0] dring_prod,
+    input logic [ 15:0] dring_cons
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Check that nothing is accepted or offered in reset
+  a_reset_quiet :
+  assert property (!rst_n |-> !s_apb_pready && !m_dsc_req_valid && !s_dsc_rsp_ready &&
+      !m_job_valid && !s_end_ready && !m_rec_valid)
+  else $error("mw_cmd_chk %m: port active in reset");
+
+  default disable iff (!rst_n);
+
+  // Check handshakes
+  a_dsc_req_stable :
+  assert property (m_dsc_req_valid && !m_dsc_req_ready |=> m_dsc_req_valid && $stable(
+      m_dsc_req_addr
+  ))
+  else $error("mw_cmd_chk %m: descriptor request changed before ready");
+  a_job_stable :
+  assert property (m_job_valid && !m_job_ready |=> m_job_valid && $stable(
+      m_job_tag
+  ) && $stable(
+      m_job_id
+  ))
+  else $error("mw_cmd_chk %m: job changed before ready");
+  a_rec_stable :
+  assert property (m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
+      m_rec_addr
+  ) && $stable(
+      m_rec_data
+  ))
+  else $error("mw_cmd_chk %m: record changed before ready");
+
+  // Check Q-channel rules
+  a_pready_low_accepted :
+  assert property (!qaccept_n |-> !s_apb_pready)
+  else $error("mw_cmd_chk %m: APB completes while accepted");
+  a_no_request_accepted :
+  assert property (!qaccept_n |-> !m_dsc_req_valid && !m_job_valid && !m_rec_valid)
+  else $error("mw_cmd_chk %m: request issued while accepted");
+
+  // Check job bookkeeping
+  a_end_with_job :
+  assert property (s_end_valid |-> dp_active_reg)
+  else $error("mw_cmd_chk %m: job end without a job in the datapath");
+  a_end_id :
+  assert property (s_end_valid |-> s_end_id == job_id_reg - 2'd1)
+  else $error("mw_cmd_chk %m: job end for job %0d, expected the last one started", s_end_id);
+  a_jobs_open_bound :
+  assert property (jobs_open_reg <= 2'd2)
+  else $error("mw_cmd_chk %m: more than two jobs without a record");
+  a_queue_bound :
+  assert property (rq_count_reg <= 3'd4)
+  else $error("mw_cmd_chk %m: record queue overflow");
+  a_fence :
+  assert property (m_job_valid && m_job_ready && hold_fence |-> rq_count_reg == 3'd0)
+  else $error("mw_cmd_chk %m: FENCE job started with records pending");
+  a_one_in_datapath :
+  assert property (m_job_valid |-> !dp_active_reg)
+  else $error("mw_cmd_chk %m: job offered while one is in the datapath");
+
+  // Check ring rules
+  a_fetch_rules :
+  assert property (fetch_allowed |-> cring_room_reg && !halted_reg && !fatal_reg && ctrl_enable &&
+      dring_prod != dring_cons)
+  else $error("mw_cmd_chk %m: fetch started against the ring rules");
+  a_no_record_fatal :
+  assert property (fatal_reg |-> !head_ready)
+  else $error("mw_cmd_chk %m: record issued after a fatal stop");
+  a_one_record_write :
+  assert property (m_rec_valid |-> !rec_wait_reg)
+  else $error("mw_cmd_chk %m: second record write before the response");
+  a_b_expected :
+  assert property (s_rec_bvalid |-> rec_wait_reg)
+  else $error("mw_cmd_chk %m: record response without a record write");
+
+  c_fence_job :
+  cover property (m_job_valid && m_job_ready && hold_fence);
+  c_halt :
+  cover property ($rose(halted_reg));
+  c_two_open :
+  cover property (jobs_open_reg == 2'd2);
+
+endmodule
+
+bind mw_cmd mw_cmd_chk u_mw_cmd_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_apb_pready   (s_apb_pready),
+    .qaccept_n      (qaccept_n),
+    .m_dsc_req_valid(m_dsc_req_valid),
+    .m_dsc_req_ready(m_dsc_req_ready),
+    .m_dsc_req_addr (m_dsc_req_addr),
+    .s_dsc_rsp_ready(s_dsc_rsp_ready),
+    .m_job_valid    (m_job_valid),
+    .m_job_ready    (m_job_ready),
+    .m_job_tag      (m_job_tag),
+    .m_job_id       (m_job_id),
+    .s_end_valid    (s_end_valid),
+    .s_end_ready    (s_end_ready),
+    .s_end_id       (s_end_id),
+    .job_id_reg     (job_id_reg),
+    .m_rec_valid    (m_rec_valid),
+    .m_rec_ready    (m_rec_ready),
+    .m_rec_addr     (m_rec_addr),
+    .m_rec_data     (m_rec_data),
+    .rec_wait_reg   (rec_wait_reg),
+    .s_rec_bvalid   (s_rec_bvalid),
+    .dp_active_reg  (dp_active_reg),
+    .jobs_open_reg  (jobs_open_reg),
+    .rq_count_reg   (rq_count_reg),
+    .hold_fence     (hold_fence),
+    .fetch_allowed  (fetch_allowed),
+    .cring_room_reg (cring_room_reg),
+    .halted_reg     (halted_reg),
+    .fatal_reg      (fatal_reg),
+    .head_ready     (head_ready),
+    .ctrl_enable    (ctrl_enable),
+    .dring_prod     (dring_prod),
+    .dring_cons     (dring_cons)
+);

@@ -1,0 +1,225 @@
+// Mweru-SpMV job sequencer checker
+
+`include "mw_defs.vh"
+
+module mw_seq_chk #(
+    parameter int LANES = 16
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                abort,
+    input logic [         2:0] state_reg,
+    input logic                s_job_ready,
+    input logic                m_end_valid,
+    input logic                m_end_ready,
+    input logic [         7:0] m_end_status,
+    input logic [        63:0] m_end_nnz,
+    input logic                m_tbl_req_valid,
+    input logic                m_tbl_req_ready,
+    input logic [        47:0] m_tbl_req_addr,
+    input logic [         3:0] m_tbl_req_beats,
+    input logic                s_tbl_rsp_ready,
+    input logic                m_lane_valid,
+    input logic                m_lane_ready,
+    input logic [         3:0] m_lane_index,
+    input logic [        47:0] m_lane_val_addr,
+    input logic                m_credit_valid,
+    input logic                m_credit_ready,
+    input logic [LANES*32-1:0] m_credit_nnz,
+    input logic                m_credit_last,
+    input logic                m_xload_valid,
+    input logic                m_xload_ready,
+    input logic [        47:0] m_xload_addr,
+    input logic [        14:0] m_xload_count,
+    input logic                m_dtile_valid,
+    input logic                m_dtile_ready,
+    input logic [LANES*32-1:0] m_dtile_nnz,
+    input logic [        14:0] m_dtile_rows,
+    input logic [        14:0] m_dtile_width,
+    input logic                m_ytile_valid,
+    input logic                m_ytile_ready,
+    input logic [        14:0] m_ytile_rows,
+    input logic [        47:0] m_ytile_addr,
+    input logic                m_ytile_last_job,
+    input logic                s_ytile_issued,
+    input logic                lanes_done,
+    input logic                lanes_caught_up,
+    input logic                x_loading_reg,
+    input logic [         3:0] y_pend_reg,
+    input logic                y_last_sent_reg,
+    input logic                tile_push,
+    input logic                tile_push_ready,
+    input logic                all_idle
+);
+
+  localparam logic [2:0] S_IDLE = 3'd0;
+  localparam logic [2:0] S_ABORT = 3'd2;
+  localparam logic [2:0] S_END = 3'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Check that nothing is accepted or offered in reset
+  a_reset_quiet :
+  assert property (!rst_n |-> !s_job_ready && !m_end_valid && !m_tbl_req_valid &&
+      !s_tbl_rsp_ready && !m_lane_valid && !m_credit_valid && !m_xload_valid && !m_dtile_valid &&
+      !m_ytile_valid)
+  else $error("mw_seq_chk %m: port active in reset");
+
+  default disable iff (!rst_n);
+
+  // Check handshakes outside an abort
+  a_tbl_stable :
+  assert property (m_tbl_req_valid && !m_tbl_req_ready && !abort |=> abort ||
+      (m_tbl_req_valid && $stable(
+      m_tbl_req_addr
+  ) && $stable(
+      m_tbl_req_beats
+  )))
+  else $error("mw_seq_chk %m: table request changed before ready");
+  a_lane_stable :
+  assert property (m_lane_valid && !m_lane_ready && !abort |=> abort || (m_lane_valid && $stable(
+      m_lane_index
+  ) && $stable(
+      m_lane_val_addr
+  )))
+  else $error("mw_seq_chk %m: lane bases changed before ready");
+  a_credit_stable :
+  assert property (m_credit_valid && !m_credit_ready && !abort |=> abort ||
+      (m_credit_valid && $stable(
+      m_credit_nnz
+  ) && $stable(
+      m_credit_last
+  )))
+  else $error("mw_seq_chk %m: credit changed before ready");
+  a_xload_stable :
+  assert property (m_xload_valid && !m_xload_ready && !abort |=> abort || (m_xload_valid && $stable(
+      m_xload_addr
+  ) && $stable(
+      m_xload_count
+  )))
+  else $error("mw_seq_chk %m: x load changed before ready");
+  a_dtile_stable :
+  assert property (m_dtile_valid && !m_dtile_ready && !abort |=> abort || (m_dtile_valid && $stable(
+      m_dtile_nnz
+  ) && $stable(
+      m_dtile_rows
+  ) && $stable(
+      m_dtile_width
+  )))
+  else $error("mw_seq_chk %m: decoder tile changed before ready");
+  a_ytile_stable :
+  assert property (m_ytile_valid && !m_ytile_ready && !abort |=> abort || (m_ytile_valid && $stable(
+      m_ytile_rows
+  ) && $stable(
+      m_ytile_addr
+  ) && $stable(
+      m_ytile_last_job
+  )))
+  else $error("mw_seq_chk %m: row tile changed before ready");
+  a_end_stable :
+  assert property (m_end_valid && !m_end_ready |=> m_end_valid && $stable(
+      m_end_status
+  ) && $stable(
+      m_end_nnz
+  ))
+  else $error("mw_seq_chk %m: job end changed before ready");
+
+  // Check the abort
+  a_abort_silent :
+  assert property (abort |-> !m_tbl_req_valid && !m_lane_valid && !m_credit_valid &&
+      !m_xload_valid && !m_dtile_valid && !m_ytile_valid)
+  else $error("mw_seq_chk %m: request offered during abort");
+  a_drain_before_end :
+  assert property ($past(state_reg) == S_ABORT && state_reg == S_END |-> $past(all_idle))
+  else $error("mw_seq_chk %m: job ended before every unit was idle");
+
+  // Check table bursts
+  a_tbl_burst :
+  assert property (m_tbl_req_valid |-> m_tbl_req_beats >= 4'd1 && m_tbl_req_beats <= 4'd8 &&
+      ({1'b0, m_tbl_req_addr[7:5]} + m_tbl_req_beats <= 5'd8) && m_tbl_req_addr[4:0] == 5'd0)
+  else $error("mw_seq_chk %m: table burst of %0d beats at %h", m_tbl_req_beats, m_tbl_req_addr);
+  a_tile_room :
+  assert property (tile_push |-> tile_push_ready)
+  else $error("mw_seq_chk %m: tile entry arrived without reserved room");
+
+  // Check ordering of the walk
+  a_credit_after_lanes :
+  assert property (m_credit_valid |-> lanes_done)
+  else $error("mw_seq_chk %m: credit before every lane was programmed");
+  a_xload_after_lanes :
+  assert property (m_xload_valid |-> lanes_caught_up && !x_loading_reg)
+  else $error("mw_seq_chk %m: x load while lanes still read the buffer");
+  a_dtile_after_load :
+  assert property (m_dtile_valid |-> !x_loading_reg)
+  else $error("mw_seq_chk %m: decoder tile before its x load finished");
+  a_ytile_pending :
+  assert property (!(y_pend_reg == 4'hF && m_ytile_valid && m_ytile_ready))
+  else $error("mw_seq_chk %m: row tile count overflow");
+  a_issued_expected :
+  assert property (s_ytile_issued |-> y_pend_reg != 4'd0 || abort)
+  else $error("mw_seq_chk %m: row tile issued that was not sent");
+  a_ok_end_complete :
+  assert property (m_end_valid && m_end_status == `MW_ST_OK |->
+      y_last_sent_reg && y_pend_reg == 4'd0)
+  else $error("mw_seq_chk %m: OK end before the last row tile was issued");
+  a_ready_only_idle :
+  assert property (s_job_ready |-> state_reg == S_IDLE)
+  else $error("mw_seq_chk %m: job taken while busy");
+
+  c_abort_end :
+  cover property ($past(state_reg) == S_ABORT && state_reg == S_END);
+  c_xload :
+  cover property (m_xload_valid && m_xload_ready);
+
+endmodule
+
+bind mw_seq mw_seq_chk #(
+    .LANES(LANES)
+) u_mw_seq_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .abort           (abort),
+    .state_reg       (state_reg),
+    .s_job_ready     (s_job_ready),
+    .m_end_valid     (m_end_valid),
+    .m_end_ready     (m_end_ready),
+    .m_end_status    (m_end_status),
+    .m_end_nnz       (m_end_nnz),
+    .m_tbl_req_valid (m_tbl_req_valid),
+    .m_tbl_req_ready (m_tbl_req_ready),
+    .m_tbl_req_addr  (m_tbl_req_addr),
+    .m_tbl_req_beats (m_tbl_req_beats),
+    .s_tbl_rsp_ready (s_tbl_rsp_ready),
+    .m_lane_valid    (m_lane_valid),
+    .m_lane_ready    (m_lane_ready),
+    .m_lane_index    (m_lane_index),
+    .m_lane_val_addr (m_lane_val_addr),
+    .m_credit_valid  (m_credit_valid),
+    .m_credit_ready  (m_credit_ready),
+    .m_credit_nnz    (m_credit_nnz),
+    .m_credit_last   (m_credit_last),
+    .m_xload_valid   (m_xload_valid),
+    .m_xload_ready   (m_xload_ready),
+    .m_xload_addr    (m_xload_addr),
+    .m_xload_count   (m_xload_count),
+    .m_dtile_valid   (m_dtile_valid),
+    .m_dtile_ready   (m_dtile_ready),
+    .m_dtile_nnz     (m_dtile_nnz),
+    .m_dtile_rows    (m_dtile_rows),
+    .m_dtile_width   (m_dtile_width),
+    .m_ytile_valid   (m_ytile_valid),
+    .m_ytile_ready   (m_ytile_ready),
+    .m_ytile_rows    (m_ytile_rows),
+    .m_ytile_addr    (m_ytile_addr),
+    .m_ytile_last_job(m_ytile_last_job),
+    .s_ytile_issued  (s_ytile_issued),
+    .lanes_done      (u_tbl.lanes_done),
+    .lanes_caught_up (u_walk.lanes_caught_up),
+    .x_loading_reg   (u_walk.x_loading_reg),
+    .y_pend_reg      (u_walk.y_pend_reg),
+    .y_last_sent_reg (u_walk.y_last_sent_reg),
+    .tile_push       (u_tbl.u_walk_tiles.entry_complete),
+    .tile_push_ready (u_tbl.u_walk_tiles.push_ready),
+    .all_idle        (all_idle)
+);

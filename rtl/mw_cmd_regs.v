@@ -1,0 +1,304 @@
+// Mweru-SpMV command register file
+
+`include "mw_defs.vh"
+
+module mw_cmd_regs #(
+    parameter LANES        = 16,
+    parameter RD_PORTS     = 8,
+    parameter TILE_ENTRIES = 16384
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`MW_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`MW_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    output reg  [`MW_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
+    output wire                      irq,
+    input  wire                      accepted,
+    output wire                      ctrl_enable,
+    output wire                      sleep_en,
+    output wire                      resume_write,
+    output wire [`MW_AXI_ADDR_W-1:0] dring_base,
+    output wire [`MW_RING_IDX_W-1:0] dring_prod,
+    output wire [`MW_RING_IDX_W-1:0] dring_cons,
+    output wire [`MW_AXI_ADDR_W-1:0] cring_base,
+    output wire [`MW_RING_IDX_W-1:0] cring_size,
+    output wire [`MW_RING_IDX_W-1:0] cring_wr,
+    output wire [`MW_RING_IDX_W-1:0] cring_rd,
+    output wire [              31:0] axi_attr,
+    output wire [              31:0] timeout,
+    input  wire                      cons_advance,
+    input  wire                      wr_advance,
+    input  wire [               2:0] irq_set,
+    input  wire                      stat_busy,
+    input  wire                      stat_halted,
+    input  wire                      stat_fatal,
+    input  wire                      datapath_active,
+    input  wire                      last_status_valid,
+    input  wire [  `MW_STATUS_W-1:0] last_status,
+    input  wire                      fatal_set,
+    input  wire [              31:0] fatal_tag,
+    input  wire [  `MW_STATUS_W-1:0] fatal_status,
+    input  wire                      nnz_add_valid,
+    input  wire [              63:0] nnz_add
+);
+
+  localparam IW = `MW_RING_IDX_W;
+  localparam DW = `MW_APB_DATA_W;
+  localparam [31:0] LANES_32 = LANES;
+  localparam [31:0] RD_PORTS_32 = RD_PORTS;
+  localparam [7:0] LANES_8 = LANES_32[7:0];
+  localparam [7:0] RD_PORTS_8 = RD_PORTS_32[7:0];
+  localparam [31:0] TILE_LOG2_32 = $clog2(TILE_ENTRIES);
+  localparam [4:0] TILE_LOG2 = TILE_LOG2_32[4:0];
+  localparam [DW-1:0] BUILD_VALUE = {11'd0, TILE_LOG2, RD_PORTS_8, LANES_8};
+
+  // Register state
+  reg enable_reg;
+  reg sleep_en_reg;
+  reg [2:0] irq_status_reg;
+  reg [2:0] irq_enable_reg;
+  reg irq_reg;
+  reg [47:5] dring_base_reg;
+  reg [IW-1:0] dring_size_reg;
+  reg [IW-1:0] dring_prod_reg;
+  reg [IW-1:0] dring_cons_reg;
+  reg [47:5] cring_base_reg;
+  reg [IW-1:0] cring_size_reg;
+  reg [IW-1:0] cring_wr_reg;
+  reg [IW-1:0] cring_rd_reg;
+  reg [DW-1:0] axi_attr_reg;
+  reg [DW-1:0] timeout_reg;
+  reg [3:0] ecc_inject_reg;
+  reg [7:0] last_status_reg;
+  reg [31:0] fatal_tag_reg;
+  reg [7:0] fatal_status_reg;
+  reg [31:0] cnt_jobs_reg;
+  reg [63:0] cnt_nnz_reg;
+  reg [63:0] cnt_busy_reg;
+
+  // Decode access
+  wire access = s_apb_psel && s_apb_penable && s_apb_pready;
+  wire wr_en = access && s_apb_pwrite;
+  wire [11:0] offset = {s_apb_paddr[11:2], 2'b00};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, s_apb_paddr[1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg mapped;
+  wire [DW-1:0] strb_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+
+  function [DW-1:0] merge;
+    input [DW-1:0] old_value;
+    input [DW-1:0] new_value;
+    input [DW-1:0] mask;
+    begin
+      merge = (old_value & ~mask) | (new_value & mask);
+    end
+  endfunction
+
+  // Merge strobed bytes
+  // Each merged word is wider than the fields its register keeps.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DW-1:0] ctrl_value = {29'd0, sleep_en_reg, 1'b0, enable_reg};
+  wire [DW-1:0] ctrl_merged = merge(ctrl_value, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] irq_en_merged = merge({29'd0, irq_enable_reg}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] irq_clear = s_apb_pwdata & strb_mask;
+  wire [DW-1:0] dbase_lo_merged = merge({dring_base_reg[31:5], 5'd0}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] dbase_hi_merged = merge({16'd0, dring_base_reg[47:32]}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] dsize_merged = merge({16'd0, dring_size_reg}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] dprod_merged = merge({16'd0, dring_prod_reg}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] cbase_lo_merged = merge({cring_base_reg[31:5], 5'd0}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] cbase_hi_merged = merge({16'd0, cring_base_reg[47:32]}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] csize_merged = merge({16'd0, cring_size_reg}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] crd_merged = merge({16'd0, cring_rd_reg}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] attr_merged = merge(axi_attr_reg, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] timeout_merged = merge(timeout_reg, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] inject_merged = merge({28'd0, ecc_inject_reg}, s_apb_pwdata, strb_mask);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire          wr_ctrl = wr_en && (offset == `MW_REG_CTRL);
+  wire          ring_setup = wr_en && !enable_reg;
+
+  // Select read data
+  always @(*) begin
+    mapped       = 1'b1;
+    s_apb_prdata = {DW{1'b0}};
+    case (offset)
+      `MW_REG_ID:            s_apb_prdata = `MW_ID_VALUE;
+      `MW_REG_BUILD:         s_apb_prdata = BUILD_VALUE;
+      `MW_REG_CTRL:          s_apb_prdata = ctrl_value;
+      `MW_REG_STATUS: begin
+        s_apb_prdata[`MW_STAT_BUSY]      = stat_busy;
+        s_apb_prdata[`MW_STAT_HALTED]    = stat_halted;
+        s_apb_prdata[`MW_STAT_FATAL]     = stat_fatal;
+        s_apb_prdata[`MW_STAT_QACCEPTED] = accepted;
+        s_apb_prdata[15:8]               = last_status_reg;
+      end
+      `MW_REG_IRQ_STATUS:    s_apb_prdata = {29'd0, irq_status_reg};
+      `MW_REG_IRQ_ENABLE:    s_apb_prdata = {29'd0, irq_enable_reg};
+      `MW_REG_DRING_BASE_LO: s_apb_prdata = {dring_base_reg[31:5], 5'd0};
+      `MW_REG_DRING_BASE_HI: s_apb_prdata = {16'd0, dring_base_reg[47:32]};
+      `MW_REG_DRING_SIZE:    s_apb_prdata = {16'd0, dring_size_reg};
+      `MW_REG_DRING_PROD:    s_apb_prdata = {16'd0, dring_prod_reg};
+      `MW_REG_DRING_CONS:    s_apb_prdata = {16'd0, dring_cons_reg};
+      `MW_REG_CRING_BASE_LO: s_apb_prdata = {cring_base_reg[31:5], 5'd0};
+      `MW_REG_CRING_BASE_HI: s_apb_prdata = {16'd0, cring_base_reg[47:32]};
+      `MW_REG_CRING_SIZE:    s_apb_prdata = {16'd0, cring_size_reg};
+      `MW_REG_CRING_WR:      s_apb_prdata = {16'd0, cring_wr_reg};
+      `MW_REG_CRING_RD:      s_apb_prdata = {16'd0, cring_rd_reg};
+      `MW_REG_AXI_ATTR:      s_apb_prdata = axi_attr_reg;
+      `MW_REG_TIMEOUT:       s_apb_prdata = timeout_reg;
+      `MW_REG_ECC_STATUS:    s_apb_prdata = {DW{1'b0}};
+      `MW_REG_ECC_INJECT:    s_apb_prdata = {28'd0, ecc_inject_reg};
+      `MW_REG_FATAL_TAG:     s_apb_prdata = fatal_tag_reg;
+      `MW_REG_FATAL_STATUS:  s_apb_prdata = {24'd0, fatal_status_reg};
+      `MW_REG_CNT_JOBS:      s_apb_prdata = cnt_jobs_reg;
+      `MW_REG_CNT_NNZ_LO:    s_apb_prdata = cnt_nnz_reg[31:0];
+      `MW_REG_CNT_NNZ_HI:    s_apb_prdata = cnt_nnz_reg[63:32];
+      `MW_REG_CNT_BUSY_LO:   s_apb_prdata = cnt_busy_reg[31:0];
+      `MW_REG_CNT_BUSY_HI:   s_apb_prdata = cnt_busy_reg[63:32];
+      default:               mapped = 1'b0;
+    endcase
+  end
+
+  // Write control and settings
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg     <= 1'b0;
+      sleep_en_reg   <= 1'b0;
+      irq_enable_reg <= 3'd0;
+      axi_attr_reg   <= `MW_ATTR_RESET;
+      timeout_reg    <= `MW_TIMEOUT_RESET;
+      ecc_inject_reg <= 4'd0;
+      dring_base_reg <= 43'd0;
+      cring_base_reg <= 43'd0;
+      dring_size_reg <= {IW{1'b0}};
+      cring_size_reg <= {IW{1'b0}};
+    end else if (wr_en) begin
+      case (offset)
+        `MW_REG_CTRL: begin
+          enable_reg   <= ctrl_merged[`MW_CTRL_ENABLE];
+          sleep_en_reg <= ctrl_merged[`MW_CTRL_SLEEP_EN];
+        end
+        `MW_REG_IRQ_ENABLE: irq_enable_reg <= irq_en_merged[2:0];
+        `MW_REG_AXI_ATTR:   axi_attr_reg <= attr_merged;
+        `MW_REG_TIMEOUT:    timeout_reg <= timeout_merged;
+        `MW_REG_ECC_INJECT: ecc_inject_reg <= inject_merged[3:0];
+        `MW_REG_DRING_BASE_LO: begin
+          if (ring_setup) dring_base_reg[31:5] <= dbase_lo_merged[31:5];
+        end
+        `MW_REG_DRING_BASE_HI: begin
+          if (ring_setup) dring_base_reg[47:32] <= dbase_hi_merged[15:0];
+        end
+        `MW_REG_DRING_SIZE: begin
+          if (ring_setup) dring_size_reg <= dsize_merged[IW-1:0];
+        end
+        `MW_REG_CRING_BASE_LO: begin
+          if (ring_setup) cring_base_reg[31:5] <= cbase_lo_merged[31:5];
+        end
+        `MW_REG_CRING_BASE_HI: begin
+          if (ring_setup) cring_base_reg[47:32] <= cbase_hi_merged[15:0];
+        end
+        `MW_REG_CRING_SIZE: begin
+          if (ring_setup) cring_size_reg <= csize_merged[IW-1:0];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Advance ring indices
+  // A size write restarts both indices of that ring at 0, so a ring can be
+  // set up again without a reset.
+  wire dsize_write = ring_setup && (offset == `MW_REG_DRING_SIZE);
+  wire csize_write = ring_setup && (offset == `MW_REG_CRING_SIZE);
+  wire [IW-1:0] dring_last = dring_size_reg - 1'b1;
+  wire [IW-1:0] cring_last = cring_size_reg - 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n || dsize_write) begin
+      dring_prod_reg <= {IW{1'b0}};
+      dring_cons_reg <= {IW{1'b0}};
+    end else begin
+      if (wr_en && (offset == `MW_REG_DRING_PROD)) dring_prod_reg <= dprod_merged[IW-1:0];
+      if (cons_advance) begin
+        dring_cons_reg <= (dring_cons_reg == dring_last) ? {IW{1'b0}} : dring_cons_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || csize_write) begin
+      cring_wr_reg <= {IW{1'b0}};
+      cring_rd_reg <= {IW{1'b0}};
+    end else begin
+      if (wr_en && (offset == `MW_REG_CRING_RD)) cring_rd_reg <= crd_merged[IW-1:0];
+      if (wr_advance) begin
+        cring_wr_reg <= (cring_wr_reg == cring_last) ? {IW{1'b0}} : cring_wr_reg + 1'b1;
+      end
+    end
+  end
+
+  // Update interrupt status
+  // A hardware set wins over a write-one-to-clear in the same cycle.
+  wire [2:0] irq_clear_bits = (wr_en && (offset == `MW_REG_IRQ_STATUS)) ? irq_clear[2:0] : 3'd0;
+  wire [2:0] irq_status_next = (irq_status_reg & ~irq_clear_bits) | irq_set;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= 3'd0;
+      irq_reg        <= 1'b0;
+    end else begin
+      irq_status_reg <= irq_status_next;
+      irq_reg        <= |(irq_status_reg & irq_enable_reg);
+    end
+  end
+
+  // Capture status and count
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_status_reg  <= 8'd0;
+      fatal_tag_reg    <= 32'd0;
+      fatal_status_reg <= 8'd0;
+      cnt_jobs_reg     <= 32'd0;
+      cnt_nnz_reg      <= 64'd0;
+      cnt_busy_reg     <= 64'd0;
+    end else begin
+      if (last_status_valid) begin
+        last_status_reg <= last_status;
+        cnt_jobs_reg    <= cnt_jobs_reg + 1'b1;
+      end
+      if (fatal_set) begin
+        fatal_tag_reg    <= fatal_tag;
+        fatal_status_reg <= fatal_status;
+      end
+      if (nnz_add_valid) cnt_nnz_reg <= cnt_nnz_reg + nnz_add;
+      if (datapath_active) cnt_busy_reg <= cnt_busy_reg + 1'b1;
+    end
+  end
+
+  // Drive outputs
+  assign s_apb_pready  = rst_n && !accepted;
+  assign s_apb_pslverr = s_apb_psel && s_apb_penable && !mapped;
+  assign irq           = irq_reg;
+  assign ctrl_enable   = enable_reg;
+  assign sleep_en      = sleep_en_reg;
+  assign resume_write  = wr_ctrl && ctrl_merged[`MW_CTRL_RESUME] && s_apb_pstrb[0];
+  assign dring_base    = {dring_base_reg, 5'd0};
+  assign dring_prod    = dring_prod_reg;
+  assign dring_cons    = dring_cons_reg;
+  assign cring_base    = {cring_base_reg, 5'd0};
+  assign cring_size    = cring_size_reg;
+  assign cring_wr      = cring_wr_reg;
+  assign cring_rd      = cring_rd_reg;
+  assign axi_attr      = axi_attr_reg;
+  assign timeout       = timeout_reg;
+
+endmodule
