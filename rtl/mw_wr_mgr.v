@@ -135,7 +135,7 @@ module mw_wr_mgr #(
     end
   end
 
-  assign m_axi_wr_awvalid = aw_valid_q;
+  assign m_axi_wr_awvalid = aw_valid_q && rst_n;
   assign m_axi_wr_awaddr  = aw_addr_q;
   assign m_axi_wr_awlen   = {5'd0, aw_len_q};
   assign m_axi_wr_awsize  = 3'd5;  // 32 bytes per beat
@@ -210,7 +210,7 @@ module mw_wr_mgr #(
     end
   end
 
-  assign m_axi_wr_wvalid = w_valid_q;
+  assign m_axi_wr_wvalid = w_valid_q && rst_n;
   assign m_axi_wr_wdata  = w_data_q;
   assign m_axi_wr_wstrb  = w_strb_q;
   assign m_axi_wr_wlast  = w_last_q;
@@ -221,9 +221,9 @@ module mw_wr_mgr #(
     if (!rst_n) bready_q <= 1'b0;
     else bready_q <= 1'b1;
   end
-  assign m_axi_wr_bready = bready_q;
+  assign m_axi_wr_bready = bready_q && rst_n;
 
-  wire           b_fire = m_axi_wr_bvalid && bready_q;
+  wire           b_fire = m_axi_wr_bvalid && m_axi_wr_bready;
   wire           trk_m_valid;
   wire [    1:0] trk_m_data;  // {record, slot}
   wire [OCW-1:0] trk_count;
