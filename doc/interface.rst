@@ -264,7 +264,7 @@ phase (no wait states) except in reset and while the Q-channel is accepted.
 ``BUSY`` is set while a job is in the datapath or a record is pending.
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Ring bases and
 sizes must be written while ``ENABLE`` is 0; writes to them while it is 1 are
-ignored. ``ECC_STATUS`` and ``ECC_INJECT`` exist in the map, but the SECDED
+ignored. Writing a ring's size sets both of that ring's indices to 0. ``ECC_STATUS`` and ``ECC_INJECT`` exist in the map, but the SECDED
 logic is not yet in the RTL: the status reads zero and injection has no
 effect (see the known issues in the README).
 
@@ -300,7 +300,9 @@ next job. A descriptor with ``FENCE`` starts only after every earlier job's
 record has its write response.
 
 After a record with a status other than ``OK``, the ring halts:
-``STATUS.HALTED`` is set and no descriptor is fetched or started. A descriptor
+``STATUS.HALTED`` is set as soon as the failing status is known, and no
+descriptor is fetched or started. A ``RESUME`` written while records are still
+pending takes effect once they have their write responses. A descriptor
 that was fetched but had not started is discarded, so software may rewrite
 any entry from ``DRING_CONS`` on while the ring is halted. Writing
 ``CTRL.RESUME`` leaves the halted state, and the engine fetches and validates
@@ -375,7 +377,8 @@ nonzero multiples of 32 no larger than ``TILE_ENTRIES``; the four addresses
 are 32-byte aligned and zero above bit 47; and neither the y region
 (M elements from the y address) nor the x region (N elements) reaches beyond
 2\ :sup:`48`. The lane table's stream addresses are checked in the same way
-when the table is read, before any stream is read.
+when the table is read, before any stream is read; a failure gives
+``DESC_INVALID`` with unit 0 and detail bit 6.
 
 Lane table
 ~~~~~~~~~~
@@ -452,9 +455,11 @@ Completion record
      - Bit 15 (bit 63 of the first 8 bytes) is 1 in every record; others 0
    * - 0x08
      - 8
-     - Detail: the burst address of a read or write error, the tile number in
-       walk order of a lane or decoder error, the ``DI`` bits of an invalid
-       descriptor, otherwise 0
+     - Detail: the burst address of a read error, the tile number in walk
+       order of a lane or decoder error, the invalid-descriptor bits (0
+       opcode, 1 lane count, 2 M or N, 3 H or W, 4 alignment, 5 address
+       range, 6 lane table) of an invalid descriptor, otherwise 0 (a write
+       error also reports 0)
    * - 0x10
      - 8
      - Cycles from the job's start in the datapath to its end
@@ -630,7 +635,8 @@ must not reach the engine after it.
 Q-channel
 ---------
 
-The engine answers a quiescence request on ``qreq_n``. It accepts
+The engine leaves reset running (``qaccept_n`` high, ``qdeny`` low) and
+answers a quiescence request on ``qreq_n``. It accepts
 (``qaccept_n`` low) when no job is active, the ring is empty, disabled or
 halted, no descriptor fetch is in flight and no AXI transaction is
 outstanding. Otherwise it denies (``qdeny`` high) until ``qreq_n`` rises. The
@@ -641,4 +647,5 @@ high while work is pending, and also follows ``s_apb_psel`` through a
 combinational OR, so that a register access while the clock is stopped asks
 for the clock. While accepted, ``pready`` is held low, so an access waits
 until ``qreq_n`` rises, the engine leaves the accepted state and the access
-completes.
+completes. After a fatal stop the job stays active, so every request is
+denied until reset.

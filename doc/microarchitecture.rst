@@ -196,6 +196,20 @@ mw_seq
    abort, and s_idle_* from every unit (fetch, decode, lanes, accumulators,
    x buffer, y buffer, write manager)
 
+The watchdog inputs are ``timeout[31:0]`` and the progress pulses
+``s_rd_beat`` and ``s_wr_beat`` (any read or write beat at the ports), besides
+the lane fires and the tile handshakes. While ``abort`` is high the sequencer
+drops the valid of any request it offers. While ``s_fatal`` is high,
+``s_end_id`` and ``s_end_status`` carry the stuck job and its status.
+
+The tile table is read twice, once for the fetch credits (``mw_seq_tiles``)
+and once for the decoder tiles, so the credits reach the job's last tile
+however long the decoder waits; ``mw_fetch`` reads a stream's last partial
+beat only after the last credit. ``mw_fetch`` reads no stream before its
+first credit, which the lane-table check relies on. ``mw_lane`` pulses
+``m_tile_done`` for every tile, including one in which the lane has no
+entries.
+
 The sequencer counts tiles in walk order and reports the tile number of a
 lane or decoder error in the detail field. It holds ``m_dtile`` for the
 tiles of column tile ``c`` until the x load of ``c`` is done, and starts the
@@ -276,6 +290,12 @@ mw_racc
    update:    m_upd_valid, m_upd_ready, m_upd_data[63:0], m_upd_row[14:0],
               m_upd_tile_end
    job_prec, abort, idle
+
+The accumulator folds the slots through one adder and schedules the tree
+nodes of every open segment, oldest first, through a second adder. Its
+parameters ``CONTEXTS`` (12), ``POOL_DEPTH`` (24) and ``ROB_DEPTH`` (32) size
+the open segments, the partial sums and the reorder buffer that keeps updates
+and tile-end tokens in stream order.
 
 mw_xbuf
 ~~~~~~~
