@@ -30,22 +30,23 @@ module mw_ram_1r1w_chk #(
   assert property (@(posedge clk) ren |-> int'(raddr) < DEPTH)
   else $error("mw_ram_1r1w_chk %m: read address %0d out of range", raddr);
 
-  logic [WIDTH-1:0] shadow     [DEPTH];
-  logic             known      [DEPTH];
+  // Track written words in an associative array, which starts empty under
+  // any initial-state randomization
+  logic [WIDTH-1:0] shadow     [int];
   logic             rd_q;
   logic             rd_known_q;
   logic [WIDTH-1:0] rd_exp_q;
 
   always @(posedge clk) begin
     rd_q <= 1'b0;
-    if (wen && !sleep && int'(waddr) < DEPTH) begin
-      shadow[waddr] <= wdata;
-      known[waddr]  <= 1'b1;
-    end
+    // Sample the read before the write so a same-address read sees the old word
     if (ren && !sleep && int'(raddr) < DEPTH) begin
       rd_q       <= 1'b1;
-      rd_known_q <= known[raddr] === 1'b1;
-      rd_exp_q   <= shadow[raddr];  // old word on a same-address write
+      rd_known_q <= shadow.exists(int'(raddr));
+      rd_exp_q   <= shadow.exists(int'(raddr)) ? shadow[int'(raddr)] : '0;
+    end
+    if (wen && !sleep && int'(waddr) < DEPTH) begin
+      shadow[int'(waddr)] = wdata;
     end
     if (rd_q && rd_known_q) begin
       a_rdata :

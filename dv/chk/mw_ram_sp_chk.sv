@@ -22,8 +22,9 @@ module mw_ram_sp_chk #(
   assert property (@(posedge clk) en |-> int'(addr) < DEPTH)
   else $error("mw_ram_sp_chk %m: address %0d out of range", addr);
 
-  logic [WIDTH-1:0] shadow     [DEPTH];
-  logic             known      [DEPTH];
+  // Track written words in an associative array, which starts empty under
+  // any initial-state randomization
+  logic [WIDTH-1:0] shadow     [int];
   logic             rd_q;
   logic             rd_known_q;
   logic [WIDTH-1:0] rd_exp_q;
@@ -32,12 +33,11 @@ module mw_ram_sp_chk #(
     rd_q <= 1'b0;
     if (en && !sleep && int'(addr) < DEPTH) begin
       if (we) begin
-        shadow[addr] <= wdata;
-        known[addr]  <= 1'b1;
+        shadow[int'(addr)] = wdata;
       end else begin
         rd_q       <= 1'b1;
-        rd_known_q <= known[addr] === 1'b1;
-        rd_exp_q   <= shadow[addr];
+        rd_known_q <= shadow.exists(int'(addr));
+        rd_exp_q   <= shadow.exists(int'(addr)) ? shadow[int'(addr)] : '0;
       end
     end
     if (rd_q && rd_known_q) begin
