@@ -130,7 +130,8 @@ Registers
 
 The registers are 32 bits wide. An access to an offset not listed completes
 with ``pslverr`` high, reads zero and changes nothing. Writes to read-only
-registers are ignored without an error. ``pready`` is high in the access
+registers are ignored without an error, and bits outside the listed fields
+read zero and ignore writes. ``pready`` is high in the access
 phase (no wait states) except in reset and while the Q-channel is accepted.
 
 .. list-table::

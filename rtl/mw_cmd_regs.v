@@ -57,6 +57,7 @@ module mw_cmd_regs #(
   localparam [31:0] TILE_LOG2_32 = $clog2(TILE_ENTRIES);
   localparam [4:0] TILE_LOG2 = TILE_LOG2_32[4:0];
   localparam [DW-1:0] BUILD_VALUE = {11'd0, TILE_LOG2, RD_PORTS_8, LANES_8};
+  localparam [DW-1:0] ATTR_FIELDS = 32'h00FF_77FF;
 
   // Register state
   reg enable_reg;
@@ -188,7 +189,7 @@ module mw_cmd_regs #(
           sleep_en_reg <= ctrl_merged[`MW_CTRL_SLEEP_EN];
         end
         `MW_REG_IRQ_ENABLE: irq_enable_reg <= irq_en_merged[2:0];
-        `MW_REG_AXI_ATTR:   axi_attr_reg <= attr_merged;
+        `MW_REG_AXI_ATTR:   axi_attr_reg <= attr_merged & ATTR_FIELDS;
         `MW_REG_TIMEOUT:    timeout_reg <= timeout_merged;
         `MW_REG_ECC_INJECT: ecc_inject_reg <= inject_merged[3:0];
         `MW_REG_DRING_BASE_LO: begin
