@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+# Top-level test runner
+
+import argparse
+import concurrent.futures
+import json
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+PACKER = ROOT / "dv" / "packer" / "mw_pack.py"
+CHECKER = ROOT / "dv" / "check" / "mw_check.py"
+sys.path.insert(0, str(PACKER.parent))
+from mw_pack import load_cases  # noqa: E402
+
+TARGETS = {"row": 85.0, "block": 80.0}
+SKIP_IN_CI = {"throughput", "long"}
+
+
+class Run:
+    def __init__(self, label, case, plusargs, check):
+        self.label = label
+        self.case = case
+        self.plusargs = plusargs
+        self.check = check
+
+
+# Pack the cases that are missing or older than their definitions
+def pack(python, cases, out_dir):
+    sources = list((ROOT / "dv" / "tests" / "cases").glob("*.json")) + list(PACKER.parent.glob("*.py"))
+    newest = max(path.stat().st_mtime for path in sources)
+    stale = [name for name in cases
+             if not (out_dir / f"{name}.json").exists() or (out_dir / f"{name}.json").stat().st_mtime < newest]
+    if not stale:
+        return True
+    print(f"[top] packing {len(stale)} cases", flush=True)
+    result = subprocess.run([python, str(PACKER), "--out", str(out_dir)] + stale,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode:
+        print(result.stdout)
+        print("[top] FAIL packing")
+        return False
+    return True
+
+
+def has_fence(definition):
+    return any(job.get("fence") for job in definition["jobs"])
+
+
+def small_cring(definition):
+    jobs = len(definition["jobs"])
+    return definition.get("cring_size", max(8, jobs + 1)) <= jobs
+
+
+# Build the list of runs for a suite
+def plan(suite, build, definitions, chosen, seed):
+    names = chosen or [name for name, definition in definitions.items()
+                       if definition["build"] == build
+                       and (suite == "throughput") == ("throughput" in definition.get("tags", []))
+                       and (suite == "throughput" or not SKIP_IN_CI.intersection(definition.get("tags", [])))]
+    runs = []
+    if suite == "throughput":
+        for name in names:
+            fmt = definitions[name]["jobs"][0].get("fmt", "row")
+            target = definitions[name].get("target", TARGETS[fmt])
+            runs.append(Run(f"throughput {name}", name, ["+mode=throughput", f"+target={target:g}"], True))
+        return runs
+
+    if suite == "ci":
+        runs.append(Run("registers", None, ["+mode=regs"], False))
+    for name in names:
+        definition = definitions[name]
+        tags = definition.get("tags", [])
+        extra = []
+        if any(job.get("expect_status") == 8 for job in definition["jobs"]):
+            extra.append("+bresp_hold=3000")
+        if suite == "ci" and "reset" in tags:
+            runs.append(Run(f"reset {name}", name, ["+mode=reset", "+latency=random", "+bp=1",
+                                                    f"+seed={seed}"], False))
+            runs.append(Run(f"qchan {name}", name, ["+mode=qchan", f"+seed={seed}"], False))
+            continue
+        runs.append(Run(f"run {name}", name, ["+latency=random", "+bp=1", f"+seed={seed}"] + extra, True))
+        if suite != "ci":
+            continue
+        if "resume" in tags:
+            runs.append(Run(f"qchan {name}", name, ["+mode=qchan", f"+seed={seed}"] + extra, False))
+        if small_cring(definition):
+            runs.append(Run(f"run {name} slow reader", name,
+                            ["+slow_reader=3000", "+latency=random", f"+seed={seed + 2}"] + extra, True))
+        if has_fence(definition):
+            runs.append(Run(f"run {name} slow records", name,
+                            ["+record_delay=1500", "+latency=random", f"+seed={seed + 3}"] + extra, True))
+    return runs
+
+
+def execute(run, index, args, case_dir):
+    log_dir = args.out / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    dump_dir = args.out / "dumps" / str(index)
+    dump_dir.mkdir(parents=True, exist_ok=True)
+    log_path = log_dir / f"{index:03d}.log"
+    command = [str(args.bin)] + run.plusargs + args.plusarg
+    if run.case:
+        command += [f"+case={case_dir / run.case}", f"+dump={dump_dir}"]
+
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+    lines = log_path.read_text().splitlines()
+    failure = next((line for line in lines if "FAIL" in line), None)
+    passed = result.returncode == 0 and failure is None
+    summary = [line for line in lines if line.startswith("throughput ")]
+
+    # Check y against SciPy and exact sums
+    if passed and run.check:
+        check = subprocess.run([args.python, str(CHECKER), str(case_dir / f"{run.case}.json"),
+                                "--y", str(dump_dir / f"{run.case}.y.bin")],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        with open(log_path, "a") as log:
+            log.write(check.stdout)
+        if check.returncode:
+            passed = False
+            failure = next((line for line in check.stdout.splitlines() if "FAIL" in line), "check failed")
+    if failure is None and result.returncode != 0:
+        failure = f"exit code {result.returncode}"
+    return passed, failure, summary, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run Mweru-SpMV top-level tests")
+    parser.add_argument("--build", choices=["large", "small"], required=True)
+    parser.add_argument("--bin", type=Path, required=True, help="harness executable")
+    parser.add_argument("--out", type=Path, required=True, help="folder for logs and dumps")
+    parser.add_argument("--cases", type=Path, help="folder of packed cases (default OUT/cases)")
+    parser.add_argument("--python", default=sys.executable)
+    parser.add_argument("--suite", choices=["ci", "throughput", "quick"], default="quick")
+    parser.add_argument("--case", action="append", default=[], help="run only these cases")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--plusarg", action="append", default=[], help="extra harness plusarg, such as +seed=5")
+    args = parser.parse_args()
+
+    definitions = load_cases()
+    for name in args.case:
+        if name not in definitions:
+            raise SystemExit(f"unknown case {name}")
+    if not args.bin.exists():
+        print(f"[top] FAIL: {args.bin} is missing")
+        return 1
+    runs = plan(args.suite, args.build, definitions, args.case, args.seed)
+    if not any(run.case for run in runs) and args.suite != "ci":
+        print(f"[top] FAIL: no {args.suite} cases for the {args.build} build")
+        return 1
+
+    case_dir = args.cases or args.out / "cases"
+    if not pack(args.python, sorted({run.case for run in runs if run.case}), case_dir):
+        return 1
+
+    # Run in parallel and report as each finishes
+    print(f"[top] {args.build}: {len(runs)} tests, {args.jobs} at a time", flush=True)
+    passed = 0
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(execute, run, index, args, case_dir): run for index, run in enumerate(runs)}
+        for future in concurrent.futures.as_completed(futures):
+            run = futures[future]
+            ok, failure, summary, log_path = future.result()
+            for line in summary:
+                print(f"[top] {line}", flush=True)
+            if ok:
+                passed += 1
+                print(f"[top] PASS {run.label}", flush=True)
+            else:
+                failed += 1
+                print(f"[top] FAIL {run.label}: {failure} (log {log_path})", flush=True)
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,68 @@
+# Top-level testbench
+
+VERILATOR ?= verilator
+BUILD ?= build
+PYTHON ?= python3
+TB_JOBS ?= 4
+
+ifndef MW_CASE_OUT
+include dv/tests/cases.mk
+endif
+
+TB_DIR := dv/tb
+TB_SOURCES := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_sim.cpp $(TB_DIR)/tb_axi.cpp \
+	$(TB_DIR)/tb_monitor.cpp $(TB_DIR)/tb_case.cpp $(TB_DIR)/tb_util.cpp dv/model/mw_ref_model.cpp
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/mw_ref_model.h
+TB_MODELS := $(wildcard dv/models/*.v)
+TB_CHECKERS := $(wildcard dv/chk/*.sv)
+TB_RTL_LARGE ?= -f rtl/mw_large.f
+TB_RTL_SMALL ?= -f rtl/mw_small.f
+TB_RTL_DEPS ?= $(wildcard rtl/*.v rtl/*.vh rtl/*.f)
+
+# The reference model needs exact rounding, so no contraction into fused multiply-add
+TB_CFLAGS := -O2 -ffp-contract=off -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/model)
+TB_VFLAGS := --cc --exe --assert --no-timing -Wno-fatal -Wno-lint -Wno-style \
+	--top-module mw_spmv_top -Irtl -O3
+
+# Verilate when the RTL changes, and recompile only the harness when it alone changes
+define tb_build
+$(BUILD)/tb-$(1)/Vmw_spmv_top.mk: $(TB_MODELS) $(TB_CHECKERS) $(TB_RTL_DEPS) $(TB_DIR)/tb.mk
+	@echo "[tb] verilating the $(1) build"
+	@mkdir -p $(BUILD)/tb-$(1)
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(BUILD)/tb-$(1) $(2) $(TB_MODELS) $(TB_CHECKERS) \
+		-CFLAGS "$(TB_CFLAGS) $(3)" $(abspath $(TB_SOURCES)) -o Vmw_spmv_top > $(BUILD)/tb-$(1).log 2>&1 \
+		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
+
+$(BUILD)/tb-$(1)/Vmw_spmv_top: $(BUILD)/tb-$(1)/Vmw_spmv_top.mk $(TB_SOURCES) $(TB_HEADERS)
+	@echo "[tb] compiling the $(1) harness"
+	$(MAKE) -s -j 2 -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
+		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
+endef
+
+$(eval $(call tb_build,large,$(TB_RTL_LARGE),-DTB_LANES=16 -DTB_RD_PORTS=8 -DTB_TILE_ENTRIES=16384))
+$(eval $(call tb_build,small,$(TB_RTL_SMALL),-DTB_LANES=4 -DTB_RD_PORTS=2 -DTB_TILE_ENTRIES=4096))
+
+.PHONY: tb-large tb-small test-top-large test-top-small throughput
+
+tb-large: $(BUILD)/tb-large/Vmw_spmv_top
+tb-small: $(BUILD)/tb-small/Vmw_spmv_top
+
+TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py --cases $(MW_CASE_OUT) --python $(PYTHON)
+TB_CASES_LARGE := $(shell $(PYTHON) $(MW_PACK) --list --build large --skip-tag throughput)
+TB_CASES_SMALL := $(shell $(PYTHON) $(MW_PACK) --list --build small --skip-tag throughput)
+
+# Directed and random top-level suite
+test-top-large: tb-large $(TB_CASES_LARGE:%=$(MW_CASE_OUT)/%.img)
+	$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/top-large \
+		-j $(TB_JOBS) --suite ci
+
+test-top-small: tb-small $(TB_CASES_SMALL:%=$(MW_CASE_OUT)/%.img)
+	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/top-small \
+		-j $(TB_JOBS) --suite ci
+
+# Throughput against the targets: 85% row-interleaved, 80% block-interleaved
+throughput: tb-large tb-small $(MW_THROUGHPUT_CASES:%=$(MW_CASE_OUT)/%.img)
+	$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/top-large \
+		-j 2 --suite throughput
+	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/top-small \
+		-j 2 --suite throughput

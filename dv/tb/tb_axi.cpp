@@ -1,0 +1,303 @@
+// AXI4 memory model
+
+#include "tb_axi.h"
+
+#include <algorithm>
+#include <cstring>
+#include <sstream>
+
+AxiMemory::AxiMemory(int read_ports, SparseMemory &memory, const AxiConfig &config, uint32_t seed)
+    : read_ports_(read_ports), memory_(memory), config_(config), random_(seed), ports_(read_ports) {}
+
+unsigned AxiMemory::latency() {
+  if (!config_.random_latency) return config_.fixed_latency;
+  std::uniform_int_distribution<unsigned> draw(config_.min_latency, config_.max_latency);
+  return draw(random_);
+}
+
+bool AxiMemory::chance(unsigned percent) {
+  std::uniform_int_distribution<unsigned> draw(0, 99);
+  return draw(random_) < percent;
+}
+
+void AxiMemory::fail(const std::string &message) {
+  if (events_.on_error) events_.on_error(message);
+}
+
+void AxiMemory::reset() {
+  for (auto &port : ports_) {
+    port.bursts.clear();
+    port.drive = AxiReadPortIn();
+    port.ar_waiting = false;
+    port.presenting = false;
+    port.last_ar = AxiAddress();
+  }
+  write_addresses_.clear();
+  write_beats_.clear();
+  write_responses_.clear();
+  write_drive_ = AxiWritePortIn();
+  aw_waiting_ = false;
+  aw_fired_ = false;
+  last_aw_ = AxiAddress();
+  w_waiting_ = false;
+  last_w_ = AxiWriteBeat();
+  b_presenting_ = false;
+
+  // Return injections that never reached the engine
+  for (auto &injection : injections_) {
+    if (injection.used && injection.fired_cycle == 0) injection.used = false;
+  }
+}
+
+size_t AxiMemory::outstanding() const {
+  size_t count = write_addresses_.size() + write_responses_.size();
+  for (const auto &port : ports_) count += port.bursts.size();
+  return count;
+}
+
+// Check the burst rules the engine promises
+void AxiMemory::check_address(const char *channel, int port, const AxiAddress &address,
+                              uint64_t cycle) {
+  std::ostringstream where;
+  where << channel << " port " << port << " addr 0x" << std::hex << address.addr << std::dec
+        << " len " << address.len << " cycle " << cycle << ": ";
+  bool read = channel[0] == 'A' && channel[1] == 'R';
+  uint32_t attr = config_.expect_attr;
+  unsigned cache = read ? (attr & 0xF) : ((attr >> 4) & 0xF);
+  unsigned prot = read ? ((attr >> 8) & 0x7) : ((attr >> 12) & 0x7);
+  unsigned qos = read ? ((attr >> 16) & 0xF) : ((attr >> 20) & 0xF);
+
+  if (address.size != 5) fail(where.str() + "size " + std::to_string(address.size) + ", expected 5");
+  if (address.burst != 1) fail(where.str() + "burst type is not INCR");
+  if (address.len >= kMaxBeats) fail(where.str() + "more than 8 beats");
+  if ((address.addr & 0xFF) + (address.len + 1) * kBeatBytes > 256)
+    fail(where.str() + "burst crosses a 256-byte boundary");
+  if (address.addr >> 48) fail(where.str() + "address above bit 47");
+  if (address.id != 0) fail(where.str() + "ID is not 0");
+  if (address.lock != 0) fail(where.str() + "lock is set");
+  if (address.cache != cache || address.prot != prot || address.qos != qos)
+    fail(where.str() + "cache, prot or qos differ from AXI_ATTR");
+}
+
+// Present the next read beat of a port
+void AxiMemory::prepare_beat(ReadPort &port) {
+  ReadBurst &burst = port.bursts.front();
+  uint64_t beat_addr = (burst.ar.addr & ~static_cast<uint64_t>(kBeatBytes - 1)) +
+                       static_cast<uint64_t>(burst.beat) * kBeatBytes;
+  port.drive.rvalid = true;
+  port.drive.rlast = burst.beat == burst.ar.len;
+  port.drive.rresp = kRespOkay;
+  for (int i = 0; i < kBeatBytes; i++) port.drive.rdata[i] = memory_.read(beat_addr + i);
+
+  // Replace the data of an injected error beat so that any use of it shows
+  for (auto &injection : injections_) {
+    if (injection.write || injection.used) continue;
+    if (injection.addr >= beat_addr && injection.addr < beat_addr + kBeatBytes) {
+      injection.used = true;
+      port.drive.rresp = injection.resp;
+      std::memset(port.drive.rdata, 0xEE, kBeatBytes);
+      break;
+    }
+  }
+  port.presenting = true;
+}
+
+void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write_in, bool in_reset,
+                      uint64_t cycle) {
+  read_in.resize(read_ports_);
+  if (in_reset) {
+    for (auto &port : read_in) port = AxiReadPortIn();
+    write_in = AxiWritePortIn();
+    return;
+  }
+
+  // Read ports
+  for (int p = 0; p < read_ports_; p++) {
+    ReadPort &port = ports_[p];
+    port.drive.arready = (!config_.backpressure || chance(config_.ready_percent)) &&
+                         port.bursts.size() < 64;
+    if (!port.presenting) {
+      port.drive.rvalid = false;
+      bool gap = config_.backpressure && chance(config_.gap_percent);
+      if (!port.bursts.empty() && port.bursts.front().ready_cycle <= cycle && !gap) prepare_beat(port);
+    }
+    read_in[p] = port.drive;
+  }
+
+  // Write port
+  write_drive_.awready = (!config_.backpressure || chance(config_.ready_percent)) &&
+                         write_addresses_.size() < 32;
+  write_drive_.wready = (!config_.backpressure || chance(config_.ready_percent)) &&
+                        write_beats_.size() < 64;
+  if (!b_presenting_) {
+    write_drive_.bvalid = false;
+    bool gap = config_.backpressure && chance(config_.gap_percent);
+    if (!write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap) {
+      write_drive_.bvalid = true;
+      write_drive_.bresp = write_responses_.front().resp;
+      b_presenting_ = true;
+    }
+  }
+  write_in = write_drive_;
+}
+
+void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWritePortOut &write_out,
+                       bool in_reset, uint64_t cycle) {
+  // Nothing may be offered or accepted in reset
+  if (in_reset) {
+    std::string where = ", cycle " + std::to_string(cycle) + " (reset cycle " +
+                        std::to_string(++reset_cycles_) + ")";
+    for (int p = 0; p < read_ports_; p++) {
+      if (read_out[p].ar.valid) fail("arvalid high in reset on port " + std::to_string(p) + where);
+      if (read_out[p].rready) fail("rready high in reset on port " + std::to_string(p) + where);
+    }
+    if (write_out.aw.valid) fail("awvalid high in reset" + where);
+    if (write_out.w.valid) fail("wvalid high in reset" + where);
+    if (write_out.bready) fail("bready high in reset" + where);
+    return;
+  }
+  reset_cycles_ = 0;
+
+  // Read ports
+  for (int p = 0; p < read_ports_; p++) {
+    ReadPort &port = ports_[p];
+    const AxiAddress &ar = read_out[p].ar;
+    if (!read_out[p].rready)
+      fail("rready low outside reset on port " + std::to_string(p) + ", cycle " + std::to_string(cycle));
+    if (port.ar_waiting && (!ar.valid || !ar.same_payload(port.last_ar)))
+      fail("AR port " + std::to_string(p) + " dropped or changed before arready, cycle " +
+           std::to_string(cycle));
+    port.ar_waiting = ar.valid && !port.drive.arready;
+    port.last_ar = ar;
+
+    if (ar.valid && port.drive.arready) {
+      check_address("AR", p, ar, cycle);
+      ReadBurst burst;
+      burst.ar = ar;
+      burst.ready_cycle = cycle + latency();
+      port.bursts.push_back(burst);
+      read_bursts_++;
+      last_handshake_ = cycle;
+      if (events_.on_read_address) events_.on_read_address(p, ar, cycle);
+    }
+
+    if (port.drive.rvalid && read_out[p].rready) {
+      ReadBurst &burst = port.bursts.front();
+      uint64_t beat_addr = (burst.ar.addr & ~static_cast<uint64_t>(kBeatBytes - 1)) +
+                           static_cast<uint64_t>(burst.beat) * kBeatBytes;
+      if (port.drive.rresp != kRespOkay) {
+        for (auto &injection : injections_) {
+          if (!injection.write && injection.used && injection.fired_cycle == 0 &&
+              injection.addr >= beat_addr && injection.addr < beat_addr + kBeatBytes)
+            injection.fired_cycle = cycle;
+        }
+      }
+      if (events_.on_read_beat) events_.on_read_beat(p, beat_addr, port.drive.rresp, cycle);
+      read_beats_++;
+      last_handshake_ = cycle;
+      port.presenting = false;
+      port.drive.rvalid = false;
+      if (burst.beat == burst.ar.len) {
+        port.bursts.pop_front();
+      } else {
+        burst.beat++;
+      }
+    }
+  }
+
+  // Write address
+  const AxiAddress &aw = write_out.aw;
+  if (aw_waiting_ && (!aw.valid || !aw.same_payload(last_aw_)))
+    fail("AW dropped or changed before awready, cycle " + std::to_string(cycle));
+  if (aw.valid && (!last_aw_.valid || aw_fired_)) aw_valid_since_ = cycle;
+  aw_fired_ = aw.valid && write_drive_.awready;
+  aw_waiting_ = aw.valid && !write_drive_.awready;
+  last_aw_ = aw;
+  if (aw.valid && write_drive_.awready) {
+    check_address("AW", 0, aw, cycle);
+    write_addresses_.emplace_back(aw, cycle);
+    last_handshake_ = cycle;
+    if (events_.on_write_address) events_.on_write_address(aw, aw_valid_since_, cycle);
+  }
+
+  // Write data
+  const AxiWriteBeat &w = write_out.w;
+  if (w_waiting_ && (!w.valid || std::memcmp(w.data, last_w_.data, kBeatBytes) != 0 ||
+                     w.strb != last_w_.strb || w.last != last_w_.last))
+    fail("W dropped or changed before wready, cycle " + std::to_string(cycle));
+  w_waiting_ = w.valid && !write_drive_.wready;
+  last_w_ = w;
+  if (w.valid && write_drive_.wready) {
+    write_beats_.push_back(w);
+    last_handshake_ = cycle;
+  }
+  match_writes(cycle);
+
+  // Write response
+  if (write_drive_.bvalid && write_out.bready) {
+    WriteBurst done = write_responses_.front();
+    write_responses_.pop_front();
+    b_presenting_ = false;
+    write_drive_.bvalid = false;
+    last_handshake_ = cycle;
+    if (done.resp != kRespOkay) {
+      for (auto &injection : injections_) {
+        if (injection.write && injection.used && injection.fired_cycle == 0 &&
+            injection.addr >= done.aw.addr &&
+            injection.addr < done.aw.addr + (done.aw.len + 1) * kBeatBytes)
+          injection.fired_cycle = cycle;
+      }
+    }
+    if (events_.on_write_response) events_.on_write_response(done.aw, done.resp, cycle);
+  }
+}
+
+// Pair write addresses with their data beats
+void AxiMemory::match_writes(uint64_t cycle) {
+  while (!write_addresses_.empty() && write_beats_.size() > write_addresses_.front().first.len) {
+    AxiAddress aw = write_addresses_.front().first;
+    write_addresses_.pop_front();
+    std::vector<AxiWriteBeat> beats(write_beats_.begin(), write_beats_.begin() + aw.len + 1);
+    write_beats_.erase(write_beats_.begin(), write_beats_.begin() + aw.len + 1);
+
+    // Check WLAST on every beat
+    for (unsigned b = 0; b <= aw.len; b++) {
+      if (beats[b].last != (b == aw.len)) {
+        std::ostringstream message;
+        message << "WLAST wrong on beat " << b << " of the burst at 0x" << std::hex << aw.addr
+                << std::dec << " (len " << aw.len << "), cycle " << cycle;
+        fail(message.str());
+      }
+    }
+
+    // Pick an injected response
+    WriteBurst response;
+    response.aw = aw;
+    uint64_t end = aw.addr + (aw.len + 1) * kBeatBytes;
+    for (auto &injection : injections_) {
+      if (injection.write && !injection.used && injection.addr >= aw.addr && injection.addr < end) {
+        injection.used = true;
+        response.resp = injection.resp;
+        break;
+      }
+    }
+
+    // Apply the data with its strobes unless the write fails
+    if (response.resp == kRespOkay) {
+      uint64_t base = aw.addr & ~static_cast<uint64_t>(kBeatBytes - 1);
+      for (unsigned b = 0; b <= aw.len; b++) {
+        for (int i = 0; i < kBeatBytes; i++) {
+          if ((beats[b].strb >> i) & 1U) memory_.write(base + b * kBeatBytes + i, beats[b].data[i]);
+        }
+      }
+    }
+    if (events_.on_write_burst) events_.on_write_burst(aw, beats, cycle);
+
+    response.ready_cycle = cycle + latency();
+    if (response.resp != kRespOkay) response.ready_cycle += config_.bresp_hold;
+    if (config_.slow_write_bytes != 0 && aw.addr >= config_.slow_write_base &&
+        aw.addr < config_.slow_write_base + config_.slow_write_bytes)
+      response.ready_cycle += config_.slow_write_extra;
+    write_responses_.push_back(response);
+  }
+}

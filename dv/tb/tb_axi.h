@@ -1,0 +1,189 @@
+// AXI4 memory model
+
+#ifndef TB_AXI_H
+#define TB_AXI_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "tb_util.h"
+
+static const int kBeatBytes = 32;
+static const int kMaxBeats = 8;
+static const int kRespOkay = 0;
+
+// Address channel payload
+struct AxiAddress {
+  bool valid = false;
+  uint64_t addr = 0;
+  unsigned len = 0;
+  unsigned size = 0;
+  unsigned burst = 0;
+  unsigned id = 0;
+  unsigned cache = 0;
+  unsigned prot = 0;
+  unsigned lock = 0;
+  unsigned qos = 0;
+
+  bool same_payload(const AxiAddress &other) const {
+    return addr == other.addr && len == other.len && size == other.size && burst == other.burst &&
+           id == other.id && cache == other.cache && prot == other.prot && lock == other.lock &&
+           qos == other.qos;
+  }
+};
+
+// Write data beat
+struct AxiWriteBeat {
+  bool valid = false;
+  uint8_t data[kBeatBytes] = {};
+  uint32_t strb = 0;
+  bool last = false;
+};
+
+// Manager outputs sampled each cycle
+struct AxiReadPortOut {
+  AxiAddress ar;
+  bool rready = false;
+};
+
+struct AxiWritePortOut {
+  AxiAddress aw;
+  AxiWriteBeat w;
+  bool bready = false;
+};
+
+// Subordinate outputs driven each cycle
+struct AxiReadPortIn {
+  bool arready = false;
+  bool rvalid = false;
+  uint8_t rdata[kBeatBytes] = {};
+  unsigned rresp = 0;
+  bool rlast = false;
+};
+
+struct AxiWritePortIn {
+  bool awready = false;
+  bool wready = false;
+  bool bvalid = false;
+  unsigned bresp = 0;
+};
+
+// Injected error response
+struct AxiInjection {
+  bool write = false;
+  uint64_t addr = 0;
+  unsigned resp = 2;
+  int job = -1;
+  bool used = false;
+  uint64_t fired_cycle = 0;
+};
+
+struct AxiConfig {
+  bool random_latency = false;
+  unsigned fixed_latency = 200;
+  unsigned min_latency = 50;
+  unsigned max_latency = 400;
+  bool backpressure = false;
+  unsigned ready_percent = 70;
+  unsigned gap_percent = 20;
+  unsigned bresp_hold = 0;
+  uint64_t slow_write_base = 0;
+  uint64_t slow_write_bytes = 0;
+  unsigned slow_write_extra = 0;
+  uint32_t expect_attr = 0x33;
+};
+
+// Events reported to the monitors
+struct AxiEvents {
+  std::function<void(int port, const AxiAddress &ar, uint64_t cycle)> on_read_address;
+  std::function<void(int port, uint64_t addr, unsigned resp, uint64_t cycle)> on_read_beat;
+  std::function<void(const AxiAddress &aw, uint64_t valid_since, uint64_t cycle)> on_write_address;
+  std::function<void(const AxiAddress &aw, const std::vector<AxiWriteBeat> &beats, uint64_t cycle)>
+      on_write_burst;
+  std::function<void(const AxiAddress &aw, unsigned resp, uint64_t cycle)> on_write_response;
+  std::function<void(const std::string &message)> on_error;
+};
+
+class AxiMemory {
+ public:
+  AxiMemory(int read_ports, SparseMemory &memory, const AxiConfig &config, uint32_t seed);
+
+  void set_injections(const std::vector<AxiInjection> &injections) { injections_ = injections; }
+  const std::vector<AxiInjection> &injections() const { return injections_; }
+  AxiEvents &events() { return events_; }
+  AxiConfig &config() { return config_; }
+
+  // Drive subordinate outputs for the coming cycle
+  void drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write_in, bool in_reset,
+             uint64_t cycle);
+
+  // Sample manager outputs before the clock edge and advance state after it
+  void sample(const std::vector<AxiReadPortOut> &read_out, const AxiWritePortOut &write_out,
+              bool in_reset, uint64_t cycle);
+
+  // Drop every transaction, as the interconnect does with the engine reset
+  void reset();
+
+  size_t outstanding() const;
+  uint64_t read_bursts() const { return read_bursts_; }
+  uint64_t read_beats() const { return read_beats_; }
+  uint64_t last_handshake() const { return last_handshake_; }
+
+ private:
+  struct ReadBurst {
+    AxiAddress ar;
+    uint64_t ready_cycle = 0;
+    unsigned beat = 0;
+  };
+
+  struct ReadPort {
+    std::deque<ReadBurst> bursts;
+    AxiReadPortIn drive;
+    AxiAddress last_ar;
+    bool ar_waiting = false;
+    bool presenting = false;
+  };
+
+  struct WriteBurst {
+    AxiAddress aw;
+    uint64_t ready_cycle = 0;
+    unsigned resp = kRespOkay;
+  };
+
+  unsigned latency();
+  bool chance(unsigned percent);
+  void fail(const std::string &message);
+  void check_address(const char *channel, int port, const AxiAddress &address, uint64_t cycle);
+  void prepare_beat(ReadPort &port);
+  void match_writes(uint64_t cycle);
+
+  int read_ports_;
+  SparseMemory &memory_;
+  AxiConfig config_;
+  std::mt19937_64 random_;
+  AxiEvents events_;
+  std::vector<AxiInjection> injections_;
+
+  std::vector<ReadPort> ports_;
+  std::deque<std::pair<AxiAddress, uint64_t>> write_addresses_;
+  std::deque<AxiWriteBeat> write_beats_;
+  std::deque<WriteBurst> write_responses_;
+  AxiWritePortIn write_drive_;
+  AxiAddress last_aw_;
+  bool aw_waiting_ = false;
+  bool aw_fired_ = false;
+  uint64_t aw_valid_since_ = 0;
+  AxiWriteBeat last_w_;
+  bool w_waiting_ = false;
+  bool b_presenting_ = false;
+  uint64_t read_bursts_ = 0;
+  uint64_t read_beats_ = 0;
+  uint64_t reset_cycles_ = 0;
+  uint64_t last_handshake_ = 0;
+};
+
+#endif

@@ -1,0 +1,82 @@
+// Test case setup and expected results
+
+#include "tb_case.h"
+
+#include <cstdio>
+
+#include "mw_ref_model.h"
+
+bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &setup,
+               std::string &error) {
+  JsonValue root;
+  if (!parse_json_file(base + ".json", root, error)) return false;
+  if (!setup.image.load_image(base + ".img", error)) return false;
+
+  size_t slash = base.find_last_of('/');
+  setup.name = slash == std::string::npos ? base : base.substr(slash + 1);
+  setup.build = root.at("build").as_string();
+  setup.dring_base = root.at("dring_base").as_int();
+  setup.dring_size = static_cast<uint32_t>(root.at("dring_size").as_int());
+  setup.cring_base = root.at("cring_base").as_int();
+  setup.cring_size = static_cast<uint32_t>(root.at("cring_size").as_int());
+
+  // Jobs and their injected responses
+  const JsonValue &jobs = root.at("jobs");
+  for (size_t index = 0; index < jobs.items.size(); index++) {
+    const JsonValue &entry = jobs.items[index];
+    JobInfo job;
+    job.desc_addr = entry.at("desc_addr").as_int();
+    job.tag = static_cast<uint32_t>(entry.at("tag").as_int());
+    job.b32 = entry.at("prec").as_string("b64") == "b32";
+    job.block = entry.at("fmt").as_string("row") == "block";
+    job.m = static_cast<uint32_t>(entry.at("m").as_int());
+    job.y_addr = entry.at("y_addr").as_int();
+    job.expect_status = static_cast<int>(entry.at("expect_status").as_int());
+    job.or_discarded = entry.at("or_discarded").kind == JsonValue::kBool &&
+                       entry.at("or_discarded").boolean;
+    for (const auto &item : entry.at("inject").items) {
+      AxiInjection injection;
+      injection.write = item.at("kind").as_string() == "bresp";
+      injection.addr = item.at("addr").as_int();
+      injection.resp = static_cast<unsigned>(item.at("resp").as_int(2));
+      injection.job = static_cast<int>(index);
+      job.inject.push_back(injection);
+    }
+
+    // Descriptor fields the monitors need
+    uint32_t control = static_cast<uint32_t>(setup.image.read_le(job.desc_addr, 4));
+    job.fence = (control >> 10) & 1U;
+    job.irq = (control >> 11) & 1U;
+    job.n = static_cast<uint32_t>(setup.image.read_le(job.desc_addr + 0x0C, 4));
+    job.x_addr = setup.image.read_le(job.desc_addr + 0x30, 8);
+    job.tile_table = setup.image.read_le(job.desc_addr + 0x48, 8);
+    setup.jobs.push_back(job);
+  }
+  if (setup.jobs.empty()) {
+    error = base + ".json has no jobs";
+    return false;
+  }
+
+  // Run the reference model in job order on its own copy of the image
+  MwMem model_memory;
+  std::string model_error;
+  if (!model_memory.load_img(base + ".img", &model_error)) {
+    error = "reference model cannot load the image: " + model_error;
+    return false;
+  }
+  for (size_t index = 0; index < setup.jobs.size(); index++) {
+    JobInfo &job = setup.jobs[index];
+    MwJobResult result = mw_ref_run_job(model_memory, job.desc_addr, lanes, tile_entries);
+    job.nnz = result.nnz;
+    job.model_status = result.status;
+    if (result.status == kStatusOk) {
+      job.expected_y.resize(job.y_bytes());
+      model_memory.read(job.y_addr, job.expected_y.data(), job.expected_y.size());
+    }
+    if (job.inject.empty() && result.status != job.expect_status && !job.or_discarded) {
+      std::printf("  note: job %zu of %s expects status %d, the model predicts %d\n", index,
+                  setup.name.c_str(), job.expect_status, result.status);
+    }
+  }
+  return true;
+}

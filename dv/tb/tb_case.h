@@ -1,0 +1,71 @@
+// Test case setup and expected results
+
+#ifndef TB_CASE_H
+#define TB_CASE_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "tb_axi.h"
+#include "tb_util.h"
+
+static const int kDescBytes = 128;
+static const int kRecordBytes = 32;
+static const int kStatusOk = 0x00;
+static const int kStatusDescInvalid = 0x01;
+static const int kStatusReadError = 0x02;
+static const int kStatusWriteError = 0x03;
+static const int kStatusPriorWriteError = 0x08;
+
+struct JobInfo {
+  // Setup from the case file
+  uint64_t desc_addr = 0;
+  uint32_t tag = 0;
+  bool b32 = false;
+  bool block = false;
+  uint32_t m = 0;
+  uint64_t y_addr = 0;
+  int expect_status = 0;
+  bool or_discarded = false;
+  std::vector<AxiInjection> inject;
+
+  // Fields of the descriptor
+  bool fence = false;
+  bool irq = false;
+  uint32_t n = 0;
+  uint64_t x_addr = 0;
+  uint64_t tile_table = 0;
+
+  // Reference results
+  uint64_t nnz = 0;
+  int model_status = 0;
+  std::vector<uint8_t> expected_y;
+
+  int element_bytes() const { return b32 ? 4 : 8; }
+  uint64_t y_bytes() const { return static_cast<uint64_t>(m) * element_bytes(); }
+  bool y_contains(uint64_t addr) const { return addr >= y_addr && addr < y_addr + y_bytes(); }
+};
+
+struct CaseSetup {
+  std::string name;
+  std::string build;
+  uint64_t dring_base = 0;
+  uint32_t dring_size = 0;
+  uint64_t cring_base = 0;
+  uint32_t cring_size = 0;
+  std::vector<JobInfo> jobs;
+  SparseMemory image;
+
+  uint64_t total_nnz() const {
+    uint64_t total = 0;
+    for (const auto &job : jobs) total += job.nnz;
+    return total;
+  }
+};
+
+// Load <base>.json and <base>.img and run the reference model over every job
+bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &setup,
+               std::string &error);
+
+#endif

@@ -1,0 +1,419 @@
+// Case run and completion handler
+
+#ifndef TB_RUN_H
+#define TB_RUN_H
+
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "tb_case.h"
+#include "tb_monitor.h"
+#include "tb_sim.h"
+
+// Harness options
+struct Options {
+  std::vector<std::string> cases;
+  std::string mode = "run";
+  std::string dump_dir;
+  uint32_t seed = 1;
+  bool random_latency = false;
+  unsigned latency = 200;
+  bool backpressure = false;
+  // An AW may still rise this many cycles after an injected error response, for the detection pipeline
+  unsigned error_grace = 4;
+  unsigned bresp_hold = 0;
+  unsigned record_delay = 0;
+  unsigned slow_reader = 0;
+  double target = 0.0;
+  unsigned reset_reads = 4;
+  int rand_reset = 2;
+};
+
+inline std::string hex(uint64_t value) {
+  std::ostringstream text;
+  text << "0x" << std::hex << value;
+  return text.str();
+}
+
+// Write a register while a Q-channel request falls the given number of cycles from the access phase
+inline void write_with_request(Sim &sim, uint32_t addr, uint32_t data, int offset, const std::string &what) {
+  uint64_t reads_before = sim.axi.read_bursts();
+  uint64_t access_cycle = sim.cycle() + 10;
+  uint64_t request_cycle = access_cycle + offset;
+
+  // Start the write and drop qreq_n at the chosen cycle
+  bool answered = false;
+  for (int i = 0; i < 96 && !(answered && sim.cycle() >= access_cycle); i++) {
+    if (sim.cycle() == access_cycle - 1) sim.apb_start(true, addr, data);
+    if (sim.cycle() >= request_cycle) sim.set_qreq_n(false);
+    sim.step();
+    answered = sim.cycle() > request_cycle && (!sim.qaccept_n() || sim.qdeny());
+  }
+  if (!answered) sim.fail("no Q-channel answer around the " + what);
+
+  // Hold an accepted request and check that nothing starts
+  if (!sim.qaccept_n()) {
+    if (!sim.apb_busy())
+      sim.fail("request accepted after the " + what + " write completed with descriptors pending (qactive " +
+               std::to_string(sim.qactive()) + ")");
+    uint64_t reads_at_accept = sim.axi.read_bursts();
+    sim.steps(300);
+    if (sim.axi.read_bursts() != reads_at_accept) sim.fail("reads issued while accepted");
+    sim.note("accepted around the " + what + ", " + std::to_string(reads_at_accept - reads_before) +
+             " reads before it");
+  } else {
+    sim.note("denied around the " + what);
+  }
+  sim.set_qreq_n(true);
+  sim.wait_apb();
+}
+
+// One case run from ring setup to the last record
+class CaseRun {
+ public:
+  CaseRun(Sim &sim, const CaseSetup &setup, const Options &options)
+      : sim_(sim), setup_(setup), options_(options), monitor_(sim, setup, options.error_grace) {
+    sim.cycle_hooks.clear();
+    sim.cycle_hooks.push_back([this]() {
+      if (sim_.irq() && !irq_previous_) irq_rise_cycle_ = sim_.cycle();
+      irq_previous_ = sim_.irq();
+    });
+    std::vector<AxiInjection> injections;
+    for (const auto &job : setup.jobs) {
+      injections.insert(injections.end(), job.inject.begin(), job.inject.end());
+    }
+    sim.axi.set_injections(injections);
+  }
+
+  ~CaseRun() { sim_.cycle_hooks.clear(); }
+  CaseRun(const CaseRun &) = delete;
+  CaseRun &operator=(const CaseRun &) = delete;
+
+  // Program both rings and enable the engine
+  void program() {
+    sim_.note("programming rings: " + std::to_string(setup_.jobs.size()) + " jobs, dring " +
+              std::to_string(setup_.dring_size) + " entries, cring " +
+              std::to_string(setup_.cring_size) + " slots");
+    sim_.write(kRegDringBaseLo, static_cast<uint32_t>(setup_.dring_base));
+    sim_.write(kRegDringBaseHi, static_cast<uint32_t>(setup_.dring_base >> 32));
+    sim_.write(kRegDringSize, setup_.dring_size);
+    sim_.write(kRegCringBaseLo, static_cast<uint32_t>(setup_.cring_base));
+    sim_.write(kRegCringBaseHi, static_cast<uint32_t>(setup_.cring_base >> 32));
+    sim_.write(kRegCringSize, setup_.cring_size);
+    sim_.write(kRegIrqEnable, kIrqDone | kIrqError | kIrqFatal);
+    sim_.write(kRegCtrl, kCtrlEnable);
+    jobs_counted_ = sim_.read(kRegCntJobs);
+    if (sim_.read(kRegDringSize) != setup_.dring_size || sim_.read(kRegCringSize) != setup_.cring_size)
+      sim_.fail("ring size registers do not hold the programmed values");
+  }
+
+  // Place as many descriptors as the ring holds, returning true when any were added
+  bool stage() {
+    uint64_t before = posted_;
+    while (posted_ < setup_.jobs.size() && posted_ - records_read_ < setup_.dring_size - 1) {
+      const JobInfo &job = setup_.jobs[posted_];
+      uint64_t entry = setup_.dring_base + (posted_ % setup_.dring_size) * kDescBytes;
+      if (entry != job.desc_addr) {
+        for (int i = 0; i < kDescBytes; i++) sim_.memory.write(entry + i, setup_.image.read(job.desc_addr + i));
+      }
+      posted_++;
+    }
+    monitor_.set_posted(posted_);
+    return posted_ != before;
+  }
+
+  uint32_t producer_index() const { return static_cast<uint32_t>(posted_ % setup_.dring_size); }
+
+  void doorbell_written() {
+    if (doorbell_cycle_ == 0) doorbell_cycle_ = sim_.cycle();
+    restart_watchdog();
+  }
+
+  // Post descriptors and ring the doorbell
+  void post() {
+    if (!stage()) return;
+    sim_.write(kRegDringProd, producer_index());
+    doorbell_written();
+  }
+
+  void start() {
+    program();
+    post();
+  }
+
+  // Run until every job has its record
+  void finish() {
+    uint64_t last_poll = sim_.cycle();
+    while (records_read_ < setup_.jobs.size()) {
+      if (sim_.cycle() - job_start_ > job_bound(records_read_)) {
+        std::string state = "STATUS " + hex(sim_.read(kRegStatus)) + ", DRING_CONS " +
+                            std::to_string(sim_.read(kRegDringCons)) + ", CRING_WR " +
+                            std::to_string(sim_.read(kRegCringWr)) + ", " +
+                            std::to_string(sim_.axi.outstanding()) + " bursts outstanding, last AXI handshake at cycle " +
+                            std::to_string(sim_.axi.last_handshake());
+        sim_.fail("watchdog: job " + std::to_string(records_read_) + " (tag " +
+                  hex(setup_.jobs[records_read_].tag) + ") neither completed nor reported an error in " +
+                  std::to_string(job_bound(records_read_)) + " cycles (" + state + ")");
+      }
+      uint64_t poll_interval = halted_ ? 256 : 4096;
+      if (sim_.irq() || sim_.cycle() - last_poll >= poll_interval) {
+        service();
+        last_poll = sim_.cycle();
+      } else {
+        sim_.step();
+      }
+    }
+    check_interrupts();
+    check_idle();
+  }
+
+  // Dump every job's y in the format of the SciPy check
+  void write_dump(const std::string &path) {
+    std::ofstream file(path, std::ios::binary);
+    for (size_t index = 0; index < setup_.jobs.size(); index++) {
+      const JobInfo &job = setup_.jobs[index];
+      uint32_t count = statuses_[index] == kStatusOk ? job.m : 0;
+      uint8_t header[32] = {'M', 'W', 'Y', '1'};
+      uint32_t job_index = static_cast<uint32_t>(index);
+      std::memcpy(header + 4, &job_index, 4);
+      header[8] = static_cast<uint8_t>(statuses_[index] < 0 ? 0xFF : statuses_[index]);
+      header[9] = job.b32 ? 1 : 0;
+      std::memcpy(header + 12, &count, 4);
+      std::memcpy(header + 16, &job.y_addr, 8);
+      std::memcpy(header + 24, &record_nnz_[index], 8);
+      file.write(reinterpret_cast<const char *>(header), sizeof header);
+      file.write(reinterpret_cast<const char *>(monitor_.trace(index).y_data.data()),
+                 static_cast<std::streamsize>(count) * job.element_bytes());
+    }
+    if (!file) {
+      std::printf("  cannot write %s\n", path.c_str());
+      return;
+    }
+    sim_.note("y written to " + path);
+  }
+
+  void set_resume_request(int offset) { resume_request_ = offset; }
+  uint64_t doorbell_cycle() const { return doorbell_cycle_; }
+  uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
+  JobMonitor &monitor() { return monitor_; }
+
+ private:
+  uint64_t job_bound(size_t index) const {
+    const JobInfo &job = setup_.jobs[index];
+    uint64_t factor = 1;
+    if (options_.random_latency) factor = 2;
+    if (options_.backpressure) factor = 3;
+    uint64_t bound = 20000 + 50 * job.nnz / Sim::kLanes + 20ULL * job.m;
+    return bound * factor + options_.bresp_hold + 2ULL * options_.record_delay + options_.slow_reader;
+  }
+
+  void restart_watchdog() { job_start_ = sim_.cycle(); }
+
+  // Interrupt handler
+  void service() {
+    uint32_t irq_status = sim_.read(kRegIrqStatus);
+    if (irq_status != 0) {
+      irq_seen_ |= irq_status;
+      sim_.write(kRegIrqStatus, irq_status);
+    }
+    if (irq_status & kIrqFatal) {
+      sim_.fail("fatal stop: FATAL_TAG " + hex(sim_.read(kRegFatalTag)) + ", FATAL_STATUS " +
+                hex(sim_.read(kRegFatalStatus)));
+    }
+
+    uint32_t write_index = sim_.read(kRegCringWr) & 0xFFFF;
+    uint64_t available = (write_index + setup_.cring_size - records_read_ % setup_.cring_size) %
+                         setup_.cring_size;
+    if (records_read_ + available > monitor_.records_done())
+      sim_.fail("CRING_WR " + std::to_string(write_index) + " counts a record before its write response");
+
+    bool error = false;
+    for (uint64_t i = 0; i < available; i++) {
+      if (process_record(records_read_)) error = true;
+      records_read_++;
+      restart_watchdog();
+      if (options_.slow_reader != 0 || i + 1 == available) {
+        sim_.steps(options_.slow_reader);
+        sim_.write(kRegCringRd, static_cast<uint32_t>(records_read_ % setup_.cring_size));
+        monitor_.set_freed(records_read_);
+      }
+    }
+
+    if (error) halted_ = true;
+    if (halted_ && records_read_ < setup_.jobs.size()) resume_after_halt();
+    post();
+  }
+
+  // Check one completion record and the job it reports
+  bool process_record(size_t index) {
+    const JobInfo &job = setup_.jobs[index];
+    const JobTrace &trace = monitor_.trace(index);
+    uint64_t slot = setup_.cring_base + (index % setup_.cring_size) * kRecordBytes;
+    uint8_t record[kRecordBytes];
+    for (int i = 0; i < kRecordBytes; i++) record[i] = sim_.memory.read(slot + i);
+    std::string name = setup_.name + " job " + std::to_string(index);
+
+    if (!trace.record_done) sim_.fail(name + ": record counted by CRING_WR but never written");
+    if (std::memcmp(record, trace.record, kRecordBytes) != 0)
+      sim_.fail(name + ": record in memory differs from the record written on the bus");
+
+    uint32_t tag = static_cast<uint32_t>(sim_.memory.read_le(slot, 4));
+    int status = record[4];
+    uint16_t flags = static_cast<uint16_t>(sim_.memory.read_le(slot + 6, 2));
+    uint64_t cycles = sim_.memory.read_le(slot + 0x10, 8);
+    uint64_t nnz = sim_.memory.read_le(slot + 0x18, 8);
+    sim_.note(name + ": record tag " + hex(tag) + " status " + std::to_string(status) + " nnz " +
+              std::to_string(nnz) + " cycles " + std::to_string(cycles));
+
+    if (tag != job.tag) sim_.fail(name + ": record tag " + hex(tag) + ", expected " + hex(job.tag));
+    if (flags != 0x8000) sim_.fail(name + ": record bytes 6-7 read " + hex(flags) + ", expected 0x8000");
+    // A job that started before its predecessor's write error was reported is aborted with
+    // PRIOR_WRITE_ERROR, and one that had not started runs after the resume, so either is legal.
+    bool discarded_ok = job.or_discarded && status == kStatusOk;
+    bool prior_ok = status == kStatusPriorWriteError && index > 0 && statuses_[index - 1] == kStatusWriteError;
+    if (status != job.expect_status && !discarded_ok && !prior_ok)
+      sim_.fail(name + ": status " + std::to_string(status) + ", expected " +
+                std::to_string(job.expect_status));
+    statuses_[index] = status;
+    record_nnz_[index] = nnz;
+    if (status != kStatusOk) return true;
+
+    if (nnz != job.nnz)
+      sim_.fail(name + ": record counts " + std::to_string(nnz) + " nonzeros, expected " +
+                std::to_string(job.nnz));
+    check_y(index, name);
+    return false;
+  }
+
+  // Compare y bit for bit with the reference model
+  void check_y(size_t index, const std::string &name) {
+    const JobInfo &job = setup_.jobs[index];
+    const JobTrace &trace = monitor_.trace(index);
+    if (job.expected_y.size() != job.y_bytes())
+      sim_.fail(name + ": the reference model has no y for this job (it predicts status " +
+                std::to_string(job.model_status) + ")");
+
+    int size = job.element_bytes();
+    for (uint32_t row = 0; row < job.m; row++) {
+      uint64_t offset = static_cast<uint64_t>(row) * size;
+      uint64_t expected = 0;
+      uint64_t got = 0;
+      bool written = true;
+      for (int i = 0; i < size; i++) {
+        expected |= static_cast<uint64_t>(job.expected_y[offset + i]) << (8 * i);
+        got |= static_cast<uint64_t>(trace.y_data[offset + i]) << (8 * i);
+        written = written && trace.y_written[offset + i];
+      }
+      if (!written) sim_.fail(name + ": y row " + std::to_string(row) + " was never written");
+      if (expected != got) {
+        double expected_value = 0.0;
+        double got_value = 0.0;
+        if (size == 8) {
+          std::memcpy(&expected_value, &expected, 8);
+          std::memcpy(&got_value, &got, 8);
+        } else {
+          float narrow = 0.0f;
+          uint32_t bits = static_cast<uint32_t>(expected);
+          std::memcpy(&narrow, &bits, 4);
+          expected_value = narrow;
+          bits = static_cast<uint32_t>(got);
+          std::memcpy(&narrow, &bits, 4);
+          got_value = narrow;
+        }
+        char text[160];
+        std::snprintf(text, sizeof(text), "first wrong y row %u: expected %s (%.17g), got %s (%.17g)",
+                      row, hex(expected).c_str(), expected_value, hex(got).c_str(), got_value);
+        sim_.fail(name + ": " + text);
+      }
+    }
+  }
+
+  // Wait for every started job's record, check the ring stays halted, then resume
+  void resume_after_halt() {
+    uint32_t status = sim_.read(kRegStatus);
+    if (!(status & kStatusHalted)) return;
+    uint32_t consumer = sim_.read(kRegDringCons) & 0xFFFF;
+    uint64_t in_ring = (posted_ % setup_.dring_size + setup_.dring_size - consumer) % setup_.dring_size;
+    uint64_t started = posted_ - in_ring;
+    if (records_read_ < started) return;
+
+    sim_.note("ring halted after " + std::to_string(records_read_) + " records, checking it stays quiet");
+    monitor_.set_quiet(true);
+    uint64_t writes_before = monitor_.y_bursts();
+    sim_.steps(500);
+    monitor_.set_quiet(false);
+    if (monitor_.y_bursts() != writes_before) sim_.fail("y written while the ring is halted");
+    if ((sim_.read(kRegDringCons) & 0xFFFF) != consumer) sim_.fail("DRING_CONS moved while halted");
+    if (!(sim_.read(kRegStatus) & kStatusHalted)) sim_.fail("STATUS.HALTED cleared without a resume");
+
+    sim_.note("resuming");
+    if (resume_request_ == kNoRequest) {
+      sim_.write(kRegCtrl, kCtrlEnable | kCtrlResume);
+    } else {
+      write_with_request(sim_, kRegCtrl, kCtrlEnable | kCtrlResume, resume_request_, "resume");
+      resume_request_ = kNoRequest;
+    }
+    monitor_.resumed(sim_.cycle());
+    if (sim_.read(kRegCtrl) & kCtrlResume) sim_.fail("CTRL.RESUME reads 1");
+    halted_ = false;
+    restart_watchdog();
+  }
+
+  // Final state: ring drained, engine idle, counters agree, halted after a final error
+  void check_idle() {
+    uint64_t start = sim_.cycle();
+    while (sim_.read(kRegStatus) & kStatusBusy) {
+      if (sim_.cycle() - start > 1000) sim_.fail("STATUS.BUSY still set 1000 cycles after the last record");
+    }
+    uint32_t status = sim_.read(kRegStatus);
+    if (((status >> 8) & 0xFF) != static_cast<uint32_t>(statuses_.back()))
+      sim_.fail("STATUS[15:8] reads " + hex((status >> 8) & 0xFF) + ", last record status " +
+                hex(static_cast<uint64_t>(statuses_.back())));
+    if ((sim_.read(kRegDringCons) & 0xFFFF) != posted_ % setup_.dring_size)
+      sim_.fail("DRING_CONS does not reach DRING_PROD");
+    if ((sim_.read(kRegCntJobs) - jobs_counted_) != setup_.jobs.size())
+      sim_.fail("CNT_JOBS did not count every record");
+    if (halted_) {
+      if (!(status & kStatusHalted)) sim_.fail("STATUS.HALTED not set after the final error record");
+      monitor_.set_quiet(true);
+      sim_.steps(500);
+      monitor_.set_quiet(false);
+    }
+  }
+
+  void check_interrupts() {
+    bool any_error = false;
+    bool any_done = false;
+    for (size_t j = 0; j < setup_.jobs.size(); j++) {
+      any_error = any_error || setup_.jobs[j].expect_status != kStatusOk;
+      any_done = any_done || (setup_.jobs[j].irq && setup_.jobs[j].expect_status == kStatusOk);
+    }
+    if (any_done && !(irq_seen_ & kIrqDone)) sim_.fail("IRQ_STATUS.DONE never set");
+    if (any_error && !(irq_seen_ & kIrqError)) sim_.fail("IRQ_STATUS.ERROR never set");
+  }
+
+  Sim &sim_;
+  const CaseSetup &setup_;
+  const Options &options_;
+  JobMonitor monitor_;
+  uint64_t posted_ = 0;
+  uint64_t records_read_ = 0;
+  uint64_t doorbell_cycle_ = 0;
+  uint64_t irq_rise_cycle_ = 0;
+  uint64_t job_start_ = 0;
+  uint32_t irq_seen_ = 0;
+  uint32_t jobs_counted_ = 0;
+  bool irq_previous_ = false;
+  std::vector<int> statuses_ = std::vector<int>(setup_.jobs.size(), -1);
+  std::vector<uint64_t> record_nnz_ = std::vector<uint64_t>(setup_.jobs.size(), 0);
+  bool halted_ = false;
+  static const int kNoRequest = 1000;
+  int resume_request_ = kNoRequest;
+};
+
+#endif
