@@ -30,29 +30,24 @@ module mw_ram_1r1w_chk #(
   assert property (@(posedge clk) ren |-> int'(raddr) < DEPTH)
   else $error("mw_ram_1r1w_chk %m: read address %0d out of range", raddr);
 
-  // Track written words in an associative array, which starts empty under
-  // any initial-state randomization
-  logic [WIDTH-1:0] shadow     [int];
-  logic             rd_q;
-  logic             rd_known_q;
-  logic [WIDTH-1:0] rd_exp_q;
+  // Keep the written words and the pending read in dynamic containers, which
+  // start empty under any initial-state randomization
+  logic [WIDTH-1:0] shadow   [int];
+  logic [WIDTH-1:0] expected [$];
 
   always @(posedge clk) begin
-    rd_q <= 1'b0;
-    // Sample the read before the write so a same-address read sees the old word
-    if (ren && !sleep && int'(raddr) < DEPTH) begin
-      rd_q       <= 1'b1;
-      rd_known_q <= shadow.exists(int'(raddr));
-      rd_exp_q   <= shadow.exists(int'(raddr)) ? shadow[int'(raddr)] : '0;
-    end
-    if (wen && !sleep && int'(waddr) < DEPTH) begin
-      shadow[int'(waddr)] = wdata;
-    end
-    if (rd_q && rd_known_q) begin
+    if (expected.size() > 0) begin
       a_rdata :
-      assert (rdata == rd_exp_q)
-      else $error("mw_ram_1r1w_chk %m: read %h, expected %h", rdata, rd_exp_q);
+      assert (rdata == expected[0])
+      else $error("mw_ram_1r1w_chk %m: read %h, expected %h", rdata, expected[0]);
+      expected.delete(0);
     end
+
+    // Sample the read before the write so a same-address read sees the old word
+    if (ren && !sleep && int'(raddr) < DEPTH && shadow.exists(int'(raddr))) begin
+      expected.push_back(shadow[int'(raddr)]);
+    end
+    if (wen && !sleep && int'(waddr) < DEPTH) shadow[int'(waddr)] = wdata;
   end
 
 endmodule

@@ -22,28 +22,21 @@ module mw_ram_sp_chk #(
   assert property (@(posedge clk) en |-> int'(addr) < DEPTH)
   else $error("mw_ram_sp_chk %m: address %0d out of range", addr);
 
-  // Track written words in an associative array, which starts empty under
-  // any initial-state randomization
-  logic [WIDTH-1:0] shadow     [int];
-  logic             rd_q;
-  logic             rd_known_q;
-  logic [WIDTH-1:0] rd_exp_q;
+  // Keep the written words and the pending read in dynamic containers, which
+  // start empty under any initial-state randomization
+  logic [WIDTH-1:0] shadow   [int];
+  logic [WIDTH-1:0] expected [$];
 
   always @(posedge clk) begin
-    rd_q <= 1'b0;
-    if (en && !sleep && int'(addr) < DEPTH) begin
-      if (we) begin
-        shadow[int'(addr)] = wdata;
-      end else begin
-        rd_q       <= 1'b1;
-        rd_known_q <= shadow.exists(int'(addr));
-        rd_exp_q   <= shadow.exists(int'(addr)) ? shadow[int'(addr)] : '0;
-      end
-    end
-    if (rd_q && rd_known_q) begin
+    if (expected.size() > 0) begin
       a_rdata :
-      assert (rdata == rd_exp_q)
-      else $error("mw_ram_sp_chk %m: read %h, expected %h", rdata, rd_exp_q);
+      assert (rdata == expected[0])
+      else $error("mw_ram_sp_chk %m: read %h, expected %h", rdata, expected[0]);
+      expected.delete(0);
+    end
+    if (en && !sleep && int'(addr) < DEPTH) begin
+      if (we) shadow[int'(addr)] = wdata;
+      else if (shadow.exists(int'(addr))) expected.push_back(shadow[int'(addr)]);
     end
   end
 

@@ -1,0 +1,240 @@
+// x buffer checkers
+
+`include "mw_defs.vh"
+
+module mw_xbuf_chk #(
+    parameter int LANES = 16,
+    parameter int RD_PORTS = 8,
+    parameter int TILE_ENTRIES = 16384
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [               LANES-1:0] s_xreq_valid,
+    input logic [               LANES-1:0] s_xreq_ready,
+    input logic [   LANES*`MW_XADDR_W-1:0] s_xreq_addr,
+    input logic [               LANES-1:0] m_xrsp_valid,
+    input logic [               LANES-1:0] m_xrsp_ready,
+    input logic [      LANES*`MW_FP_W-1:0] m_xrsp_data,
+    input logic                            s_xload_fire,
+    input logic [         `MW_XADDR_W-1:0] s_xload_count,
+    input logic [         `MW_XADDR_W-1:0] s_xload_base,
+    input logic [            RD_PORTS-1:0] s_xld_valid,
+    input logic [            RD_PORTS-1:0] s_xld_ready,
+    input logic [RD_PORTS*`MW_XADDR_W-1:0] s_xld_entry,
+    input logic [          RD_PORTS*4-1:0] s_xld_count,
+    input logic                            m_xload_done,
+    input logic                            load_active_reg,
+    input logic                            job_prec,
+    input logic                            abort,
+    input logic                            idle
+);
+
+  localparam int XA_W = `MW_XADDR_W;
+  localparam int FP_W = `MW_FP_W;
+
+  // Nothing accepted or offered in reset
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> s_xreq_ready == 0 && s_xld_ready == 0)
+  else $error("mw_xbuf_chk %m: ready in reset");
+  a_no_return_in_reset :
+  assert property (@(posedge clk) !rst_n |-> m_xrsp_valid == 0)
+  else $error("mw_xbuf_chk %m: return valid in reset");
+
+  // Load request within the tile, one at a time
+  a_load_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_xload_fire |-> int'(s_xload_base) + int'(s_xload_count) <= TILE_ENTRIES)
+  else $error("mw_xbuf_chk %m: load beyond the tile");
+  a_load_single :
+  assert property (@(posedge clk) disable iff (!rst_n) s_xload_fire |-> !load_active_reg)
+  else $error("mw_xbuf_chk %m: load request while a load runs");
+
+  // Beats inside the loaded range
+  logic [`MW_XADDR_W-1:0] base_reg;
+  logic [`MW_XADDR_W-1:0] count_reg;
+  always_ff @(posedge clk) begin
+    if (s_xload_fire) begin
+      base_reg  <= s_xload_base;
+      count_reg <= s_xload_count;
+    end
+  end
+
+  // Beats only inside a load
+  a_beat_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      s_xld_valid != 0 |-> load_active_reg)
+  else $error("mw_xbuf_chk %m: load beat with no load running");
+
+  // Done pulses once, only for a running load
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_xload_done |=> !m_xload_done)
+  else $error("mw_xbuf_chk %m: done longer than one cycle");
+  a_done_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) m_xload_done |-> $past(load_active_reg))
+  else $error("mw_xbuf_chk %m: done with no load");
+
+  // Idle holds nothing
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> m_xrsp_valid == 0)
+  else $error("mw_xbuf_chk %m: idle with a return pending");
+
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      // Requests inside the tile
+      a_req_range :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_xreq_valid[l] |-> int'(s_xreq_addr[l*XA_W+:XA_W]) < TILE_ENTRIES)
+      else $error("mw_xbuf_chk %m: lane %0d address out of the tile", l);
+
+      // Requests held until accepted
+      a_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_xreq_valid[l] && !s_xreq_ready[l] |=> s_xreq_valid[l] &&
+          $stable(
+          s_xreq_addr[l*XA_W+:XA_W]
+      ))
+      else $error("mw_xbuf_chk %m: lane %0d request dropped while stalled", l);
+
+      // Returns held until taken
+      a_rsp_hold :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          m_xrsp_valid[l] && !m_xrsp_ready[l] |=> abort || (m_xrsp_valid[l] &&
+          $stable(
+          m_xrsp_data[l*FP_W+:FP_W]
+      )))
+      else $error("mw_xbuf_chk %m: lane %0d return dropped while stalled", l);
+    end
+  endgenerate
+
+  genvar p;
+  generate
+    for (p = 0; p < RD_PORTS; p = p + 1) begin : g_port
+      // Beats carry one to eight entries, four in binary64
+      a_beat_count :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_xld_valid[p] |-> s_xld_count[p*4+:4] != 0 &&
+          s_xld_count[p*4+:4] <= ((job_prec == `MW_PREC_B32) ? 8 : 4))
+      else $error("mw_xbuf_chk %m: port %0d beat count %0d", p, s_xld_count[p*4+:4]);
+
+      a_beat_range :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_xld_valid[p] |-> s_xld_entry[p*XA_W+:XA_W] >= base_reg &&
+          int'(s_xld_entry[p*XA_W+:XA_W]) + int'(s_xld_count[p*4+:4]) <=
+          int'(base_reg) + int'(count_reg))
+      else $error("mw_xbuf_chk %m: port %0d beat outside the load", p);
+
+      // Beats held until accepted
+      a_beat_hold :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_xld_valid[p] && !s_xld_ready[p] |=> s_xld_valid[p] &&
+          $stable(
+          s_xld_entry[p*XA_W+:XA_W]
+      ) && $stable(
+          s_xld_count[p*4+:4]
+      ))
+      else $error("mw_xbuf_chk %m: port %0d beat dropped while stalled", p);
+    end
+  endgenerate
+
+endmodule
+
+module mw_xbuf_lane_chk #(
+    parameter int QUEUE_DEPTH = 8,
+    parameter int ROB_DEPTH = 16,
+    parameter int SLOT_W = 4,
+    parameter int BANK_W = 4
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             abort,
+    input logic [                      1:0] cand_valid,
+    input logic [                      1:0] grant,
+    input logic [             2*BANK_W-1:0] cand_bank,
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count_reg,
+    input logic [  $clog2(ROB_DEPTH+1)-1:0] rob_count_reg,
+    input logic [            ROB_DEPTH-1:0] rob_valid_reg,
+    input logic [                      1:0] last_valid,
+    input logic [             2*SLOT_W-1:0] last_slot
+);
+
+  // Queue and reorder buffer within bounds
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(queue_count_reg) <= QUEUE_DEPTH && int'(queue_count_reg) <= int'(rob_count_reg))
+  else $error("mw_xbuf_lane_chk %m: queue count %0d", queue_count_reg);
+  a_rob_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rob_count_reg) <= ROB_DEPTH)
+  else $error("mw_xbuf_lane_chk %m: reorder count %0d", rob_count_reg);
+
+  // Grants only to presented requests, two only on two banks
+  a_grant_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~cand_valid) == 0)
+  else $error("mw_xbuf_lane_chk %m: grant without a request");
+  a_two_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant == 2'b11 |-> cand_bank[BANK_W-1:0] != cand_bank[2*BANK_W-1:BANK_W])
+  else $error("mw_xbuf_lane_chk %m: two grants on one bank");
+
+  // Returned data lands in free slots
+  genvar c;
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_cand
+      a_slot_free :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          last_valid[c] |-> !rob_valid_reg[last_slot[c*SLOT_W+:SLOT_W]])
+      else $error("mw_xbuf_lane_chk %m: reorder slot written twice");
+    end
+  endgenerate
+  a_slots_differ :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      last_valid == 2'b11 |-> last_slot[SLOT_W-1:0] != last_slot[2*SLOT_W-1:SLOT_W])
+  else $error("mw_xbuf_lane_chk %m: two returns to one slot");
+
+endmodule
+
+bind mw_xbuf mw_xbuf_chk #(
+    .LANES       (LANES),
+    .RD_PORTS    (RD_PORTS),
+    .TILE_ENTRIES(TILE_ENTRIES)
+) u_mw_xbuf_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_xreq_valid   (s_xreq_valid),
+    .s_xreq_ready   (s_xreq_ready),
+    .s_xreq_addr    (s_xreq_addr),
+    .m_xrsp_valid   (m_xrsp_valid),
+    .m_xrsp_ready   (m_xrsp_ready),
+    .m_xrsp_data    (m_xrsp_data),
+    .s_xload_fire   (s_xload_fire),
+    .s_xload_count  (s_xload_count),
+    .s_xload_base   (s_xload_base),
+    .s_xld_valid    (s_xld_valid),
+    .s_xld_ready    (s_xld_ready),
+    .s_xld_entry    (s_xld_entry),
+    .s_xld_count    (s_xld_count),
+    .m_xload_done   (m_xload_done),
+    .load_active_reg(load_active_reg),
+    .job_prec       (job_prec),
+    .abort          (abort),
+    .idle           (idle)
+);
+
+bind mw_xbuf_lane mw_xbuf_lane_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .ROB_DEPTH  (ROB_DEPTH),
+    .SLOT_W     ($clog2(ROB_DEPTH)),
+    .BANK_W     (BANK_W)
+) u_mw_xbuf_lane_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .abort          (abort),
+    .cand_valid     (cand_valid),
+    .grant          (grant),
+    .cand_bank      (cand_bank),
+    .queue_count_reg(queue_count_reg),
+    .rob_count_reg  (rob_count_reg),
+    .rob_valid_reg  (rob_valid_reg),
+    .last_valid     (pipe_valid_reg[2]),
+    .last_slot      (pipe_slot_reg[2])
+);

@@ -1,0 +1,230 @@
+// y buffer checker
+
+`include "mw_defs.vh"
+
+module mw_ybuf_chk #(
+    parameter int LANES = 16,
+    parameter int TILE_ENTRIES = 16384,
+    parameter int UPD_RATE = 2
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_ytile_valid,
+    input logic                       s_ytile_ready,
+    input logic [      `MW_ROW_W-1:0] s_ytile_rows,
+    input logic [      `MW_DIM_W-1:0] s_ytile_cols,
+    input logic                       m_ytile_issued,
+    input logic [          LANES-1:0] s_upd_valid,
+    input logic [          LANES-1:0] s_upd_ready,
+    input logic [LANES*`MW_ROW_W-1:0] s_upd_row,
+    input logic [          LANES-1:0] s_upd_tile_end,
+    input logic                       s_rmark_valid,
+    input logic                       s_rmark_ready,
+    input logic [      `MW_ROW_W-1:0] s_rmark_upto,
+    input logic [          LANES-1:0] s_rmark_set,
+    input logic [LANES*`MW_ROW_W-1:0] s_rmark_row,
+    input logic                       s_rmark_final,
+    input logic                       m_yold_req_valid,
+    input logic                       m_yold_req_ready,
+    input logic [ `MW_AXI_ADDR_W-1:0] m_yold_req_addr,
+    input logic [                3:0] m_yold_req_beats,
+    input logic                       s_yold_rsp_ready,
+    input logic                       m_wb_valid,
+    input logic                       m_wb_ready,
+    input logic [ `MW_AXI_ADDR_W-1:0] m_wb_addr,
+    input logic [                2:0] m_wb_len,
+    input logic                       m_wb_last_of_job,
+    input logic                       m_wbd_valid,
+    input logic                       m_wbd_ready,
+    input logic [ `MW_AXI_DATA_W-1:0] m_wbd_data,
+    input logic [ `MW_AXI_STRB_W-1:0] m_wbd_strb,
+    input logic                       m_wbd_last,
+    input logic                       abort,
+    input logic                       idle,
+    input logic                       tile_active_reg,
+    input logic [      `MW_ROW_W-1:0] tile_rows_reg,
+    input logic [      `MW_ROW_W-1:0] upto_reg,
+    input logic [      `MW_ROW_W-1:0] frontier_reg,
+    input logic                       group_issue,
+    input logic [       UPD_RATE-1:0] add_valid,
+    input logic [       UPD_RATE-1:0] write_valid
+);
+
+  localparam int RW = `MW_ROW_W;
+
+  // Nothing accepted or offered in reset
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_ytile_ready && s_upd_ready == 0 &&
+      !s_rmark_ready && !s_yold_rsp_ready)
+  else $error("mw_ybuf_chk %m: ready in reset");
+  a_no_offer_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_wb_valid && !m_wbd_valid && !m_yold_req_valid)
+  else $error("mw_ybuf_chk %m: valid in reset");
+
+  // Outputs held until taken
+  a_wb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      m_wb_valid && !m_wb_ready |=> abort || (m_wb_valid && $stable(
+      m_wb_addr
+  ) && $stable(
+      m_wb_len
+  ) && $stable(
+      m_wb_last_of_job
+  )))
+  else $error("mw_ybuf_chk %m: burst dropped while stalled");
+  a_wbd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wbd_valid && !m_wbd_ready |=> m_wbd_valid && $stable(
+      m_wbd_data
+  ) && $stable(
+      m_wbd_strb
+  ) && $stable(
+      m_wbd_last
+  ))
+  else $error("mw_ybuf_chk %m: write beat dropped while stalled");
+  a_yold_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      m_yold_req_valid && !m_yold_req_ready |=> abort || (m_yold_req_valid &&
+      $stable(
+      m_yold_req_addr
+  ) && $stable(
+      m_yold_req_beats
+  )))
+  else $error("mw_ybuf_chk %m: y_old request dropped while stalled");
+
+  // Bursts stay inside one 256-byte block
+  a_wb_align :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wb_valid |-> m_wb_addr[4:0] == 0 && int'(m_wb_addr[7:5]) + int'(m_wb_len) <= 7)
+  else $error("mw_ybuf_chk %m: burst at %h length %0d crosses 256 bytes", m_wb_addr, m_wb_len);
+  a_yold_align :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_yold_req_valid |-> m_yold_req_addr[4:0] == 0 && m_yold_req_beats != 0 &&
+      int'(m_yold_req_addr[7:5]) + int'(m_yold_req_beats) <= 8)
+  else
+    $error("mw_ybuf_chk %m: y_old request at %h of %0d beats", m_yold_req_addr, m_yold_req_beats);
+
+  // No burst offered during an abort
+  a_no_burst_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !m_wb_valid)
+  else $error("mw_ybuf_chk %m: burst offered during abort");
+
+  // Beats follow their burst and carry a row
+  int aw_beats;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_beats <= 0;
+    end else begin
+      aw_beats <= aw_beats + ((m_wb_valid && m_wb_ready) ? int'(m_wb_len) + 1 : 0) -
+          ((m_wbd_valid && m_wbd_ready) ? 1 : 0);
+    end
+  end
+  a_beat_after_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wbd_valid |-> aw_beats > 0)
+  else $error("mw_ybuf_chk %m: write beat before its burst");
+  a_beat_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wbd_valid |-> m_wbd_strb != 0)
+  else $error("mw_ybuf_chk %m: write beat with no row");
+
+  // Issued pulses once per row tile
+  a_issued_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ytile_issued |=> !m_ytile_issued)
+  else $error("mw_ybuf_chk %m: row tile issued longer than one cycle");
+
+  // Row tiles fit the buffer
+  a_ytile_range :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      s_ytile_valid |-> s_ytile_rows != 0 && int'(s_ytile_rows) <= TILE_ENTRIES && s_ytile_cols != 0)
+  else $error("mw_ybuf_chk %m: row tile of %0d rows", s_ytile_rows);
+
+  // Marks move forward and name rows below upto
+  a_mark_final :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      s_rmark_valid && s_rmark_ready && s_rmark_final |-> s_rmark_upto == tile_rows_reg)
+  else $error("mw_ybuf_chk %m: final mark upto %0d", s_rmark_upto);
+  a_mark_forward :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      s_rmark_valid && s_rmark_ready |-> s_rmark_upto >= upto_reg)
+  else $error("mw_ybuf_chk %m: mark moves back");
+
+  // Frontier stays behind the dealt rows
+  a_frontier_dealt :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      group_issue |-> frontier_reg < upto_reg && tile_active_reg)
+  else $error("mw_ybuf_chk %m: frontier %0d passes upto %0d", frontier_reg, upto_reg);
+
+  // Adder output lines up with the write slot
+  a_add_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) add_valid == write_valid)
+  else $error("mw_ybuf_chk %m: adder output and write slot differ");
+
+  // Idle holds nothing
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !m_wb_valid && !m_wbd_valid)
+  else $error("mw_ybuf_chk %m: idle while writing");
+
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      a_upd_range :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_upd_valid[l] && s_upd_ready[l] && !s_upd_tile_end[l] |->
+          s_upd_row[l*RW+:RW] < tile_rows_reg)
+      else $error("mw_ybuf_chk %m: lane %0d update row out of the tile", l);
+
+      a_mark_rows :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_rmark_valid && s_rmark_set[l] |-> s_rmark_row[l*RW+:RW] < s_rmark_upto)
+      else $error("mw_ybuf_chk %m: mark row at or above upto");
+    end
+  endgenerate
+
+endmodule
+
+bind mw_ybuf mw_ybuf_chk #(
+    .LANES       (LANES),
+    .TILE_ENTRIES(TILE_ENTRIES),
+    .UPD_RATE    (UPD_RATE)
+) u_mw_ybuf_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_ytile_valid   (s_ytile_valid),
+    .s_ytile_ready   (s_ytile_ready),
+    .s_ytile_rows    (s_ytile_rows),
+    .s_ytile_cols    (s_ytile_cols),
+    .m_ytile_issued  (m_ytile_issued),
+    .s_upd_valid     (s_upd_valid),
+    .s_upd_ready     (s_upd_ready),
+    .s_upd_row       (s_upd_row),
+    .s_upd_tile_end  (s_upd_tile_end),
+    .s_rmark_valid   (s_rmark_valid),
+    .s_rmark_ready   (s_rmark_ready),
+    .s_rmark_upto    (s_rmark_upto),
+    .s_rmark_set     (s_rmark_set),
+    .s_rmark_row     (s_rmark_row),
+    .s_rmark_final   (s_rmark_final),
+    .m_yold_req_valid(m_yold_req_valid),
+    .m_yold_req_ready(m_yold_req_ready),
+    .m_yold_req_addr (m_yold_req_addr),
+    .m_yold_req_beats(m_yold_req_beats),
+    .s_yold_rsp_ready(s_yold_rsp_ready),
+    .m_wb_valid      (m_wb_valid),
+    .m_wb_ready      (m_wb_ready),
+    .m_wb_addr       (m_wb_addr),
+    .m_wb_len        (m_wb_len),
+    .m_wb_last_of_job(m_wb_last_of_job),
+    .m_wbd_valid     (m_wbd_valid),
+    .m_wbd_ready     (m_wbd_ready),
+    .m_wbd_data      (m_wbd_data),
+    .m_wbd_strb      (m_wbd_strb),
+    .m_wbd_last      (m_wbd_last),
+    .abort           (abort),
+    .idle            (idle),
+    .tile_active_reg (tile_active_reg),
+    .tile_rows_reg   (tile_rows_reg),
+    .upto_reg        (upto),
+    .frontier_reg    (frontier_reg),
+    .group_issue     (group_issue),
+    .add_valid       (add_valid),
+    .write_valid     (age_valid_reg[LAST_AGE])
+);
