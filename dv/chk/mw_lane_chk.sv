@@ -88,8 +88,9 @@ module mw_lane_chk (
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       mul_valid == (delay_valid_reg[LAST] && !delay_end_reg[LAST]));
 
+  // An abort flushes the product queue and drops the multiplier's results
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || abort) out_push |-> out_ready);
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !m_prod_valid && !m_xreq_valid);

@@ -1,0 +1,236 @@
+// x buffer
+
+`include "mw_defs.vh"
+
+module mw_xbuf #(
+    parameter LANES = `MW_LARGE_LANES,
+    parameter RD_PORTS = `MW_LARGE_RD_PORTS,
+    parameter TILE_ENTRIES = `MW_LARGE_TILE
+) (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    // x requests and returns
+    input  wire [                  LANES-1:0] s_xreq_valid,
+    output wire [                  LANES-1:0] s_xreq_ready,
+    input  wire [      LANES*`MW_XADDR_W-1:0] s_xreq_addr,
+    output wire [                  LANES-1:0] m_xrsp_valid,
+    input  wire [                  LANES-1:0] m_xrsp_ready,
+    output wire [         LANES*`MW_FP_W-1:0] m_xrsp_data,
+    // x load request
+    input  wire                               s_xload_fire,
+    input  wire [            `MW_XADDR_W-1:0] s_xload_count,
+    // Beats carry buffer entries, so the base is only checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [            `MW_XADDR_W-1:0] s_xload_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // x load beats
+    input  wire [               RD_PORTS-1:0] s_xld_valid,
+    output wire [               RD_PORTS-1:0] s_xld_ready,
+    input  wire [RD_PORTS*`MW_AXI_DATA_W-1:0] s_xld_data,
+    input  wire [   RD_PORTS*`MW_XADDR_W-1:0] s_xld_entry,
+    input  wire [             RD_PORTS*4-1:0] s_xld_count,
+    output reg                                m_xload_done,
+    input  wire                               job_prec,
+    input  wire                               abort,
+    output wire                               idle
+);
+
+  localparam X_REPLICAS = (LANES + 7) / 8;
+  localparam REPLICA_LANES = LANES / X_REPLICAS;
+  localparam X_BANKS = (TILE_ENTRIES > `MW_SMALL_TILE) ? 16 : 8;
+  localparam ENTRY_W = $clog2(TILE_ENTRIES);
+  localparam BANK_W = $clog2(X_BANKS);
+  localparam ROW_W = ENTRY_W - BANK_W;
+  localparam PORT_W = (RD_PORTS > 1) ? $clog2(RD_PORTS) : 1;
+  localparam BEAT_ENTRIES = 8;
+  localparam SUM_W = $clog2(RD_PORTS * BEAT_ENTRIES + 1);
+
+  integer p;
+  integer q;
+  integer i;
+
+  // Accept nothing in reset or in the cycle after it
+  reg run_reg;
+  wire run;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
+  assign run = run_reg && rst_n;
+
+  // Load state
+  reg                           load_active_reg;
+  reg  [       `MW_XADDR_W-1:0] load_count_reg;
+  reg  [       `MW_XADDR_W-1:0] load_written_reg;
+  reg  [             SUM_W-1:0] beat_sum_reg;
+  reg  [            PORT_W-1:0] port_pointer_reg;
+
+  // Map each beat onto banks
+  reg  [           ENTRY_W-1:0] beat_start       [0:RD_PORTS-1];
+  reg  [           X_BANKS-1:0] beat_mask        [0:RD_PORTS-1];
+  reg  [     X_BANKS*ROW_W-1:0] beat_row         [0:RD_PORTS-1];
+  reg  [  X_BANKS*`MW_FP_W-1:0] beat_value       [0:RD_PORTS-1];
+  reg  [           X_BANKS-1:0] higher_mask      [0:RD_PORTS-1];
+  reg  [          RD_PORTS-1:0] beat_accept;
+  reg  [           X_BANKS-1:0] load_push;
+  reg  [     X_BANKS*ROW_W-1:0] load_row;
+  reg  [  X_BANKS*`MW_FP_W-1:0] load_data;
+  reg  [             SUM_W-1:0] beat_sum;
+  reg  [            BANK_W-1:0] offset;
+  reg  [            PORT_W-1:0] rank_p;
+  reg  [            PORT_W-1:0] rank_q;
+
+  wire [           X_BANKS-1:0] load_room_all;
+  wire [X_REPLICAS*X_BANKS-1:0] load_room;
+  wire [        X_REPLICAS-1:0] load_empty;
+  wire [        X_REPLICAS-1:0] replica_busy;
+
+  always @* begin
+    for (p = 0; p < RD_PORTS; p = p + 1) begin
+      beat_start[p] = s_xld_entry[p*`MW_XADDR_W+:ENTRY_W];
+      beat_mask[p]  = {X_BANKS{1'b0}};
+      beat_row[p]   = {X_BANKS * ROW_W{1'b0}};
+      beat_value[p] = {X_BANKS * `MW_FP_W{1'b0}};
+      for (i = 0; i < X_BANKS; i = i + 1) begin
+        offset = i[BANK_W-1:0] - beat_start[p][BANK_W-1:0];
+        beat_mask[p][i] = ({{(4 - BANK_W + 1) {1'b0}}, offset} < {1'b0, s_xld_count[p*4+:4]});
+        beat_row[p][i*ROW_W+:ROW_W] = beat_start[p][ENTRY_W-1:BANK_W] +
+            {{(ROW_W - 1) {1'b0}}, (i[BANK_W-1:0] < beat_start[p][BANK_W-1:0])};
+        if (job_prec == `MW_PREC_B32) begin
+          beat_value[p][i*`MW_FP_W+:`MW_FP_W] = {
+            32'h0, s_xld_data[p*`MW_AXI_DATA_W+offset[2:0]*32+:32]
+          };
+        end else begin
+          beat_value[p][i*`MW_FP_W+:`MW_FP_W] =
+              s_xld_data[p*`MW_AXI_DATA_W+offset[1:0]*`MW_FP_W+:`MW_FP_W];
+        end
+      end
+    end
+  end
+
+  // Accept beats whose banks are free of higher-priority beats
+  always @* begin
+    for (p = 0; p < RD_PORTS; p = p + 1) begin
+      higher_mask[p] = {X_BANKS{1'b0}};
+      rank_p = p[PORT_W-1:0] - port_pointer_reg;
+      for (q = 0; q < RD_PORTS; q = q + 1) begin
+        rank_q = q[PORT_W-1:0] - port_pointer_reg;
+        if (q != p && s_xld_valid[q] && rank_q < rank_p) begin
+          higher_mask[p] = higher_mask[p] | beat_mask[q];
+        end
+      end
+      beat_accept[p] = ((beat_mask[p] & ~load_room_all) == 0) &&
+          ((beat_mask[p] & higher_mask[p]) == 0);
+    end
+  end
+
+  assign s_xld_ready = !run ? {RD_PORTS{1'b0}} : abort ? {RD_PORTS{1'b1}} :
+      load_active_reg ? beat_accept : {RD_PORTS{1'b0}};
+
+  // Merge accepted beats per bank
+  always @* begin
+    load_push = {X_BANKS{1'b0}};
+    load_row  = {X_BANKS * ROW_W{1'b0}};
+    load_data = {X_BANKS * `MW_FP_W{1'b0}};
+    beat_sum  = {SUM_W{1'b0}};
+    for (p = 0; p < RD_PORTS; p = p + 1) begin
+      if (s_xld_valid[p] && s_xld_ready[p] && !abort) begin
+        load_push = load_push | beat_mask[p];
+        beat_sum  = beat_sum + {{(SUM_W - 4) {1'b0}}, s_xld_count[p*4+:4]};
+        for (i = 0; i < X_BANKS; i = i + 1) begin
+          if (beat_mask[p][i]) begin
+            load_row[i*ROW_W+:ROW_W] = load_row[i*ROW_W+:ROW_W] | beat_row[p][i*ROW_W+:ROW_W];
+            load_data[i*`MW_FP_W+:`MW_FP_W] = load_data[i*`MW_FP_W+:`MW_FP_W] |
+                beat_value[p][i*`MW_FP_W+:`MW_FP_W];
+          end
+        end
+      end
+    end
+  end
+
+  // Combine room over replicas
+  genvar g;
+  genvar rep;
+  generate
+    for (g = 0; g < X_BANKS; g = g + 1) begin : g_room
+      wire [X_REPLICAS-1:0] column;
+      for (rep = 0; rep < X_REPLICAS; rep = rep + 1) begin : g_rep
+        assign column[rep] = load_room[rep*X_BANKS+g];
+      end
+      assign load_room_all[g] = &column;
+    end
+  endgenerate
+
+  // Count written entries
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_active_reg  <= 1'b0;
+      load_written_reg <= {`MW_XADDR_W{1'b0}};
+      beat_sum_reg     <= {SUM_W{1'b0}};
+      port_pointer_reg <= {PORT_W{1'b0}};
+      m_xload_done     <= 1'b0;
+    end else begin
+      beat_sum_reg <= abort ? {SUM_W{1'b0}} : beat_sum;
+      m_xload_done <= 1'b0;
+      if (s_xld_valid != 0) begin
+        port_pointer_reg <= port_pointer_reg + 1'b1;
+      end
+      if (abort) begin
+        load_active_reg <= 1'b0;
+      end else if (s_xload_fire) begin
+        load_active_reg  <= 1'b1;
+        load_written_reg <= {`MW_XADDR_W{1'b0}};
+      end else if (load_active_reg) begin
+        load_written_reg <= load_written_reg + {{(`MW_XADDR_W - SUM_W) {1'b0}}, beat_sum_reg};
+        if (load_written_reg == load_count_reg && beat_sum_reg == 0 && (&load_empty)) begin
+          load_active_reg <= 1'b0;
+          m_xload_done    <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_xload_fire) begin
+      load_count_reg <= s_xload_count;
+    end
+  end
+
+  // Replicas
+  generate
+    for (rep = 0; rep < X_REPLICAS; rep = rep + 1) begin : g_replica
+      localparam FIRST = rep * REPLICA_LANES;
+
+      mw_xbuf_replica #(
+          .LANES  (REPLICA_LANES),
+          .BANKS  (X_BANKS),
+          .ENTRY_W(ENTRY_W)
+      ) u_replica (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .run         (run),
+          .abort       (abort),
+          .s_xreq_valid(s_xreq_valid[FIRST+:REPLICA_LANES]),
+          .s_xreq_ready(s_xreq_ready[FIRST+:REPLICA_LANES]),
+          .s_xreq_addr (s_xreq_addr[FIRST*`MW_XADDR_W+:REPLICA_LANES*`MW_XADDR_W]),
+          .m_xrsp_valid(m_xrsp_valid[FIRST+:REPLICA_LANES]),
+          .m_xrsp_ready(m_xrsp_ready[FIRST+:REPLICA_LANES]),
+          .m_xrsp_data (m_xrsp_data[FIRST*`MW_FP_W+:REPLICA_LANES*`MW_FP_W]),
+          .load_push   (load_push),
+          .load_row    (load_row),
+          .load_data   (load_data),
+          .load_room   (load_room[rep*X_BANKS+:X_BANKS]),
+          .load_empty  (load_empty[rep]),
+          .busy        (replica_busy[rep])
+      );
+    end
+  endgenerate
+
+  assign idle = !load_active_reg && (beat_sum_reg == 0) && (&load_empty) && (replica_busy == 0);
+
+endmodule
