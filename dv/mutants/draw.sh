@@ -45,7 +45,8 @@ add_row() {
         rtl/mw_decode*.v) test=test-decode ;;
         rtl/mw_fetch*.v | rtl/mw_rd_mgr.v) test=test-fetch ;;
         rtl/mw_xbuf*.v) test=test-xbuf ;;
-        rtl/mw_fifo.v) test=test-fifo ;;
+        rtl/mw_fifo.v | rtl/mw_ram_1r1w.v) test=test-fifo ;;
+        rtl/mw_ram_sp.v) test=test-xbuf ;;
         *) test=test-top-small ;;
       esac
       printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\tno\n' "M$next" "$file" "$line" "$class" \
