@@ -43,7 +43,7 @@ top-tests: $(TOP_TESTS)
 
 # Synthesize one unit and time it at the slow corner (make synth UNIT=mw_fp_add)
 # Run the mutants whose units have joined CI
-MUTANTS_CI := $(shell awk -F'\t' 'NR > 1 && $$8 == "yes" {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
+MUTANTS_CI := $(shell awk -F'\t' '/^M/ && $$8 == "yes" {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
 
 mutants: $(addprefix mutant-,$(MUTANTS_CI))
 	@echo "mutants: $(words $(MUTANTS_CI)) run, all killed"

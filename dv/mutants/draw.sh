@@ -20,7 +20,7 @@ candidates() {
 }
 
 seen=$(mktemp)
-[ -f "$table" ] && cut -f2,3 "$table" >"$seen"
+[ -f "$table" ] && grep '^M' "$table" | cut -f2,3 >"$seen"
 random_source() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null; }
 
 pick() {
@@ -28,8 +28,11 @@ pick() {
     shuf -n "$3" --random-source=<(random_source)
 }
 
-[ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\tin_ci\n' >"$table"
-next=$(($(wc -l <"$table")))
+if [ ! -f "$table" ]; then
+  echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the product" >"$table"
+  printf 'id\tfile\tline\tclass\told\tnew\ttest\tin_ci\n' >>"$table"
+fi
+next=$(($(grep -c '^M' "$table") + 1))
 
 # Append one row with the first operator that applies
 add_row() {
