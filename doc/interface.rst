@@ -402,7 +402,9 @@ Streams
 Each lane's three streams are packed and continuous across tiles: the entries
 of tile ``t+1`` follow those of tile ``t`` with no padding. The engine reads no
 byte beyond the last element that the tile table gives a lane, except within
-the last 32-byte beat of a stream.
+the last 32-byte beat of a stream. Likewise, when β is nonzero y is read in
+whole 32-byte beats, so the y region must be readable up to the next 32-byte
+boundary.
 
 .. list-table::
    :header-rows: 1

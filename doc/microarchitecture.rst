@@ -305,7 +305,10 @@ mw_xbuf
    x requests and returns, per lane (as in mw_lane, flattened)
    x load request (from mw_seq), x load beats (from mw_fetch)
    s_xload_done (to mw_seq)
-   abort, idle
+   job_prec, abort, idle
+
+``m_xld_entry`` is the buffer entry of the beat's first entry, with the load's
+base already added. The x buffer takes load beats only while a load runs.
 
 mw_ybuf
 ~~~~~~~
