@@ -259,17 +259,22 @@ module mw_lane (
 
   // Carry the tags alongside the multiplier
   reg [MUL_LAT-1:0] delay_valid_reg;
+  reg [MUL_LAT-1:0] delay_keep_reg;
   reg [MUL_LAT-1:0] delay_end_reg;
   reg [MUL_LAT-1:0] delay_first_reg;
   reg [MUL_LAT-1:0] delay_last_reg;
   reg [MUL_LAT*ROW_W-1:0] delay_row_reg;
   integer stage;
 
+  // Let an abort drop the results in flight but not their valids, so that the
+  // lane stays busy until the multiplier is empty
   always @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n) begin
       delay_valid_reg <= {MUL_LAT{1'b0}};
+      delay_keep_reg  <= {MUL_LAT{1'b0}};
     end else begin
       delay_valid_reg <= {delay_valid_reg[MUL_LAT-2:0], issue};
+      delay_keep_reg  <= abort ? {MUL_LAT{1'b0}} : {delay_keep_reg[MUL_LAT-2:0], issue};
     end
   end
 
@@ -290,7 +295,7 @@ module mw_lane (
     end
   end
 
-  assign out_push = delay_valid_reg[MUL_LAT-1];
+  assign out_push = delay_valid_reg[MUL_LAT-1] && delay_keep_reg[MUL_LAT-1];
 
   // Count output room held by the multiplier and the product queue
   always @(posedge clk) begin
@@ -340,6 +345,7 @@ module mw_lane (
   assign m_fire = fire_reg;
 
   assign idle = !job_valid_reg && !pick_valid_reg && !req_valid_reg &&
-      (tag_count == {TAG_COUNT_W{1'b0}}) && (reserved_reg == {OUT_COUNT_W{1'b0}});
+      (tag_count == {TAG_COUNT_W{1'b0}}) && (reserved_reg == {OUT_COUNT_W{1'b0}}) &&
+      (delay_valid_reg == {MUL_LAT{1'b0}});
 
 endmodule

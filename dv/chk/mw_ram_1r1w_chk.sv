@@ -20,14 +20,22 @@ module mw_ram_1r1w_chk #(
     input logic                                         sleep
 );
 
+  // Arm the checks after the first two edges: the RAM has no reset, and the
+  // registers driving it hold their random initial state until the first
+  // reset edge. A queue starts empty under any initial-state randomization.
+  bit   warmup[$];
+  logic armed;
+  always @(posedge clk) if (warmup.size() < 2) warmup.push_back(1'b1);
+  always_comb armed = warmup.size() == 2;
+
   a_no_access_asleep :
-  assert property (@(posedge clk) !((wen || ren) && sleep))
+  assert property (@(posedge clk) disable iff (!armed) !((wen || ren) && sleep))
   else $error("mw_ram_1r1w_chk %m: access while asleep");
   a_waddr_range :
-  assert property (@(posedge clk) wen |-> int'(waddr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!armed) wen |-> int'(waddr) < DEPTH)
   else $error("mw_ram_1r1w_chk %m: write address %0d out of range", waddr);
   a_raddr_range :
-  assert property (@(posedge clk) ren |-> int'(raddr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!armed) ren |-> int'(raddr) < DEPTH)
   else $error("mw_ram_1r1w_chk %m: read address %0d out of range", raddr);
 
   // Keep the written words and the pending read in dynamic containers, which
@@ -37,9 +45,11 @@ module mw_ram_1r1w_chk #(
 
   always @(posedge clk) begin
     if (expected.size() > 0) begin
-      a_rdata :
-      assert (rdata == expected[0])
-      else $error("mw_ram_1r1w_chk %m: read %h, expected %h", rdata, expected[0]);
+      if (armed) begin
+        a_rdata :
+        assert (rdata == expected[0])
+        else $error("mw_ram_1r1w_chk %m: read %h, expected %h", rdata, expected[0]);
+      end
       expected.delete(0);
     end
 

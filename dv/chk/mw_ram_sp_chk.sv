@@ -15,11 +15,19 @@ module mw_ram_sp_chk #(
     input logic                                         sleep
 );
 
+  // Arm the checks after the first two edges: the RAM has no reset, and the
+  // registers driving it hold their random initial state until the first
+  // reset edge. A queue starts empty under any initial-state randomization.
+  bit   warmup[$];
+  logic armed;
+  always @(posedge clk) if (warmup.size() < 2) warmup.push_back(1'b1);
+  always_comb armed = warmup.size() == 2;
+
   a_no_access_asleep :
-  assert property (@(posedge clk) !(en && sleep))
+  assert property (@(posedge clk) disable iff (!armed) !(en && sleep))
   else $error("mw_ram_sp_chk %m: access while asleep");
   a_addr_range :
-  assert property (@(posedge clk) en |-> int'(addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!armed) en |-> int'(addr) < DEPTH)
   else $error("mw_ram_sp_chk %m: address %0d out of range", addr);
 
   // Keep the written words and the pending read in dynamic containers, which
@@ -29,9 +37,11 @@ module mw_ram_sp_chk #(
 
   always @(posedge clk) begin
     if (expected.size() > 0) begin
-      a_rdata :
-      assert (rdata == expected[0])
-      else $error("mw_ram_sp_chk %m: read %h, expected %h", rdata, expected[0]);
+      if (armed) begin
+        a_rdata :
+        assert (rdata == expected[0])
+        else $error("mw_ram_sp_chk %m: read %h, expected %h", rdata, expected[0]);
+      end
       expected.delete(0);
     end
     if (en && !sleep && int'(addr) < DEPTH) begin
