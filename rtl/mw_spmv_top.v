@@ -467,7 +467,9 @@ module mw_spmv_top #(
       .s_racc_idle      (racc_idle),
       .s_xbuf_idle      (xbuf_idle),
       .s_ybuf_idle      (ybuf_idle),
-      .s_wr_idle        (wr_idle)
+      .s_wr_idle        (wr_idle),
+      .s_rd_beat        (|(m_axi_rd_rvalid & m_axi_rd_rready)),
+      .s_wr_beat        (m_axi_wr_wvalid & m_axi_wr_wready)
   );
 
   // Stream fetch
@@ -679,6 +681,7 @@ module mw_spmv_top #(
       .s_xld_entry  (xld_entry),
       .s_xld_count  (xld_count),
       .m_xload_done (xload_done),
+      .job_prec     (job_prec),
       .abort        (abort),
       .idle         (xbuf_idle)
   );
