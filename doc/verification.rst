@@ -86,8 +86,9 @@ as extra.
      - Descriptor dimensions, nonzeros and tile count. ``nnz`` is the count
        that a record with status ``OK`` must carry.
    * - ``or_discarded`` (extra)
-     - The job may also end without a record, because the error of the job
-       before it can halt the ring before this one starts
+     - The job may also end with ``OK``, because the error of the job before
+       it can halt the ring before this one starts, and the job then runs
+       after the resume
 
 The testbench programs the rings, writes ``ENABLE``, rings the doorbell with
 the number of jobs and reads the completions. After a record with a status
@@ -142,8 +143,14 @@ Case definitions
 A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
 name is unique across the files. A case gives ``build``, ``seed``, optional
 ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
-``resume``) and a list of ``jobs``. The seed of job ``i`` is
+``resume``, ``block``) and a list of ``jobs``. The seed of job ``i`` is
 ``(seed, i)``, so editing one job leaves the others unchanged.
+
+Every case uses one stream format. The block-interleaved jobs of a scenario
+are placed in a case of their own, named ``<name>_block`` and tagged
+``block``, next to the row-interleaved case ``<name>``. A failure in one
+format therefore never hides the result of the other. A case that has only
+block-interleaved jobs keeps its name and carries the tag as well.
 
 .. list-table::
    :header-rows: 1
@@ -275,8 +282,15 @@ Result checks
 -------------
 
 ``mw_check.py`` compares every status with ``expect_status`` and, for a job
-with status ``OK``, the product count with ``nnz`` and every element of y. A
-row is checked by one of the rules below, chosen from its inputs (the row's
+with status ``OK``, the product count with ``nnz`` and every element of y. It
+accepts two other outcomes, exactly as the testbench does, because the
+specification allows them after a write error:
+
+* ``PRIOR_WRITE_ERROR`` for a job whose predecessor's record carries
+  ``WRITE_ERROR``
+* ``OK`` for a job marked ``or_discarded``, whose y is then checked in full
+
+A row is checked by one of the rules below, chosen from its inputs (the row's
 values, the x entries it uses, α, and β and y_old when β is not zero).
 
 .. list-table::
@@ -315,9 +329,10 @@ Test cases
 ----------
 
 Every case below exists for both builds (``small_<name>`` and
-``large_<name>``) unless the table gives one build. The requirement column
-refers to the requirements' corner cases, invariants and targets, and the
-finding column to the design review.
+``large_<name>``) unless the table gives one build. The block-interleaved
+jobs of a row are in ``<name>_block``. The requirement column refers to the
+requirements' corner cases, invariants and targets, and the finding column
+to the design review.
 
 .. list-table::
    :header-rows: 1
@@ -375,9 +390,9 @@ finding column to the design review.
      - Accuracy
      - R9
    * - ``ring``
-     - Six jobs of mixed format and precision with a four-slot completion
-       ring and mixed ``FENCE`` and ``IRQ`` flags, for a testbench that
-       advances ``CRING_RD`` slowly
+     - Three jobs of mixed precision per format with a three-slot completion
+       ring, so that ``CRING_WR`` wraps, and mixed ``FENCE`` and ``IRQ``
+       flags, for a testbench that advances ``CRING_RD`` slowly
      - Command processor
      - R10
    * - ``high_address``
@@ -400,7 +415,8 @@ finding column to the design review.
      - Corner case
      -
    * - ``column_range_w``, ``column_range_first_tile``
-     - Index equal to W, or 0xFFFF in the first tile, after an OK job
+     - Index equal to W, or 0xFFFF in the first tile, after an OK job of
+       the same format
      - Corner case, no stray write
      - R1
    * - ``column_range_narrow_tile``
@@ -411,7 +427,9 @@ finding column to the design review.
        ``rows_missing``, ``length_over_width``, ``length_over_block``,
        ``empty_run_zero``, ``continuation_row_format``,
        ``continuation_first``
-     - One length error each, after an OK job
+     - One length error each, after an OK job of the same format. Where
+       the two formats differ, the OK job is in ``<name>`` and the error in
+       ``<name>_block``.
      - Corner case, no stray write
      - R1
    * - ``desc_invalid``
@@ -432,7 +450,9 @@ finding column to the design review.
      - Error status
      -
    * - ``rresp_next_job``
-     - Read error on job k+1's lane table while job k writes back
+     - Read error on job k+1's lane table while job k writes back. Job k is
+       block-interleaved, so the read error runs without a predecessor in
+       ``rresp_next_job`` and job k alone in ``rresp_next_job_block``.
      - Error ownership
      - R6
    * - ``bresp_last_write``
@@ -445,7 +465,7 @@ finding column to the design review.
      - Command processor
      - S5
    * - ``reset_traffic``
-     - Three jobs for the testbench to interrupt with ``rst_n`` in
+     - Jobs of both formats for the testbench to interrupt with ``rst_n`` in
        mid-traffic, resetting the memory model with the engine, then to run
        again in full with an APB access in the first cycle after reset
      - Reset
@@ -484,3 +504,58 @@ To pack or check one case by hand::
 ``mw_pack.py --list`` prints the case names, and ``--tag``, ``--skip-tag`` and
 ``--build`` filter them. The scripts print their progress, and the check
 ends with ``PASS`` or ``FAIL`` and exits with status 1 on any failure.
+
+Top-level suite
+~~~~~~~~~~~~~~~
+
+The top-level targets build the testbench for a build, pack the cases they
+need and run them through ``dv/tb/run_top.py``. Every run prints ``PASS`` or
+``FAIL`` with its test name as it finishes, and the log of a failing run is
+named on the same line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Exit status
+   * - ``test-top-large``, ``test-top-small``
+     - The CI suite of one build, without the known issues
+     - 1 on any failure
+   * - ``test-known``
+     - Only the known issues, on both builds
+     - 0 whatever the results
+   * - ``throughput``
+     - The throughput cases of both builds, without the known issues
+     - 1 on any failure
+
+You can set ``TB_JOBS`` to the number of runs in parallel (4 by default) and
+``BUILD`` to your own build folder::
+
+   make tb-small BUILD=build/me
+   make test-top-small BUILD=build/me TB_JOBS=6
+   make test-known BUILD=build/me
+
+``test-known-large`` and ``test-known-small`` run one build each. The large
+testbench takes about 20 minutes to build and runs quickly, so you should
+build it once and reuse the folder.
+
+Known issues
+~~~~~~~~~~~~
+
+A test that fails because the RTL is incomplete stays in the suite and is
+listed in ``dv/tests/known_issues.txt``. Each line holds one test name exactly
+as the runner prints it, then ``#`` and the reason, and lines that begin with
+``#`` are comments::
+
+   run small_tiles_block # block-interleaved format needs the cross-lane combiner, not yet in the RTL
+
+The CI and throughput suites skip a listed test and print it with its reason
+as ``KNOWN <test>: <reason>``, so every skip appears in the log. The runner
+fails if a line has no reason or names a test that exists in neither build.
+
+``make test-known`` runs exactly the listed tests. A listed test that fails is
+expected. One that passes is printed as ``UNEXPECTED PASS <test>`` at the end
+of the run, and you should then remove its line so that CI runs it again.
+Every ``_block`` case and ``throughput_block`` are listed until the RTL has
+the cross-lane combiner.

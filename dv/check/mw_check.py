@@ -277,19 +277,29 @@ def check_case(setup_path, dump_path, model_run, exact_limit):
         print(f"[check] {name}: FAIL, {len(records)} dump records for {len(setup['jobs'])} jobs")
         return False
     passed = True
+    previous = None
     for index, (job, record) in enumerate(zip(setup["jobs"], records)):
         expect = job["expect_status"]
+        status = record["status"]
 
         # The model knows nothing of injected responses
         if model_run and expect in INJECTED:
             expect = ST_OK
-        if record["status"] != expect:
-            print(f"[check] {name} job {index}: FAIL, status 0x{record['status']:02x}, expected 0x{expect:02x}")
+
+        # Accept the outcomes the specification allows after a write error
+        discarded = job.get("or_discarded", False) and status == ST_OK
+        prior = status == ST_PRIOR_WRITE_ERROR and previous == ST_WRITE_ERROR
+        previous = status
+        if status != expect and not discarded and not prior:
+            print(f"[check] {name} job {index}: FAIL, status 0x{status:02x}, expected 0x{expect:02x}")
             passed = False
             continue
-        if expect != ST_OK:
-            print(f"[check] {name} job {index}: status 0x{expect:02x} as expected")
+        if status != ST_OK:
+            reason = "as expected" if status == expect else "after the write error of the job before"
+            print(f"[check] {name} job {index}: status 0x{status:02x} {reason}")
             continue
+        if discarded and expect != ST_OK:
+            print(f"[check] {name} job {index}: discarded before it started and run after the resume")
         if record["nnz"] != job["nnz"]:
             print(f"[check] {name} job {index}: FAIL, {record['nnz']} products, expected {job['nnz']}")
             passed = False

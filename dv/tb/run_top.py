@@ -11,6 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 PACKER = ROOT / "dv" / "packer" / "mw_pack.py"
 CHECKER = ROOT / "dv" / "check" / "mw_check.py"
+KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 sys.path.insert(0, str(PACKER.parent))
 from mw_pack import load_cases  # noqa: E402
 
@@ -44,6 +45,26 @@ def pack(python, cases, out_dir):
     return True
 
 
+# Read the known issues as {test: reason}
+def load_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        test, separator, reason = text.partition(" # ")
+        test = test.strip()
+        reason = reason.strip()
+        if not separator or not test or not reason:
+            raise SystemExit(f"{path.name}:{number}: expected '<test> # <reason>'")
+        if test in known:
+            raise SystemExit(f"{path.name}:{number}: {test} is listed twice")
+        known[test] = reason
+    return known
+
+
 def has_fence(definition):
     return any(job.get("fence") for job in definition["jobs"])
 
@@ -55,6 +76,8 @@ def small_cring(definition):
 
 # Build the list of runs for a suite
 def plan(suite, build, definitions, chosen, seed):
+    if suite == "known":
+        return [run for part in ("ci", "throughput") for run in plan(part, build, definitions, chosen, seed)]
     names = chosen or [name for name, definition in definitions.items()
                        if definition["build"] == build
                        and (suite == "throughput") == ("throughput" in definition.get("tags", []))
@@ -135,9 +158,10 @@ def main():
     parser.add_argument("--out", type=Path, required=True, help="folder for logs and dumps")
     parser.add_argument("--cases", type=Path, help="folder of packed cases (default OUT/cases)")
     parser.add_argument("--python", default=sys.executable)
-    parser.add_argument("--suite", choices=["ci", "throughput", "quick"], default="quick")
+    parser.add_argument("--suite", choices=["ci", "throughput", "known", "quick"], default="quick")
     parser.add_argument("--case", action="append", default=[], help="run only these cases")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--known", type=Path, default=KNOWN_ISSUES, help="known-issues list")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--plusarg", action="append", default=[], help="extra harness plusarg, such as +seed=5")
     args = parser.parse_args()
@@ -150,9 +174,27 @@ def main():
         print(f"[top] FAIL: {args.bin} is missing")
         return 1
     runs = plan(args.suite, args.build, definitions, args.case, args.seed)
-    if not any(run.case for run in runs) and args.suite != "ci":
+    if not any(run.case for run in runs) and args.suite not in ("ci", "known"):
         print(f"[top] FAIL: no {args.suite} cases for the {args.build} build")
         return 1
+
+    # Check that every known issue still names a test of some build
+    known = load_known(args.known)
+    every_label = {run.label for build in ("large", "small") for run in plan("known", build, definitions, [], args.seed)}
+    stale = sorted(set(known) - every_label)
+    for label in stale:
+        print(f"[top] FAIL: {args.known.name} lists {label}, which is no test of any build")
+    if stale:
+        return 1
+
+    # Skip the known issues in the regression suites, and run only them in the known suite
+    if args.suite in ("ci", "throughput"):
+        for run in runs:
+            if run.label in known:
+                print(f"[top] KNOWN {run.label}: {known[run.label]}", flush=True)
+        runs = [run for run in runs if run.label not in known]
+    elif args.suite == "known":
+        runs = [run for run in runs if run.label in known]
 
     case_dir = args.cases or args.out / "cases"
     if not pack(args.python, sorted({run.case for run in runs if run.case}), case_dir):
@@ -162,6 +204,7 @@ def main():
     print(f"[top] {args.build}: {len(runs)} tests, {args.jobs} at a time", flush=True)
     passed = 0
     failed = 0
+    unexpected = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(execute, run, index, args, case_dir): run for index, run in enumerate(runs)}
         for future in concurrent.futures.as_completed(futures):
@@ -175,7 +218,15 @@ def main():
             else:
                 failed += 1
                 print(f"[top] FAIL {run.label}: {failure} (log {log_path})", flush=True)
+            if ok and args.suite == "known":
+                unexpected.append(run.label)
 
+    # A known issue that fails is expected, and one that passes should leave the list
+    if args.suite == "known":
+        for label in sorted(unexpected):
+            print(f"UNEXPECTED PASS {label}")
+        print(f"{args.build}: {len(runs)} known issues, {failed} still fail, {passed} pass unexpectedly")
+        return 0
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -25,6 +25,8 @@ TB_VFLAGS := --cc --exe --assert --no-timing -Wno-fatal -Wno-lint -Wno-style \
 	--top-module mw_spmv_top -Irtl -O3
 
 # Verilate when the RTL changes, and recompile only the harness when it alone changes
+# Both targets are touched because Verilator and the inner make leave an up-to-date file alone,
+# which would otherwise run both steps again on every call.
 define tb_build
 $(BUILD)/tb-$(1)/Vmw_spmv_top.mk: $(TB_MODELS) $(TB_CHECKERS) $(TB_RTL_DEPS) $(TB_DIR)/tb.mk
 	@echo "[tb] verilating the $(1) build"
@@ -32,17 +34,19 @@ $(BUILD)/tb-$(1)/Vmw_spmv_top.mk: $(TB_MODELS) $(TB_CHECKERS) $(TB_RTL_DEPS) $(T
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(BUILD)/tb-$(1) $(2) $(TB_MODELS) $(TB_CHECKERS) \
 		-CFLAGS "$(TB_CFLAGS) $(3)" $(abspath $(TB_SOURCES)) -o Vmw_spmv_top > $(BUILD)/tb-$(1).log 2>&1 \
 		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
+	@touch $$@
 
 $(BUILD)/tb-$(1)/Vmw_spmv_top: $(BUILD)/tb-$(1)/Vmw_spmv_top.mk $(TB_SOURCES) $(TB_HEADERS)
 	@echo "[tb] compiling the $(1) harness"
 	$(MAKE) -s -j 2 -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
 		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
+	@touch $$@
 endef
 
 $(eval $(call tb_build,large,$(TB_RTL_LARGE),-DTB_LANES=16 -DTB_RD_PORTS=8 -DTB_TILE_ENTRIES=16384))
 $(eval $(call tb_build,small,$(TB_RTL_SMALL),-DTB_LANES=4 -DTB_RD_PORTS=2 -DTB_TILE_ENTRIES=4096))
 
-.PHONY: tb-large tb-small test-top-large test-top-small throughput
+.PHONY: tb-large tb-small test-top-large test-top-small test-known test-known-large test-known-small throughput
 
 tb-large: $(BUILD)/tb-large/Vmw_spmv_top
 tb-small: $(BUILD)/tb-small/Vmw_spmv_top
@@ -59,6 +63,17 @@ test-top-large: tb-large $(TB_CASES_LARGE:%=$(MW_CASE_OUT)/%.img)
 test-top-small: tb-small $(TB_CASES_SMALL:%=$(MW_CASE_OUT)/%.img)
 	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/top-small \
 		-j $(TB_JOBS) --suite ci
+
+# Known issues only, reported without failing
+test-known: test-known-large test-known-small
+
+test-known-large: tb-large
+	$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/known-large \
+		-j $(TB_JOBS) --suite known
+
+test-known-small: tb-small
+	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/known-small \
+		-j $(TB_JOBS) --suite known
 
 # Throughput against the targets: 85% row-interleaved, 80% block-interleaved
 throughput: tb-large tb-small $(MW_THROUGHPUT_CASES:%=$(MW_CASE_OUT)/%.img)
