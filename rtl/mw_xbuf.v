@@ -139,9 +139,11 @@ module mw_xbuf #(
     load_data = {X_BANKS * `MW_FP_W{1'b0}};
     beat_sum  = {SUM_W{1'b0}};
     for (p = 0; p < RD_PORTS; p = p + 1) begin
+      if (s_xld_valid[p] && beat_accept[p] && load_active_reg && run) begin
+        beat_sum = beat_sum + {{(SUM_W - 4) {1'b0}}, s_xld_count[p*4+:4]};
+      end
       if (s_xld_valid[p] && s_xld_ready[p] && !abort) begin
         load_push = load_push | beat_mask[p];
-        beat_sum  = beat_sum + {{(SUM_W - 4) {1'b0}}, s_xld_count[p*4+:4]};
         for (i = 0; i < X_BANKS; i = i + 1) begin
           if (beat_mask[p][i]) begin
             load_row[i*ROW_W+:ROW_W] = load_row[i*ROW_W+:ROW_W] | beat_row[p][i*ROW_W+:ROW_W];

@@ -40,6 +40,7 @@ module mw_xbuf_replica #(
   localparam LOAD_W = ROW_W + `MW_FP_W;
   localparam FIFO_DEPTH = 2;
   localparam FCOUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam [FCOUNT_W-1:0] FIFO_FULL = FIFO_DEPTH;
 
   integer                       r;
 
@@ -104,7 +105,10 @@ module mw_xbuf_replica #(
       wire [  LOAD_W-1:0] fifo_data;
       wire [FCOUNT_W-1:0] fifo_count;
       wire                fifo_pop;
+      // The load room comes from the count, so the FIFO's ready is unused
+      /* verilator lint_off UNUSEDSIGNAL */
       wire                fifo_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [  SLICES-1:0] slice_sleep;
       // Check bits stay zero until SECDED is added
       /* verilator lint_off UNUSEDSIGNAL */
@@ -165,7 +169,9 @@ module mw_xbuf_replica #(
       );
 
       assign fifo_pop = fifo_valid[b] && !bank_grant_any[b] && !abort;
-      assign load_room[b] = fifo_ready;
+      // Take the room from the count, not from s_ready, to keep the abort
+      // flush out of the load acceptance path
+      assign load_room[b] = (fifo_count != FIFO_FULL);
       assign fifo_empty[b] = (fifo_count == 0);
 
       // Register the bank command
