@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Prove a surviving mutant equivalent to the RTL with eqy
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+id=$1
+unit=$2
+shift 2
+params=("$@")
+build=${BUILD:-build}
+table=dv/mutants/mutants.tsv
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "equiv $id: not in the table"; exit 2; }
+IFS=$'\t' read -r _ file line _ old new _ _ <<<"$row"
+
+# Lay out the gold and the mutated copies of the RTL
+work=$(realpath -m "$build/equiv/$id")
+rm -rf "$work"
+mkdir -p "$work/gold" "$work/gate"
+cp -r rtl "$work/gold/"
+cp -r rtl "$work/gate/"
+python3 - "$work/gate/$file" "$line" "$old" "$new" <<'PY' || { echo "equiv $id: line gone"; exit 2; }
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[line - 1].strip() != old:
+    sys.exit(1)
+lines[line - 1] = lines[line - 1].replace(old, new)
+open(path, "w").write("\n".join(lines))
+PY
+
+# Read every RTL file with the unit on top, macros as black boxes
+files=$(grep '^rtl/' rtl/mw_rtl.f | tr '\n' ' ')
+models=$(ls dv/models/*.v | tr '\n' ' ')
+overrides=""
+for p in "${params[@]}"; do overrides="$overrides -G $p"; done
+{
+  for side in gold gate; do
+    echo "[$side]"
+    for m in $models; do echo "read_verilog -lib $(realpath "$m")"; done
+    echo "read_slang -I $work/$side/rtl $(for f in $files; do printf '%s ' "$work/$side/$f"; done) --top $unit $overrides"
+    echo "prep -top $unit"
+    echo
+  done
+  echo "[strategy sat]"
+  echo "use sat"
+  echo "depth 5"
+} >"$work/equiv.eqy"
+
+echo "equiv $id: eqy on $unit ${params[*]}"
+if (cd "$work" && TMPDIR=/tmp timeout 1800 eqy -f equiv.eqy -j "$(nproc)" >eqy.log 2>&1); then
+  echo "equiv $id: proved equivalent"
+  exit 0
+fi
+tail -5 "$work/eqy.log"
+echo "equiv $id: not proved"
+exit 1
