@@ -301,8 +301,8 @@ next job. A descriptor with ``FENCE`` starts only after every earlier job's
 record has its write response.
 
 After a record with a status other than ``OK``, the ring halts:
-``STATUS.HALTED`` is set as soon as the failing status is known, and no
-descriptor is fetched or started. A ``RESUME`` written while records are still
+``STATUS.HALTED`` is set as soon as the error is detected, while the job
+still drains, and no descriptor is fetched or started. A ``RESUME`` written while records are still
 pending takes effect once they have their write responses. A descriptor
 that was fetched but had not started is discarded, so software may rewrite
 any entry from ``DRING_CONS`` on while the ring is halted. Writing

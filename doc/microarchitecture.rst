@@ -136,6 +136,7 @@ mw_cmd
               s_end_nnz[63:0]
    abort request (to mw_seq): m_abort_req, m_abort_status[7:0]
    fatal (from mw_seq): s_fatal (drain time limit expired)
+   abort (from mw_seq): s_abort (the ring halts as soon as an abort starts)
    record write (to mw_wr_mgr): m_rec_valid, m_rec_ready, m_rec_addr[47:0],
               m_rec_data[255:0]
               s_rec_bvalid, s_rec_berr   (response of the record write)

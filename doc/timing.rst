@@ -68,7 +68,10 @@ Results
 The first table gives the cell and macro counts, WNS and TNS of every unit,
 and the slack of its worst register path and of its worst path through a
 port. ``mw_xbuf`` fails by 9.8 ps on a path from the ``abort`` input, and
-every other unit meets 2,500 ps.
+every other unit that finished meets 2,500 ps. Synthesis of ``mw_ybuf`` had
+not finished after 55 minutes, when ABC was still mapping ``u_flags``
+(``mw_ybuf_flags``). That module keeps ``written_reg`` and ``pending_reg`` as
+16,384-bit vectors of flops that are read and written at a row index.
 
 .. list-table::
    :header-rows: 1
@@ -116,12 +119,12 @@ every other unit meets 2,500 ps.
      - 812.7
      - 116.0
    * - ``mw_lane``
-     - 46,024
+     - 46,679
      - 0
      - 0
      - 0
-     - 1,014.8
-     - 617.2
+     - 1,062.7
+     - 632.2
    * - ``mw_xbuf``
      - 294,077
      - 384
@@ -144,12 +147,19 @@ every other unit meets 2,500 ps.
      - 1,330.8
      - 859.5
    * - ``mw_cmd``
-     - 14,725
+     - 14,586
      - 0
      - 0
      - 0
      - 1,286.3
-     - 521.4
+     - 566.4
+   * - ``mw_ybuf``
+     - Not finished
+     - –
+     - –
+     - –
+     - –
+     - –
 
 Each figure was measured with ``make synth UNIT=<unit>`` for the unit in the
 first column. The worst paths are listed below. Register names are those of
@@ -227,16 +237,16 @@ left unnamed is given by the module that contains it.
      - 116.0
    * - ``mw_lane``
      - clk
-     - ``u_mul/in_a_reg[1]``
-     - ``u_mul/part_reg[81]``
-     - 28
-     - 1,014.8
+     - ``u_mul/in_a_reg[3]``
+     - ``u_mul/part_reg[106]``
+     - 29
+     - 1,062.7
    * - ``mw_lane``
      - input
      - ``abort``
-     - ``s_ljob_ready``
-     - 8
-     - 617.2
+     - ``s_val_ready``
+     - 9
+     - 632.2
    * - ``mw_xbuf``
      - clk
      - ``g_replica[1].u_replica/g_bank[2].u_load_fifo.count[1]``
@@ -282,9 +292,9 @@ left unnamed is given by the module that contains it.
    * - ``mw_cmd``
      - input
      - ``s_apb_paddr[7]``
-     - ``s_apb_prdata[23]``
+     - ``s_apb_prdata[0]``
      - 9
-     - 521.4
+     - 566.4
 
 The failing path of ``mw_xbuf`` starts at ``abort``, which flushes every load
 FIFO and so clears its ``s_ready``. From the input the path passes a buffer

@@ -464,6 +464,12 @@ to the design review.
      - Jobs after a failed one, run after ``RESUME``
      - Command processor
      - S5
+   * - ``stall_value``
+     - A value-stream read in mid-job of the second of three jobs, answered
+       with SLVERR in the plain run. The recovery runs below drop it, hold it
+       or rewrite the next descriptor after it.
+     - Error status, command processor
+     -
    * - ``reset_traffic``
      - Jobs of both formats for the testbench to interrupt with ``rst_n`` in
        mid-traffic, resetting the memory model with the engine, then to run
@@ -482,6 +488,43 @@ to the design review.
 ``column_range_narrow_tile`` expects ``COLUMN_RANGE`` because the
 specification bounds the index by the tile width, and the tile (r, c) covers
 only the columns below N.
+
+Error recovery
+~~~~~~~~~~~~~~
+
+Cases tagged ``stall`` get three more runs in the CI suite, each a harness
+mode that reuses the address of the case's injected read error. The
+``lost`` and ``delay`` runs remove the injection and program ``TIMEOUT`` to
+2,000 cycles (``+timeout``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Expected
+   * - ``lost``
+     - The memory model accepts the burst and never returns its data.
+     - No record for the job and no change to its slot, no write outside its
+       y rows, ``STATUS.FATAL`` set, ``FATAL_TAG`` equal to its tag,
+       ``FATAL_STATUS`` equal to ``TIMEOUT`` and ``irq`` high with
+       ``IRQ_STATUS.FATAL``. After a reset of the engine and the memory
+       model, an APB access in the first cycle and a full run of the case
+       with every y checked.
+   * - ``delay``
+     - The data are held for more than ``TIMEOUT`` cycles, until
+       ``STATUS.HALTED`` is set, then delivered. If ``HALTED`` is still clear
+       1.5 ``TIMEOUT`` after the last AXI handshake, the data are delivered
+       anyway so that the record can be checked, and the run fails.
+     - ``STATUS.HALTED`` set before the data arrive, a record with status
+       ``TIMEOUT``, ``IRQ_STATUS.ERROR``, and after ``RESUME`` the third
+       job with correct y.
+   * - ``rewrite``
+     - The SLVERR halts the ring. Before ``RESUME`` the testbench rewrites
+       the next descriptor with a new tag, a doubled α and y moved to free
+       memory 8 MiB above the packed y, with y_old copied there.
+     - The new tag in the record, y equal to the reference model run on the
+       rewritten descriptor, and the packed y region left unchanged.
 
 Running
 -------
@@ -536,7 +579,9 @@ You can set ``TB_JOBS`` to the number of runs in parallel (4 by default) and
    make test-top-small BUILD=build/me TB_JOBS=6
    make test-known BUILD=build/me
 
-``test-known-large`` and ``test-known-small`` run one build each. The large
+``test-known-large`` and ``test-known-small`` run one build each. The
+testbench compiles with one job per core (``TB_COMPILE_JOBS``, from
+``nproc``). The large
 testbench takes about 20 minutes to build and runs quickly, so you should
 build it once and reuse the folder.
 

@@ -58,6 +58,7 @@ module mw_cmd #(
     output wire                      m_abort_req,
     output wire [  `MW_STATUS_W-1:0] m_abort_status,
     input  wire                      s_fatal,
+    input  wire                      s_abort,
     output wire                      m_rec_valid,
     input  wire                      m_rec_ready,
     output wire [`MW_AXI_ADDR_W-1:0] m_rec_addr,
@@ -189,8 +190,10 @@ module mw_cmd #(
       `MW_ST_WRITE_ERROR : rq_status[head];
 
   // Halt and resume
+  // Halt as soon as the sequencer starts an abort, not only when the job ends,
+  // so that software sees the halt while the drain is still waiting
   wire halt_event = (end_fire && s_end_status != `MW_ST_OK) || invalid_push ||
-      any_write_error || (head_ready && head_status != `MW_ST_OK);
+      any_write_error || (head_ready && head_status != `MW_ST_OK) || s_abort;
   wire resume_apply = resume_pend_reg && !busy && run_allowed && !halt_event;
   wire fatal_from_seq = s_fatal && !fatal_reg;
   wire fatal_set = fatal_from_seq || rec_b_err;

@@ -353,6 +353,7 @@ module mw_spmv_top #(
       .m_abort_req    (abort_req),
       .m_abort_status (abort_status),
       .s_fatal        (fatal),
+      .s_abort        (abort),
       .m_rec_valid    (rec_valid),
       .m_rec_ready    (rec_ready),
       .m_rec_addr     (rec_addr),
