@@ -108,6 +108,11 @@ def plan(suite, build, definitions, chosen, seed):
             continue
         if "resume" in tags:
             runs.append(Run(f"qchan {name}", name, ["+mode=qchan", f"+seed={seed}"] + extra, False))
+        if "stall" in tags:
+            runs.append(Run(f"lost {name}", name, ["+mode=lost", "+latency=random", f"+seed={seed}"], False))
+            runs.append(Run(f"delay {name}", name, ["+mode=delay", "+latency=random", f"+seed={seed}"], False))
+            runs.append(Run(f"rewrite {name}", name, ["+mode=rewrite", "+latency=random", "+bp=1",
+                                                      f"+seed={seed}"], False))
         if small_cring(definition):
             runs.append(Run(f"run {name} slow reader", name,
                             ["+slow_reader=3000", "+latency=random", f"+seed={seed + 2}"] + extra, True))

@@ -4,6 +4,7 @@ VERILATOR ?= verilator
 BUILD ?= build
 PYTHON ?= python3
 TB_JOBS ?= 4
+TB_COMPILE_JOBS ?= $(shell nproc)
 
 ifndef MW_CASE_OUT
 include dv/tests/cases.mk
@@ -38,7 +39,7 @@ $(BUILD)/tb-$(1)/Vmw_spmv_top.mk: $(TB_MODELS) $(TB_CHECKERS) $(TB_RTL_DEPS) $(T
 
 $(BUILD)/tb-$(1)/Vmw_spmv_top: $(BUILD)/tb-$(1)/Vmw_spmv_top.mk $(TB_SOURCES) $(TB_HEADERS)
 	@echo "[tb] compiling the $(1) harness"
-	$(MAKE) -s -j 2 -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
+	$(MAKE) -s -j $(TB_COMPILE_JOBS) -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
 		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
 	@touch $$@
 endef

@@ -49,6 +49,19 @@ void AxiMemory::reset() {
   }
 }
 
+void AxiMemory::set_stall(uint64_t addr) {
+  stall_addr_ = addr;
+  stall_armed_ = true;
+  stall_taken_ = false;
+  stall_ready_cycle_ = 0;
+}
+
+void AxiMemory::release_stall() {
+  for (auto &port : ports_) {
+    for (auto &burst : port.bursts) burst.stalled = false;
+  }
+}
+
 size_t AxiMemory::outstanding() const {
   size_t count = write_addresses_.size() + write_responses_.size();
   for (const auto &port : ports_) count += port.bursts.size();
@@ -119,7 +132,9 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
     if (!port.presenting) {
       port.drive.rvalid = false;
       bool gap = config_.backpressure && chance(config_.gap_percent);
-      if (!port.bursts.empty() && port.bursts.front().ready_cycle <= cycle && !gap) prepare_beat(port);
+      if (!port.bursts.empty() && !port.bursts.front().stalled && port.bursts.front().ready_cycle <= cycle &&
+          !gap)
+        prepare_beat(port);
     }
     read_in[p] = port.drive;
   }
@@ -175,6 +190,15 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       ReadBurst burst;
       burst.ar = ar;
       burst.ready_cycle = cycle + latency();
+
+      // Hold back the chosen burst, and with it every later burst of the port
+      uint64_t first_beat = ar.addr & ~static_cast<uint64_t>(kBeatBytes - 1);
+      uint64_t end = first_beat + static_cast<uint64_t>(ar.len + 1) * kBeatBytes;
+      if (stall_armed_ && !stall_taken_ && stall_addr_ >= first_beat && stall_addr_ < end) {
+        burst.stalled = true;
+        stall_taken_ = true;
+        stall_ready_cycle_ = burst.ready_cycle;
+      }
       port.bursts.push_back(burst);
       read_bursts_++;
       last_handshake_ = cycle;

@@ -128,6 +128,13 @@ class AxiMemory {
   // Drop every transaction, as the interconnect does with the engine reset
   void reset();
 
+  // Withhold the data of the first read burst that covers an address until released
+  void set_stall(uint64_t addr);
+  void release_stall();
+  void clear_stall() { stall_armed_ = false; }
+  bool stall_taken() const { return stall_taken_; }
+  uint64_t stall_ready_cycle() const { return stall_ready_cycle_; }
+
   size_t outstanding() const;
   uint64_t read_bursts() const { return read_bursts_; }
   uint64_t read_beats() const { return read_beats_; }
@@ -138,6 +145,7 @@ class AxiMemory {
     AxiAddress ar;
     uint64_t ready_cycle = 0;
     unsigned beat = 0;
+    bool stalled = false;
   };
 
   struct ReadPort {
@@ -184,6 +192,10 @@ class AxiMemory {
   uint64_t read_beats_ = 0;
   uint64_t reset_cycles_ = 0;
   uint64_t last_handshake_ = 0;
+  uint64_t stall_addr_ = 0;
+  bool stall_armed_ = false;
+  bool stall_taken_ = false;
+  uint64_t stall_ready_cycle_ = 0;
 };
 
 #endif

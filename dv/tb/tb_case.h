@@ -16,6 +16,7 @@ static const int kStatusOk = 0x00;
 static const int kStatusDescInvalid = 0x01;
 static const int kStatusReadError = 0x02;
 static const int kStatusWriteError = 0x03;
+static const int kStatusTimeout = 0x07;
 static const int kStatusPriorWriteError = 0x08;
 
 struct JobInfo {

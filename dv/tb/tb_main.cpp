@@ -8,13 +8,14 @@
 #include <string>
 #include <vector>
 
+#include "mw_ref_model.h"
 #include "tb_run.h"
 
 namespace {
 
 const char *kUsage =
-    "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|qchan]\n"
-    "  [+seed=N] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
+    "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|qchan|lost|delay|rewrite]\n"
+    "  [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
     "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+grace=CYCLES]\n"
     "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2]\n";
 
@@ -58,6 +59,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.rand_reset = std::stoi(value);
     } else if (key == "reset_reads") {
       options.reset_reads = static_cast<unsigned>(std::stoul(value));
+    } else if (key == "timeout") {
+      options.timeout = static_cast<uint32_t>(std::stoul(value));
     } else if (key == "target") {
       options.target = std::stod(value);
     } else if (key == "help") {
@@ -398,6 +401,243 @@ void test_qchannel(const Options &options, const CaseSetup &setup) {
   }
 }
 
+// Find the job whose injected read error the recovery tests reuse
+size_t read_error_job(const CaseSetup &setup, uint64_t *addr = nullptr) {
+  for (size_t j = 0; j < setup.jobs.size(); j++) {
+    for (const auto &injection : setup.jobs[j].inject) {
+      if (injection.write) continue;
+      if (addr != nullptr) *addr = injection.addr;
+      return j;
+    }
+  }
+  throw TestFailure{setup.name + " has no injected read error to reuse"};
+}
+
+// Copy of a case without injected responses, every job expecting its modelled status
+CaseSetup without_injections(const CaseSetup &setup) {
+  CaseSetup copy = setup;
+  for (auto &job : copy.jobs) {
+    job.inject.clear();
+    job.expect_status = job.model_status;
+  }
+  return copy;
+}
+
+// Access in the first cycle after reset, then the reset state
+void check_first_access(Sim &sim) {
+  sim.apb_start(false, kRegId);
+  sim.wait_apb(16);
+  const ApbTransfer &first = sim.apb_last();
+  if (first.end_cycle != first.start_cycle + 1)
+    sim.fail("first access after reset took " + std::to_string(first.end_cycle - first.start_cycle) + " cycles");
+  if (first.rdata != 0x4D570100 || first.slverr) sim.fail("first access after reset read " + hex(first.rdata));
+  check_reset_values(sim);
+  if (sim.irq() || sim.qdeny() || !sim.qaccept_n()) sim.fail("irq or Q-channel outputs not reset");
+}
+
+// Lost read response: the watchdog fails the job, the drain never ends and the engine stops
+void test_lost(const Options &options, const CaseSetup &setup) {
+  uint64_t addr = 0;
+  size_t index = read_error_job(setup, &addr);
+  CaseSetup lost = without_injections(setup);
+  const JobInfo &job = lost.jobs[index];
+  uint64_t slot = lost.cring_base + (index % lost.cring_size) * kRecordBytes;
+  auto sim = fresh_sim(options, &lost);
+  sim->write(kRegTimeout, options.timeout);
+  sim->axi.set_stall(addr);
+
+  {
+    CaseRun run(*sim, lost, options);
+    run.expect_fatal();
+    sim->note("dropping the read burst at " + hex(addr) + " of job " +
+              std::to_string(index) + ", TIMEOUT " + std::to_string(options.timeout));
+    run.start();
+    run.finish();
+    if (!sim->axi.stall_taken()) sim->fail("the read burst to drop was never issued");
+    if (!run.fatal_seen()) sim->fail("no fatal stop");
+    sim->note("fatal stop at cycle " + std::to_string(sim->cycle()));
+
+    // Fatal state and interrupt
+    if (run.records_read() != index)
+      sim->fail(std::to_string(run.records_read()) + " records before the fatal stop, expected " +
+                std::to_string(index));
+    if (!run.fatal_irq_pin()) sim->fail("irq low while IRQ_STATUS.FATAL is set and enabled");
+    uint32_t status = sim->read(kRegStatus);
+    uint32_t tag = sim->read(kRegFatalTag);
+    uint32_t fatal_status = sim->read(kRegFatalStatus);
+    if (!(status & kStatusFatal)) sim->fail("STATUS.FATAL clear after the fatal stop (STATUS " + hex(status) + ")");
+    if (tag != job.tag) sim->fail("FATAL_TAG " + hex(tag) + ", expected " + hex(job.tag));
+    if ((fatal_status & 0xFF) != kStatusTimeout)
+      sim->fail("FATAL_STATUS " + hex(fatal_status) + ", expected " + hex(kStatusTimeout));
+
+    // Nothing more is written, least of all the job's record
+    uint64_t y_before = run.monitor().y_bursts();
+    sim->steps(3ULL * options.timeout);
+    if (run.monitor().y_bursts() != y_before) sim->fail("y written after the fatal stop");
+    if (run.monitor().records_issued() != index || run.monitor().trace(index).record_issued)
+      sim->fail("record written for the job that stopped the engine");
+    for (int i = 0; i < kRecordBytes; i++) {
+      if (sim->memory.read(slot + i) != lost.image.read(slot + i))
+        sim->fail("completion slot " + hex(slot) + " changed after the fatal stop");
+    }
+    if ((sim->read(kRegCringWr) & 0xFFFF) != index % lost.cring_size) sim->fail("CRING_WR moved past the stopped job");
+    if (!(sim->read(kRegStatus) & kStatusFatal)) sim->fail("STATUS.FATAL cleared without a reset");
+  }
+
+  // Reset the engine and the memory model together
+  sim->note("reset with " + std::to_string(sim->axi.outstanding()) + " bursts outstanding");
+  sim->axi.clear_stall();
+  sim->hold_reset(5);
+  sim->release_reset();
+  check_first_access(*sim);
+  if (sim->read(kRegFatalTag) != 0 || sim->read(kRegFatalStatus) != 0) sim->fail("fatal registers not reset");
+
+  // Run the case again on a clean image
+  sim->note("fresh run after reset");
+  sim->memory = lost.image;
+  CaseRun run(*sim, lost, options);
+  run.start();
+  run.finish();
+}
+
+// Delayed read response: the job fails with TIMEOUT, its drain ends when the data arrive
+void test_delay(const Options &options, const CaseSetup &setup) {
+  uint64_t addr = 0;
+  size_t index = read_error_job(setup, &addr);
+  CaseSetup delayed = without_injections(setup);
+  delayed.jobs[index].expect_status = kStatusTimeout;
+  auto sim = fresh_sim(options, &delayed);
+  sim->write(kRegTimeout, options.timeout);
+  sim->axi.set_stall(addr);
+
+  CaseRun run(*sim, delayed, options);
+  sim->note("holding the read burst at " + hex(addr) + " of job " +
+            std::to_string(index) + ", TIMEOUT " + std::to_string(options.timeout));
+  run.start();
+
+  // Wait for the held burst
+  uint64_t limit = sim->cycle() + 500000;
+  while (!sim->axi.stall_taken()) {
+    if (sim->cycle() > limit) sim->fail("the read burst to hold was never issued");
+    sim->step();
+  }
+
+  // Release it once the failing status halts the ring. When HALTED stays clear, release it half a
+  // TIMEOUT after the watchdog should have fired so that the drain can still end, and fail at the end.
+  uint32_t last_status = 0xFFFFFFFF;
+  bool halted = false;
+  while (true) {
+    uint32_t status = sim->read(kRegStatus);
+    if (status != last_status) sim->note("STATUS " + hex(status));
+    last_status = status;
+    if (status & kStatusFatal)
+      sim->fail("fatal stop while the read was held since cycle " + std::to_string(sim->axi.stall_ready_cycle()) +
+                ", last AXI handshake at cycle " + std::to_string(sim->axi.last_handshake()) + " (FATAL_STATUS " +
+                hex(sim->read(kRegFatalStatus)) + ")");
+    halted = (status & kStatusHalted) != 0;
+    if (halted) break;
+    if (sim->cycle() > sim->axi.last_handshake() + options.timeout * 3ULL / 2) break;
+    sim->steps(16);
+  }
+  uint64_t held = sim->cycle() - sim->axi.stall_ready_cycle();
+  if (held <= options.timeout)
+    sim->fail("ring halted after the read was held only " + std::to_string(held) + " cycles");
+  sim->note(std::string(halted ? "ring halted" : "ring not halted") + ", releasing the read after " +
+            std::to_string(held) + " cycles");
+  uint64_t quiet_since = sim->axi.last_handshake();
+  sim->axi.release_stall();
+  run.finish();
+  if (!halted)
+    sim->fail("STATUS.HALTED still clear " + std::to_string(options.timeout * 3ULL / 2) +
+              " cycles after the last AXI handshake (cycle " + std::to_string(quiet_since) +
+              "), with job " + std::to_string(index) + " stalled on the held read");
+}
+
+// Rewrite the descriptor after a failed job while the ring is halted, then resume
+void test_rewrite(const Options &options, const CaseSetup &setup, const std::string &base) {
+  size_t failing = read_error_job(setup);
+  size_t index = failing + 1;
+  if (index >= setup.jobs.size()) throw TestFailure{setup.name + " has no job after the failing one"};
+  CaseSetup rewritten = setup;
+  JobInfo &job = rewritten.jobs[index];
+  uint64_t entry = setup.dring_base + (index % setup.dring_size) * kDescBytes;
+  uint64_t old_y = job.y_addr;
+  uint64_t y_span = (job.y_bytes() + kBeatBytes - 1) / kBeatBytes * kBeatBytes;
+
+  // Move y to a free part of the job's own region, double alpha and change the tag
+  uint64_t new_y = old_y + 0x800000;
+  for (uint64_t i = 0; i < y_span; i++) {
+    if (setup.image.read(new_y + i) != 0) throw TestFailure{"no free room for y at " + hex(new_y)};
+  }
+  for (const auto &other : setup.jobs) {
+    if (new_y < other.y_addr + other.y_bytes() && new_y + y_span > other.y_addr)
+      throw TestFailure{"new y region overlaps the y of another job"};
+  }
+  uint8_t descriptor[kDescBytes];
+  for (int i = 0; i < kDescBytes; i++) descriptor[i] = setup.image.read(job.desc_addr + i);
+  uint32_t new_tag = job.tag ^ 0x5A000000U;
+  uint64_t alpha = 0;
+  std::memcpy(&alpha, descriptor + 0x20, 8);
+  if (job.b32) {
+    float value = 0.0f;
+    uint32_t bits = static_cast<uint32_t>(alpha);
+    std::memcpy(&value, &bits, 4);
+    value *= 2.0f;
+    std::memcpy(&bits, &value, 4);
+    alpha = bits;
+  } else {
+    double value = 0.0;
+    std::memcpy(&value, &alpha, 8);
+    value *= 2.0;
+    std::memcpy(&alpha, &value, 8);
+  }
+  std::memcpy(descriptor + 0x04, &new_tag, 4);
+  std::memcpy(descriptor + 0x20, &alpha, 8);
+  std::memcpy(descriptor + 0x38, &new_y, 8);
+
+  // Model the rewritten job on the packed image with old y copied to the new region
+  MwMem model;
+  std::string error;
+  if (!model.load_img(base + ".img", &error)) throw TestFailure{"reference model cannot load the image: " + error};
+  std::vector<uint8_t> y_old(y_span);
+  model.read(old_y, y_old.data(), y_span);
+  model.write(new_y, y_old.data(), y_span);
+  model.write(job.desc_addr, descriptor, kDescBytes);
+  MwJobResult result = mw_ref_run_job(model, job.desc_addr, Sim::kLanes, Sim::kTileEntries);
+  if (result.status != kStatusOk)
+    throw TestFailure{"reference model fails the rewritten job with status " + std::to_string(result.status)};
+  job.tag = new_tag;
+  job.y_addr = new_y;
+  job.nnz = result.nnz;
+  job.expected_y.resize(job.y_bytes());
+  model.read(new_y, job.expected_y.data(), job.expected_y.size());
+
+  auto sim = fresh_sim(options, &rewritten);
+  CaseRun run(*sim, rewritten, options);
+  bool done = false;
+  run.set_before_resume([&]() {
+    if (done) return;
+    done = true;
+    uint32_t consumer = sim->read(kRegDringCons) & 0xFFFF;
+    if (consumer != index % setup.dring_size)
+      sim->fail("halted with DRING_CONS " + std::to_string(consumer) + ", expected " +
+                std::to_string(index % setup.dring_size));
+    sim->note("rewriting descriptor " + std::to_string(index) + ": tag " + hex(new_tag) + ", y " + hex(new_y) +
+              ", alpha doubled");
+    for (uint64_t i = 0; i < y_span; i++) sim->memory.write(new_y + i, sim->memory.read(old_y + i));
+    for (int i = 0; i < kDescBytes; i++) sim->memory.write(entry + i, descriptor[i]);
+  });
+  run.start();
+  run.finish();
+  if (!done) sim->fail("the ring never halted for the rewrite");
+
+  // The old y region is left as packed
+  for (uint64_t i = 0; i < y_span; i++) {
+    if (sim->memory.read(old_y + i) != setup.image.read(old_y + i))
+      sim->fail("old y region of job " + std::to_string(index) + " written at " + hex(old_y + i));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -448,6 +688,12 @@ int main(int argc, char **argv) {
         run_test(name, [&]() { test_reset(options, setup); });
       } else if (options.mode == "qchan") {
         run_test(name, [&]() { test_qchannel(options, setup); });
+      } else if (options.mode == "lost") {
+        run_test(name, [&]() { test_lost(options, setup); });
+      } else if (options.mode == "delay") {
+        run_test(name, [&]() { test_delay(options, setup); });
+      } else if (options.mode == "rewrite") {
+        run_test(name, [&]() { test_rewrite(options, setup, base); });
       } else {
         std::fprintf(stderr, "unknown mode %s\n%s", options.mode.c_str(), kUsage);
         return 2;

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstring>
 #include <fstream>
+#include <functional>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -32,6 +33,7 @@ struct Options {
   double target = 0.0;
   unsigned reset_reads = 4;
   int rand_reset = 2;
+  uint32_t timeout = 2000;
 };
 
 inline std::string hex(uint64_t value) {
@@ -146,10 +148,10 @@ class CaseRun {
     post();
   }
 
-  // Run until every job has its record
+  // Run until every job has its record, or until the expected fatal stop
   void finish() {
     uint64_t last_poll = sim_.cycle();
-    while (records_read_ < setup_.jobs.size()) {
+    while (records_read_ < setup_.jobs.size() && !fatal_seen_) {
       if (sim_.cycle() - job_start_ > job_bound(records_read_)) {
         std::string state = "STATUS " + hex(sim_.read(kRegStatus)) + ", DRING_CONS " +
                             std::to_string(sim_.read(kRegDringCons)) + ", CRING_WR " +
@@ -168,6 +170,7 @@ class CaseRun {
         sim_.step();
       }
     }
+    if (fatal_seen_) return;
     check_interrupts();
     check_idle();
   }
@@ -198,6 +201,11 @@ class CaseRun {
   }
 
   void set_resume_request(int offset) { resume_request_ = offset; }
+  void set_before_resume(const std::function<void()> &action) { before_resume_ = action; }
+  void expect_fatal() { fatal_expected_ = true; }
+  bool fatal_seen() const { return fatal_seen_; }
+  bool fatal_irq_pin() const { return fatal_irq_pin_; }
+  uint64_t records_read() const { return records_read_; }
   uint64_t doorbell_cycle() const { return doorbell_cycle_; }
   uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
   JobMonitor &monitor() { return monitor_; }
@@ -217,11 +225,12 @@ class CaseRun {
   // Interrupt handler
   void service() {
     uint32_t irq_status = sim_.read(kRegIrqStatus);
+    bool irq_pin = sim_.irq();
     if (irq_status != 0) {
       irq_seen_ |= irq_status;
       sim_.write(kRegIrqStatus, irq_status);
     }
-    if (irq_status & kIrqFatal) {
+    if ((irq_status & kIrqFatal) && !fatal_expected_) {
       sim_.fail("fatal stop: FATAL_TAG " + hex(sim_.read(kRegFatalTag)) + ", FATAL_STATUS " +
                 hex(sim_.read(kRegFatalStatus)));
     }
@@ -242,6 +251,13 @@ class CaseRun {
         sim_.write(kRegCringRd, static_cast<uint32_t>(records_read_ % setup_.cring_size));
         monitor_.set_freed(records_read_);
       }
+    }
+
+    // Collect the records written before an expected fatal stop, then stop servicing
+    if (irq_status & kIrqFatal) {
+      fatal_seen_ = true;
+      fatal_irq_pin_ = irq_pin;
+      return;
     }
 
     if (error) halted_ = true;
@@ -351,6 +367,7 @@ class CaseRun {
     if ((sim_.read(kRegDringCons) & 0xFFFF) != consumer) sim_.fail("DRING_CONS moved while halted");
     if (!(sim_.read(kRegStatus) & kStatusHalted)) sim_.fail("STATUS.HALTED cleared without a resume");
 
+    if (before_resume_) before_resume_();
     sim_.note("resuming");
     if (resume_request_ == kNoRequest) {
       sim_.write(kRegCtrl, kCtrlEnable | kCtrlResume);
@@ -412,6 +429,10 @@ class CaseRun {
   std::vector<int> statuses_ = std::vector<int>(setup_.jobs.size(), -1);
   std::vector<uint64_t> record_nnz_ = std::vector<uint64_t>(setup_.jobs.size(), 0);
   bool halted_ = false;
+  bool fatal_expected_ = false;
+  bool fatal_seen_ = false;
+  bool fatal_irq_pin_ = false;
+  std::function<void()> before_resume_;
   static const int kNoRequest = 1000;
   int resume_request_ = kNoRequest;
 };
