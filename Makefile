@@ -33,7 +33,8 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab-$*
 	@echo "elab: $* build"
-	MW_BUILD=$* $(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl
+	$(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log \
+	  -p 'read_verilog -lib $(MODELS); read_slang --top mw_spmv_top -f rtl/mw_$*.f; script syn/elab.ys'
 
 test: unit-tests model-check top-tests
 

@@ -1,23 +1,36 @@
-# Unit synthesis and slow-corner timing with the OpenROAD flow
+# Unit synthesis and slow-corner timing
 
-UNIT     ?= mw_fp_add
-BUILD    ?= $(abspath ../build)
-WORK     := $(BUILD)/synth-$(UNIT)
+UNIT      ?= mw_fp_add
+BUILD     ?= $(abspath ../build)
+WORK      := $(BUILD)/synth-$(UNIT)
 FLOW_HOME ?= /opt/orfs/flow
-NPROC    := $(shell nproc)
-PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
-WC_LIBS  := $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*) \
-            $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib) \
-            $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib)
+NUM_CORES ?= 2
+RESULTS   := $(WORK)/results/asap7/$(UNIT)/base
+LIB_DIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Read the slow-corner RVT cells that synthesis maps to, and the macro views
+SS_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
+             AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+             OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+             SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+           $(wildcard $(LIB_DIR)/fakeram7_*.lib $(LIB_DIR)/fakeregfile_*.lib)
+
+export TMPDIR ?= /tmp
 
 .PHONY: synth sta
 
+# Time the netlist at the slow corner
 sta: synth
-	MW_LIBS="$(WC_LIBS)" MW_NETLIST=$(WORK)/results/asap7/$(UNIT)/base/1_synth.v \
-	MW_DESIGN=$(UNIT) MW_SDC=$(abspath constraint.sdc) \
-	  sta -no_init -exit sta.tcl | tee $(WORK)/sta.rpt
+	@echo "sta: $(UNIT) at the slow corner"
+	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(RESULTS)/1_2_yosys.v MW_DESIGN=$(UNIT) \
+	MW_SDC=$(abspath constraint.sdc) \
+	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
+	@sed -n '/^summary/,$$p' $(WORK)/sta.rpt
 
+# Synthesize one unit with the OpenROAD flow
 synth:
-	mkdir -p $(WORK)
-	cd $(WORK) && MW_ROOT=$(abspath ..) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
-	  DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) NUM_CORES=$(NPROC) synth
+	@echo "synth: $(UNIT) in $(WORK)"
+	@mkdir -p $(WORK)
+	cd $(WORK) && MW_ROOT=$(abspath ..) $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath config.mk) DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) \
+	  NUM_CORES=$(NUM_CORES) synth

@@ -3,9 +3,17 @@
 export PLATFORM             = asap7
 export DESIGN_NAME         ?= mw_fp_add
 export DESIGN_NICKNAME      = $(DESIGN_NAME)
-export VERILOG_FILES        = $(shell sed -n 's|^rtl/|$(MW_ROOT)/rtl/|p' $(MW_ROOT)/rtl/mw_rtl.f)
+
+# Read the shipped file list unless MW_FILE_LIST names another
+MW_FILE_LIST               ?= $(MW_ROOT)/rtl/mw_rtl.f
+export VERILOG_FILES        = $(shell sed -n 's|^rtl/|$(MW_ROOT)/rtl/|p' $(MW_FILE_LIST))
 export VERILOG_INCLUDE_DIRS = $(MW_ROOT)/rtl
 export VERILOG_DEFINES      = -DMW_ASAP7_CELLS
+
+# Build the large configuration. slang ignores a parameter that the top module
+# does not declare, so one set serves every unit.
+export VERILOG_TOP_PARAMS   = LANES 16 RD_PORTS 8 TILE_ENTRIES 16384
+
 export SDC_FILE             = $(MW_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc

@@ -1,11 +1,101 @@
-# Static timing of a synthesized unit at the slow corner
+# Slow-corner timing of one synthesized unit
 
-foreach lib [split $::env(MW_LIBS)] {
+puts "sta: reading libraries and netlist"
+foreach lib $::env(MW_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(MW_NETLIST)
 link_design $::env(MW_DESIGN)
 read_sdc $::env(MW_SDC)
-report_checks -path_delay max -fields {slew cap fanout} -digits 1
-report_wns
-report_tns
+
+# Leave the reset untimed until placement has buffered its fanout, because its
+# delay before then says nothing about the layout and can hide data paths.
+set_false_path -from [get_ports -quiet rst_n]
+
+# Flag unclocked registers, unconstrained endpoints and loops
+check_setup -verbose -no_clock -unconstrained_endpoints -loops
+
+# Report port paths apart from register paths
+group_path -name input -from [all_inputs]
+group_path -name output -to [all_outputs]
+
+puts "sta: worst path of each group"
+report_checks -path_delay max -group_path_count 1 -fields {slew cap fanout} -digits 1
+report_wns -digits 1
+report_tns -digits 1
+
+# Name an endpoint by its port, or by its pin and the nets its cell drives
+proc describe {pin} {
+  if {[$pin is_top_level_port]} {
+    return [get_full_name $pin]
+  }
+  set instance [$pin instance]
+  set nets {}
+  foreach output [get_pins -of_objects $instance -filter "direction == output"] {
+    lappend nets [get_full_name [get_nets -of_objects $output]]
+  }
+  return "[get_full_name $pin] ([[$instance cell] name], drives [join $nets {, }])"
+}
+
+# Summarize the worst path of a group, past the ideal clock network
+proc summarize {group} {
+  set path_ends [find_timing_paths -path_delay max -group_path_count 1 -path_group $group]
+  if {[llength $path_ends] == 0} {
+    puts "path $group none"
+    return
+  }
+  set path_end [lindex $path_ends 0]
+  set slack [$path_end slack]
+  set clock_ports [get_property [get_clocks clk] sources]
+  set pins {}
+  foreach pin [lreverse [[$path_end path] pins]] {
+    if {[llength $pins] == 0 && [lsearch -exact $clock_ports $pin] >= 0} {
+      continue
+    }
+    lappend pins $pin
+  }
+  set start_pin [lindex $pins 0]
+  set end_pin [lindex $pins end]
+
+  # Count the cells between the launching and capturing elements
+  set instances {}
+  foreach pin $pins {
+    if {![$pin is_top_level_port]} {
+      set name [get_full_name [$pin instance]]
+      if {[lsearch -exact $instances $name] < 0} {
+        lappend instances $name
+      }
+    }
+  }
+  set depth [llength $instances]
+  if {![$start_pin is_top_level_port]} {
+    incr depth -1
+  }
+  if {![$end_pin is_top_level_port]} {
+    incr depth -1
+  }
+
+  puts [format "path %s slack_ps %.1f depth %d" $group [expr {$slack * 1e12}] $depth]
+  puts "  start [describe $start_pin]"
+  puts "  end [describe $end_pin]"
+}
+
+# Count leaf cells and macros
+set cells 0
+set macros 0
+foreach cell [get_cells -hierarchical *] {
+  if {[$cell is_leaf]} {
+    incr cells
+    if {[string match fake* [[$cell cell] name]]} {
+      incr macros
+    }
+  }
+}
+
+puts "summary $::env(MW_DESIGN)"
+puts [format "cells %d macros %d" $cells $macros]
+puts [format "wns_ps %.1f" [expr {min(0.0, [sta::worst_slack_cmd max]) * 1e12}]]
+puts [format "tns_ps %.1f" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
+foreach group {clk input output} {
+  summarize $group
+}
