@@ -31,9 +31,12 @@ names it.
        length check. "No stray write" means no write outside the job's y rows
        and completion slot and none after detection, and the decoder refuses
        a row beyond the row tile before dealing it.
-     - Row-interleaved throughput (``make throughput``); length-mismatch
-       abort cases of ``make test-top-large`` and ``test-top-small`` with the
-       write monitor
+     - ``make throughput`` (row-interleaved: met on the small build, missed
+       on the large build, see the README); the length-mismatch cases
+       ``nnz_count_high``, ``rows_extra``, ``length_over_width`` and
+       ``empty_run_zero`` of ``make test-top-small`` and ``test-top-large``,
+       whose write monitor fails on any write outside the job's y rows or
+       after the error
    * - R2
      - A 256-entry index FIFO holds two 128-index bursts. With whole-burst
        reservation and 200 cycles of latency a lane got 256 indices per about
@@ -41,7 +44,7 @@ names it.
      - High
      - Lane FIFOs hold 200 cycles of latency plus 64 of queueing plus one
        burst: at least 384 values, 512 indices and 512 structure entries.
-     - ``make test-fetch`` (sustained per-lane rate at 200 cycles of
+     - ``make test-fetch`` (1.00 values per cycle per lane at 200 cycles of
        latency); ``make throughput``
    * - R3
      - In the small build's block benchmark about 4,000 zero-length entries
@@ -49,8 +52,7 @@ names it.
      - High
      - Empty-run structure entry and a 512-entry structure FIFO.
      - ``make test-decode`` (runs of 1 and 16,383 rows at tile and lane
-       edges); empty-run cases of the top-level tests; block throughput
-       *not yet run*
+       edges); top-level ``empty_runs``; block throughput *not yet run*
    * - R4
      - The completion frontier could not tell a row that gets no update in
        the last column tile from one still in flight, giving an early write
@@ -58,14 +60,14 @@ names it.
      - High
      - The decoder sends the y buffer, in row order, whether each row has a
        nonzero entry in the last column tile.
-     - ``make test-decode`` (row marks); top-level cases with empty rows in
-       the last column tile and rows whose nonzeros lie only in earlier tiles
+     - ``make test-decode`` (row marks); top-level ``tile_local_rows``,
+       ``zero_single_rows`` and ``long_row_empty_tile``
    * - R5
      - The row benchmark set W = N = 7,143, not a multiple of 32, so its
        descriptor would be refused.
      - Medium
      - W is N rounded up to a multiple of 32.
-     - ``make throughput``
+     - ``make throughput`` (the large row matrix has W = 7,136)
    * - R6
      - Job k+1 read while job k wrote back, so an error in either left the
        owning job unclear and job k's rows could be lost.
@@ -73,14 +75,16 @@ names it.
      - Every transfer and error belongs to one job. Job k+1 reads only after
        job k has issued its last burst, records are written in job order,
        and a late write error of job k aborts job k+1 with its own record.
-     - Top-level prior-write-error and back-to-back read-error cases
+     - Top-level ``rresp_next_job`` (a read error in the second of two
+       jobs) and ``bresp_last_write`` (error on job k's last write, job k+1
+       gets ``PRIOR_WRITE_ERROR``)
    * - R7
      - A y read with an uncorrectable error, or a y_old beat with SLVERR,
        inside a burst whose address was already issued: a corrupt row is
        written or the W channel waits forever.
      - High
      - A burst is assembled whole and checked before its address is issued.
-     - Top-level y_old SLVERR case; double-bit injection *not yet run*
+     - Top-level ``rresp_y_old``; double-bit injection *not yet run*
        (SECDED not in the RTL)
    * - R8
      - A doorbell in the cycle the quiescence request is seen, or a resume
@@ -88,8 +92,9 @@ names it.
      - High
      - Acceptance and any fetch or resume start come from one registered
        state, and a doorbell then only raises QACTIVE.
-     - Top-level Q-channel case with the request in the doorbell cycle; the
-       harness fails on any AXI valid while accepted
+     - Top-level ``qchan`` runs, which sweep the request from 8 cycles before
+       to 4 after the doorbell and the resume write; the harness fails on any
+       AXI valid while accepted
    * - R9
      - In ping-pong mode the sleep rule put the second x half to sleep, so
        the next tile's load was lost.
@@ -104,7 +109,8 @@ names it.
      - Medium
      - Software owns a completion read index, and a descriptor is fetched
        only when a completion slot is free for it.
-     - Top-level small-completion-ring case with a slow reader
+     - Top-level ``ring slow reader`` (three-slot ring, more jobs than
+       slots)
    * - R11
      - The decoder loop as first written (minimum of 16 finish times, tie
        mask, add) needs about 5 ns, two cycles a step.
@@ -135,7 +141,7 @@ names it.
      - High
      - The writeback of a row tile starts, and its frontier moves, only
        after every update of the earlier column tiles has been written.
-     - Top-level case with a long last row in tile 0 and an empty last tile
+     - Top-level ``long_row_empty_tile``
    * - S2
      - After the Q-channel is accepted the clock may stop, so a doorbell
        write can be lost (PREADY high) or hang the bus (PREADY low) with
@@ -144,7 +150,8 @@ names it.
      - QACTIVE is the registered pending-work signal ORed with PSEL, and
        PREADY is held low while accepted, so the waiting write completes
        after the engine leaves quiescence.
-     - Top-level Q-channel case with an APB write while accepted
+     - Top-level ``qchan`` runs, with an APB write waiting while accepted
+       and QACTIVE checked against PSEL every cycle
    * - S3
      - A read response that never arrives: the watchdog fires but the abort
        waits forever for the drain, so no record or interrupt is ever seen.
@@ -152,7 +159,8 @@ names it.
      - The drain has a time limit. When it expires the engine latches a
        fatal status and the job's tag in registers, raises the error
        interrupt without a memory record and takes no work until reset.
-     - Top-level lost-response case
+     - Top-level ``lost stall_value`` (a read burst that never returns) and
+       ``delay stall_value`` (one that returns after the watchdog)
    * - S4
      - A reset in mid-traffic clears the record of outstanding bursts while
        the fabric still returns their data, which the next job then takes
@@ -161,7 +169,8 @@ names it.
      - AXI4 requires both sides of an interface to share a reset. The
        interface specification requires the interconnect ports to be reset
        with the engine, or the reset to be applied only while quiescent.
-     - Top-level reset-in-traffic case, with the memory model reset alongside
+     - Top-level ``reset reset_traffic``, with the memory model reset
+       alongside and an APB access in the first cycle after reset
    * - S5
      - After an error halt the engine could run a stale prefetched copy of a
        descriptor that software rewrote during the halt.
@@ -169,4 +178,4 @@ names it.
      - A prefetched descriptor that has not started is discarded on halt and
        fetched again after resume; software may edit unstarted entries while
        halted.
-     - Top-level halt, rewrite and resume case
+     - Top-level ``rewrite stall_value``
