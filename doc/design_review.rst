@@ -116,16 +116,16 @@ names it.
        mask, add) needs about 5 ns, two cycles a step.
      - High
      - Countdown replay: the loop is a zero test and a load.
-     - ``make test-decode`` (16 tied lanes served every cycle);
-       ``make synth UNIT=mw_decode``
+     - ``make test-decode`` (16 tied lanes, 64 steps in 64 cycles);
+       ``make synth UNIT=mw_decode`` (meets 2,500 ps before placement)
    * - R12
      - With one x grant per lane per cycle a separable allocator grants about
        90% of cycles, giving about 82% in the large row benchmark.
      - High
      - Each lane presents its two oldest unserved requests and can receive
        two grants per cycle.
-     - ``make test-xbuf`` (grant rate, 8 lanes, uniform random columns);
-       ``make throughput``
+     - ``make test-xbuf`` (lowest lane 0.999 requests per cycle, 8 lanes,
+       uniform random columns); ``make throughput``
    * - R13
      - Block benchmark, large build: writeback at 2 rows per cycle with
        y_old on one port needs about 2,700 cycles, mostly after the lanes.
