@@ -1,0 +1,124 @@
+# Mweru-SpMV
+
+Mweru-SpMV is a sparse matrix-vector multiply engine that computes
+y = αAx + βy in IEEE 754 binary64 or binary32. Host software packs the matrix
+into one stream of values, column indices and structure entries per lane, and
+the engine rebuilds the row of every nonzero by replaying the host's dealing
+rule, so no lane ever walks the matrix structure. The RTL is Verilog-2005
+with SystemVerilog checkers bound to it, and it ships in two builds.
+
+| Build | Lanes | AXI4 read ports | x and y tile entries |
+|---|---|---|---|
+| Large (`rtl/mw_large.f`) | 16 | 8 | 16,384 |
+| Small (`rtl/mw_small.f`) | 4 | 2 | 4,096 |
+
+```
+            APB4        Q-channel   irq
+              |             |        ^
+        +-----v-------------v--------+------+
+        | mw_cmd (registers, rings,  | mw_pwr)
+        +-----+----------------------+------+
+              | jobs                  ^ records
+        +-----v-----+           +-----+------+
+        |  mw_seq   |---------->|  mw_wr_mgr |---> AXI4 write
+        +--+--+--+--+ row tiles +-----^------+
+           |  |  |                    | bursts
+ credits   |  |  +-------------+ +----+------+      +---------+
+        +--v--v-----+ windows  | |  mw_ybuf  |<-----| mw_racc | x LANES
+AXI4 -->| mw_fetch  |------>+--v-v-+  y_old  |      +----^----+
+read    | mw_rd_mgr |       |mw_decode|------+           | products
+ x8/x2  +--+---+----+       +----+----+ row marks   +----+----+
+           |   | values,         | lane jobs        | mw_lane | x LANES
+           |   | indices         +----------------->|  (mul)  |
+           |   +----------------------------------->+--^---+--+
+           | x loads     +---------+   x data          |   | x requests
+           +------------>| mw_xbuf |-------------------+<--+
+                         +---------+
+```
+
+## Features
+
+- y = αAx + βy in binary64 or binary32 per job, round to nearest even,
+  subnormals in and out, canonical quiet NaN, and a fixed summation order
+  that makes the result independent of memory latency and backpressure.
+- Row-interleaved stream format with zero-length rows and empty-run entries.
+- Descriptor ring and completion ring in memory, with doorbell, fences,
+  per-descriptor interrupt, halting on error and resume.
+- Eight (large) or two (small) AXI4 read managers with 32 bursts in flight,
+  per-lane value, index and structure FIFOs, and one AXI4 write manager.
+- Countdown replay of the dealing rule in the structure decoder, serving
+  every tied lane in one cycle.
+- Banked, replicated x buffer with per-lane lookahead queues and two grants
+  per lane per cycle, and a banked y buffer with read-modify-write partial
+  sums, α and β scaling and whole-burst writeback.
+- Errors (invalid descriptor, read and write errors, column range, length
+  mismatch, timeout) abort the job with no write outside its y rows and its
+  completion slot.
+- AMBA Q-channel with the accept decision taken from the same registered
+  state as the start of work.
+
+The interface specification is `doc/interface.rst`, the unit interfaces are
+in `doc/microarchitecture.rst`, the review of the plan is
+`doc/design_review.rst` and the test plan is `doc/verification.rst`.
+
+## Running
+
+```
+make lint test elab
+```
+
+`.ci/run` installs what the flow needs (apt and pip) and runs the same three
+targets. Verilator 5.052, slang and Yosys with read_slang must be on PATH.
+Other targets:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each build; waivers in `dv/lint/waivers.vlt` |
+| `make elab` | Yosys reads each build and fails on latches, loops, undriven and multiply driven nets |
+| `make test` | Unit tests, reference model checks and top-level tests of both builds |
+| `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
+| `make throughput` | The throughput measurement of both builds and formats |
+| `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI |
+| `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing |
+
+## Measured results
+
+Every figure below names the make target that measured it. Simulation used
+Verilator 5.052 with assertions on and random initial state.
+
+| Check | Target | Result |
+|---|---|---|
+| Adder, multiplier, softfloat vectors in both precisions | `make test-fp-add`, `make test-fp-mul` | Pass, about 81,000 vectors each, bit exact |
+| Row accumulator, random segment mixes | `make test-racc` | Pass, bit exact, no input stall without backpressure |
+| Structure decoder, both formats | `make test-decode` | Pass; 16 tied lanes take 64 steps in 64 cycles |
+| Stream fetch, 200-cycle latency | `make test-fetch` | Pass; 1.00 values per cycle per lane (need 0.97) |
+| x buffer grant rate, uniform random columns | `make test-xbuf` | Pass; lowest lane 0.999 requests per cycle (need 0.97) |
+| Reference model against SciPy and exact sums | `make model-check` | Pass, 119 cases |
+| Top level, small build | `make test-top-small` | 51 passed, 0 failed; 27 known issues skipped |
+| Top level, large build | `make test-top-large` | See the closing figures of the CI run |
+| Row-interleaved throughput, small build | `make throughput` | 95.2% of peak (target 85%), met |
+| Row-interleaved throughput, large build | `make throughput` | 81.0% of peak (target 85%), missed |
+| Block-interleaved throughput | `make throughput` | Not run (known issue) |
+| Mutants of units with passing unit tests | `make mutants` | 16 of 19 killed; 3 survivors, see the known issues |
+| Unit timing at the slow corner, before placement | `make synth UNIT=...` | See `doc/timing.rst` |
+| Power targets | none | Not measured |
+
+## Known issues
+
+Failing top-level tests are listed with their reason in
+`dv/tests/known_issues.txt`. CI skips them and prints each one as KNOWN, and
+`make test-known` runs them.
+
+| Issue | Reason |
+|---|---|
+| Block-interleaved jobs give wrong y or hang | The cross-lane combiner (`mw_comb`) is not in the RTL; every block-format test is a listed known issue |
+| Decoder sends one combiner-order entry per cycle | With 16 tied lanes in the block format 64 steps took 857 cycles in `make test-decode`; the order port must carry a lane mask per step when the combiner is built |
+| Large-build row-interleaved throughput is 81.0% against 85% | First measurement; the cause is not yet analysed |
+| SECDED, same-address merging, ping-pong x halves, bank sleep | Not in the RTL; `ECC_STATUS` reads 0 and `ECC_INJECT` has no effect; `CTRL.SLEEP_EN` drives nothing; review rows R7 (double-bit part) and R9 are not run |
+| Power manager beyond the Q-channel | No unit clock gates or idle enables yet, so the power targets are not measured |
+| `mw_ybuf` synthesis did not finish | ABC ran past 55 minutes on the 16,384-row written and pending flag vectors of `mw_ybuf_flags`; a RAM or queue-based form is needed |
+| Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` about 492,000 cells, mostly buffering and read multiplexers |
+| Record detail of a write error is 0 | The write manager passes no burst address to the command processor |
+| The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
+| Mutants M21, M26 and M27 survive their tests | M26 (an extra iteration of the RAM wrapper's macro-choice function) and M27 (a replication wider than its 8-bit target, truncated to the same constant) are proved equivalent with `dv/mutants/equiv.sh` (eqy) and are the two waivers. M21 changes the address of a table client that is tied off on every port but port 0, so it is unreachable; its eqy proof on `mw_fetch` had not finished, so it is neither waived nor killed. The 11 mutants in top-level units wait for the top-level suites to pass in CI before they join `make mutants` |
+| Coverage, formal and `make pnr` | Not run; they join once every unit runs at the top level |
