@@ -68,7 +68,7 @@ make lint test elab
 ```
 
 `.ci/run` installs what the flow needs (apt and pip) and runs the same three
-targets. Verilator 5.052, slang and Yosys with read_slang must be on PATH.
+targets and then `make mutants`. Verilator 5.052, slang and Yosys with read_slang must be on PATH.
 Other targets:
 
 | Target | What it does |
