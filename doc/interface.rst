@@ -498,9 +498,13 @@ entry is the row tile's first row plus the number of rows started before it
 in global order; a row start starts one row, an empty run starts its count,
 and a continuation starts none, because it belongs to the row of the last row
 start before it. A lane's values and indices follow its own
-entries in order. The dealing rule is the condensed interleaved
-representation of *Expressing Sparse Computations on Spatial Architectures*
-with tie-breaking and empty runs fixed as above.
+entries in order. The dealing rule is the as-soon-as-possible
+schedule of the condensed interleaved representation in *Expressing Sparse
+Computations on Spatial Architectures* (section 1, and the design of section
+3.1), with tie-breaking and empty runs fixed as above. The
+block-interleaved format follows the blocked schedule of the second case
+study in section 3 of the same document, with blocks of eight and the
+continuation rule above.
 
 Summation order
 ---------------
