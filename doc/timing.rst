@@ -67,8 +67,9 @@ Results
 
 The first table gives the cell and macro counts, WNS and TNS of every unit,
 and the slack of its worst register path and of its worst path through a
-port. ``mw_xbuf`` fails by 9.8 ps on a path from the ``abort`` input, and
-every other unit that finished meets 2,500 ps. Synthesis of ``mw_ybuf`` had
+port. Every unit that finished meets 2,500 ps. ``mw_xbuf`` first failed by
+9.8 ps on a path from the ``abort`` input; the RTL was changed and the figures
+below are from the second run. Synthesis of ``mw_ybuf`` had
 not finished after 55 minutes, when ABC was still mapping ``u_flags``
 (``mw_ybuf_flags``). That module keeps ``written_reg`` and ``pending_reg`` as
 16,384-bit vectors of flops that are read and written at a row index.
@@ -126,12 +127,12 @@ not finished after 55 minutes, when ABC was still mapping ``u_flags``
      - 1,062.7
      - 632.2
    * - ``mw_xbuf``
-     - 294,077
+     - 291,914
      - 384
-     - -9.8
-     - -12.7
-     - 885.3
-     - -9.8
+     - 0
+     - 0
+     - 993.2
+     - 271.9
    * - ``mw_fetch``
      - 492,007
      - 344
@@ -249,16 +250,16 @@ left unnamed is given by the module that contains it.
      - 632.2
    * - ``mw_xbuf``
      - clk
-     - ``g_replica[1].u_replica/g_bank[2].u_load_fifo.count[1]``
+     - ``g_replica[0].u_replica/g_bank[3].u_load_fifo.count[1]``
      - ``beat_sum_reg[5]``
-     - 30
-     - 885.3
+     - 28
+     - 993.2
    * - ``mw_xbuf``
      - input
-     - ``abort``
+     - ``s_xld_count[4]``
      - ``beat_sum_reg[5]``
-     - 35
-     - -9.8
+     - 29
+     - 271.9
    * - ``mw_fetch``
      - clk
      - Unnamed flop in ``g_port[3].u_yold``
@@ -296,13 +297,12 @@ left unnamed is given by the module that contains it.
      - 9
      - 566.4
 
-The failing path of ``mw_xbuf`` starts at ``abort``, which flushes every load
-FIFO and so clears its ``s_ready``. From the input the path passes a buffer
-tree of 45 loads to ``load_room`` of ``g_replica[0].u_replica``, then
-``load_room_all``, the bank check of ``beat_accept`` and ``s_xld_ready``. It
-ends in ``beat_sum``, which adds the eight 4-bit ``s_xld_count`` fields one
-after another, at ``beat_sum_reg[5]``. The same logic reaches the
-``s_xld_ready`` outputs with 27.0 ps of slack.
+In the first run of ``mw_xbuf`` the worst path started at ``abort``, which
+flushed every load FIFO and so cleared its ``s_ready``, and ran through the
+load room, the bank check and the chain that adds the eight ``s_xld_count``
+fields into ``beat_sum_reg``. The load room now comes from the FIFO count and
+the beat count from the acceptance terms alone, which removed ``abort`` from
+that path.
 
 Two more port paths have little slack. In ``mw_decode`` the pop of a structure
 FIFO depends through 20 cells of ``g_front[8].u_window`` and the pop logic on
