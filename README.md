@@ -95,7 +95,7 @@ Verilator 5.052 with assertions on and random initial state.
 | x buffer grant rate, uniform random columns | `make test-xbuf` | Pass; lowest lane 0.999 requests per cycle (need 0.97) |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 119 cases |
 | Top level, small build | `make test-top-small` | 51 passed, 0 failed; 27 known issues skipped |
-| Top level, large build | `make test-top-large` | 49 passed, 0 failed; 27 known issues skipped |
+| Top level, large build | `make test-top-large` | 49 passed, 0 failed; 26 known issues skipped |
 | Row-interleaved throughput, small build | `make throughput` | 95.2% of peak (target 85%), met |
 | Row-interleaved throughput, large build | `make throughput` | 81.0% of peak (target 85%), missed |
 | Block-interleaved throughput | `make throughput` | Not run (known issue) |
