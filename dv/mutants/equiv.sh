@@ -23,8 +23,12 @@ python3 - "$work/gate/$file" "$line" "$old" "$new" <<'PY' || { echo "equiv $id: 
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[line - 1].strip() != old:
-    sys.exit(1)
+# Follow the line by its text when later edits have moved it
+if line > len(lines) or lines[line - 1].strip() != old:
+    matches = [n for n, text in enumerate(lines, 1) if text.strip() == old]
+    if len(matches) != 1:
+        sys.exit(1)
+    line = matches[0]
 lines[line - 1] = lines[line - 1].replace(old, new)
 open(path, "w").write("\n".join(lines))
 PY
