@@ -604,3 +604,23 @@ expected. One that passes is printed as ``UNEXPECTED PASS <test>`` at the end
 of the run, and you should then remove its line so that CI runs it again.
 Every ``_block`` case and ``throughput_block`` are listed until the RTL has
 the cross-lane combiner.
+
+Mutants
+-------
+
+The mutants are deliberate test bugs. ``dv/mutants/draw.sh`` drew 30 lines of
+``rtl/mw_*.v`` once with ``shuf``, half of them from lines that name control
+state (valid, ready, state, counts and similar) and half from the rest, and
+gave each line the first fault of a fixed list of operator swaps that
+applies. ``dv/mutants/mutants.tsv`` keeps each row's old text, new text and
+catching test; rows leave it only if they do not build or their line is
+gone, and later draws only add rows.
+
+``dv/mutants/run.sh <id>`` applies one row to a copy of the tree, follows the
+line by its text if later edits moved it, and runs the catching test there. A
+failing test kills the mutant; a build error or a wall-clock time-out is no
+kill, while the harness's cycle watchdog is. ``make mutants`` runs the rows
+whose ``in_ci`` column is ``yes``: those of units whose own tests pass. A
+survivor that no test can reach is checked with ``dv/mutants/equiv.sh <id>
+<module> [PARAM=value ...]``, which proves the mutated RTL equivalent to the
+original with eqy.
