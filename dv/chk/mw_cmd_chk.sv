@@ -36,7 +36,9 @@ module mw_cmd_chk (
     input logic         head_ready,
     input logic         ctrl_enable,
     input logic [ 15:0] dring_prod,
-    input logic [ 15:0] dring_cons
+    input logic [ 15:0] dring_cons,
+    input logic [  1:0] slot_open_reg,
+    input logic [  1:0] slot_ended_reg
 );
 
   default clocking cb @(posedge clk);
@@ -121,6 +123,11 @@ module mw_cmd_chk (
   c_two_open :
   cover property (jobs_open_reg == 2'd2);
 
+  // A write slot can only have ended while it is open
+  a_slot_ended_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_ended_reg & ~slot_open_reg) == 2'b00)
+  else $error("mw_cmd_chk %m: slot ended while not open");
+
 endmodule
 
 bind mw_cmd mw_cmd_chk u_mw_cmd_chk (
@@ -157,5 +164,7 @@ bind mw_cmd mw_cmd_chk u_mw_cmd_chk (
     .head_ready     (head_ready),
     .ctrl_enable    (ctrl_enable),
     .dring_prod     (dring_prod),
-    .dring_cons     (dring_cons)
+    .dring_cons     (dring_cons),
+    .slot_open_reg  (slot_open_reg),
+    .slot_ended_reg (slot_ended_reg)
 );

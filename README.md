@@ -94,12 +94,12 @@ Verilator 5.052 with assertions on and random initial state.
 | Stream fetch, 200-cycle latency | `make test-fetch` | Pass; 1.00 values per cycle per lane (need 0.97) |
 | x buffer grant rate, uniform random columns | `make test-xbuf` | Pass; lowest lane 0.999 requests per cycle (need 0.97) |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 119 cases |
-| Top level, small build | `make test-top-small` | 51 passed, 0 failed; 27 known issues skipped |
-| Top level, large build | `make test-top-large` | 49 passed, 0 failed; 26 known issues skipped |
+| Top level, small build | `make test-top-small` | 64 passed, 0 failed; 15 known issues skipped |
+| Top level, large build | `make test-top-large` | 49 passed, 0 failed, and 14 block-format tests passed in `make test-known`; 13 known issues skipped |
 | Row-interleaved throughput, small build | `make throughput` | 95.2% of peak (target 85%), met |
 | Row-interleaved throughput, large build | `make throughput` | 81.0% of peak (target 85%), missed |
 | Block-interleaved throughput | `make throughput` | Not run (known issue) |
-| Mutants of units with passing unit tests | `make mutants` | 16 of 19 killed; 3 survivors, see the known issues |
+| Mutants | `make mutants` | 24 of the 30 are in CI and killed; the other six are listed in the known issues |
 | Unit timing at the slow corner, before placement | `make synth UNIT=...` | See `doc/timing.rst` |
 | Power targets | none | Not measured |
 
@@ -120,5 +120,5 @@ Failing top-level tests are listed with their reason in
 | Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` about 492,000 cells, mostly buffering and read multiplexers |
 | Record detail of a write error is 0 | The write manager passes no burst address to the command processor |
 | The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
-| Mutants M21, M26 and M27 survive their tests | M26 (an extra iteration of the RAM wrapper's macro-choice function) and M27 (a replication wider than its 8-bit target, truncated to the same constant) are proved equivalent with `dv/mutants/equiv.sh` (eqy) and are the two waivers. M21 changes the address of a table client that is tied off on every port but port 0, so it is unreachable; its eqy proof on `mw_fetch` had not finished, so it is neither waived nor killed. The 11 mutants in top-level units wait for the top-level suites to pass in CI before they join `make mutants` |
+| Six of the 30 mutants are not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy): each changes a replication or a constant function so that the elaborated logic is the same. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0; its eqy run on `mw_fetch` had not finished. M6 sits in logic that only the large build has (the second y update pick), and its catching test `make test-top-large` has not been run on it, so it stays out of `make mutants` |
 | Coverage, formal and `make pnr` | Not run; they join once every unit runs at the top level |
