@@ -269,7 +269,9 @@ module mw_fetch #(
             .empty       (dsc_empty)
         );
 
-        mw_fetch_block u_tbl (
+        mw_fetch_block #(
+            .BURSTS(8)
+        ) u_tbl (
             .clk         (clk),
             .rst_n       (rst_n),
             .abort       (abort),

@@ -2,7 +2,9 @@
 
 `include "mw_defs.vh"
 
-module mw_fetch_block (
+module mw_fetch_block #(
+    parameter integer BURSTS = 1
+) (
     input wire clk,
     input wire rst_n,
     /* verilator lint_off SYMRSVDWORD */
@@ -38,59 +40,87 @@ module mw_fetch_block (
 
   localparam integer BEAT_ADDR_W = `MW_AXI_ADDR_W - 5;
   localparam integer RSP_W = `MW_AXI_DATA_W + 2;
-  localparam integer RSP_DEPTH = `MW_MAX_BURST;
+  localparam integer RSP_DEPTH = BURSTS * `MW_MAX_BURST;
+  localparam integer RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  localparam [31:0] ROOM_LIMIT_32 = RSP_DEPTH - `MW_MAX_BURST;
+  localparam [RSP_COUNT_W-1:0] ROOM_LIMIT = ROOM_LIMIT_32[RSP_COUNT_W-1:0];
 
-  reg busy_reg;
   reg [BEAT_ADDR_W-1:0] addr_reg;
   reg [3:0] issue_left_reg;
-  reg [3:0] total_reg;
   reg [3:0] received_reg;
-
-  wire [$clog2(RSP_DEPTH+1)-1:0] rsp_count;
+  reg [RSP_COUNT_W-1:0] reserved_reg;
+  wire [RSP_COUNT_W-1:0] rsp_count;
   wire [RSP_W-1:0] rsp_word;
+  wire length_ready;
+  wire length_valid;
+  wire [3:0] length_head;
 
-  // Take a request once the previous one has drained
-  wire idle_now = !busy_reg && (rsp_count == {$clog2(RSP_DEPTH + 1) {1'b0}});
-  wire accept = s_req_valid && idle_now && !abort;
+  // Take a request once the previous one is issued and its beats have room
+  wire can_accept = (issue_left_reg == 4'd0) && (reserved_reg <= ROOM_LIMIT) && length_ready;
+  wire accept = s_req_valid && can_accept && !abort;
+  wire rsp_pop = m_rsp_valid && m_rsp_ready;
+  wire [RSP_COUNT_W+3:0] accept_wide = {{RSP_COUNT_W{1'b0}}, s_req_beats};
+  wire [RSP_COUNT_W-1:0] accept_beats = accept_wide[RSP_COUNT_W-1:0];
 
   // Split at the 256-byte boundary
   wire [3:0] to_boundary = 4'd8 - {1'b0, addr_reg[2:0]};
   wire [3:0] beats = (issue_left_reg < to_boundary) ? issue_left_reg : to_boundary;
   wire grant = m_req_valid && m_req_ready;
   wire beat_in = s_beat_valid && !abort;
-  wire beat_last = (received_reg + 1'b1) == total_reg;
+  wire beat_last = (received_reg + 1'b1) == length_head;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      busy_reg       <= 1'b0;
       issue_left_reg <= 4'd0;
       received_reg   <= 4'd0;
-    end else if (accept) begin
-      busy_reg       <= 1'b1;
-      issue_left_reg <= s_req_beats;
-      received_reg   <= 4'd0;
     end else begin
-      if (grant) issue_left_reg <= issue_left_reg - beats;
-      if (beat_in) begin
-        received_reg <= received_reg + 1'b1;
-        if (beat_last) busy_reg <= 1'b0;
-      end
+      if (accept) issue_left_reg <= s_req_beats;
+      else if (grant) issue_left_reg <= issue_left_reg - beats;
+      if (beat_in) received_reg <= beat_last ? 4'd0 : received_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      addr_reg  <= {BEAT_ADDR_W{1'b0}};
-      total_reg <= 4'd0;
+      addr_reg <= {BEAT_ADDR_W{1'b0}};
     end else if (accept) begin
-      addr_reg  <= s_req_addr[`MW_AXI_ADDR_W-1:5];
-      total_reg <= s_req_beats;
+      addr_reg <= s_req_addr[`MW_AXI_ADDR_W-1:5];
     end else if (grant) begin
       addr_reg <= addr_reg + {{(BEAT_ADDR_W - 4) {1'b0}}, beats};
     end
   end
 
-  // Return buffer holds a whole request
+  // Count beats requested and not yet taken
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      reserved_reg <= {RSP_COUNT_W{1'b0}};
+    end else if (accept) begin
+      reserved_reg <= reserved_reg + accept_beats - {{(RSP_COUNT_W - 1) {1'b0}}, rsp_pop};
+    end else if (rsp_pop) begin
+      reserved_reg <= reserved_reg - 1'b1;
+    end
+  end
+
+  // Lengths of requests still returning, oldest first
+  /* verilator lint_off PINCONNECTEMPTY */
+  mw_fifo #(
+      .WIDTH(4),
+      .DEPTH(BURSTS)
+  ) u_length (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(accept),
+      .s_ready(length_ready),
+      .s_data (s_req_beats),
+      .m_valid(length_valid),
+      .m_ready(beat_in && beat_last),
+      .m_data (length_head),
+      .count  (),
+      .flush  (abort)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Return buffer holds every reserved beat
   /* verilator lint_off PINCONNECTEMPTY */
   mw_fifo #(
       .WIDTH(RSP_W),
@@ -109,18 +139,18 @@ module mw_fetch_block (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign s_req_ready = rst_n && (idle_now || abort);
-  assign m_req_valid = busy_reg && (issue_left_reg != 4'd0) && !abort;
+  assign s_req_ready = rst_n && (can_accept || abort);
+  assign m_req_valid = (issue_left_reg != 4'd0) && !abort;
   assign m_req_addr = {addr_reg, 5'd0};
   assign m_req_beats = beats;
   assign m_rsp_data = rsp_word[`MW_AXI_DATA_W-1:0];
   assign m_rsp_err = rsp_word[`MW_AXI_DATA_W];
   assign m_rsp_last = rsp_word[`MW_AXI_DATA_W+1];
-  assign empty = idle_now;
+  assign empty = (reserved_reg == {RSP_COUNT_W{1'b0}});
 
   // Requests start on a beat
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, s_req_addr[4:0]};
+  wire unused_ok = &{1'b0, s_req_addr[4:0], length_valid, rsp_count, accept_wide[RSP_COUNT_W+3:RSP_COUNT_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
