@@ -245,7 +245,10 @@ mw_fetch and mw_rd_mgr
    read error: m_rd_err_valid, m_rd_err_port[3:0], m_rd_err_addr[47:0]
    job_prec, axi_attr, abort, idle (no read outstanding, FIFOs empty)
 
-Lane ``l`` is served by port ``l / 2``. Port 0 also carries descriptors and
+The table client keeps up to eight bursts in flight, each with its return
+room reserved, so the lane table and the first tile entries arrive in about
+one memory round trip; the descriptor client keeps one. Lane ``l`` is served
+by port ``l / 2``. Port 0 also carries descriptors and
 tables. x loads and y_old reads are cut into 256-byte chunks dealt round robin
 over all ports. Binary32 values are delivered in the low 32 bits.
 

@@ -96,8 +96,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 119 cases |
 | Top level, small build | `make test-top-small` | 64 passed, 0 failed; 15 known issues skipped |
 | Top level, large build | `make test-top-large` | 49 passed, 0 failed, and 14 block-format tests passed in `make test-known`; 13 known issues skipped |
-| Row-interleaved throughput, small build | `make throughput` | 95.2% of peak (target 85%), met |
-| Row-interleaved throughput, large build | `make throughput` | 81.0% of peak (target 85%), missed |
+| Row-interleaved throughput, small build | `make throughput` | 95.6% of peak (target 85%), met |
+| Row-interleaved throughput, large build | `make throughput` | 87.0% of peak (target 85%), met; 81.0% before the table reads were pipelined |
 | Block-interleaved throughput | `make throughput` | Not run (known issue) |
 | Mutants | `make mutants` | 24 of the 30 are in CI and killed; the other six are listed in the known issues |
 | Unit timing at the slow corner, before placement | `make synth UNIT=...` | See `doc/timing.rst` |
@@ -113,7 +113,6 @@ Failing top-level tests are listed with their reason in
 |---|---|
 | Block-interleaved jobs give wrong y or hang | The cross-lane combiner (`mw_comb`) is not in the RTL; every block-format test is a listed known issue |
 | Decoder sends one combiner-order entry per cycle | With 16 tied lanes in the block format 64 steps took 857 cycles in `make test-decode`; the order port must carry a lane mask per step when the combiner is built |
-| Large-build row-interleaved throughput is 81.0% against 85% | First measurement; the cause is not yet analysed |
 | SECDED, same-address merging, ping-pong x halves, bank sleep | Not in the RTL; `ECC_STATUS` reads 0 and `ECC_INJECT` has no effect; `CTRL.SLEEP_EN` drives nothing; review rows R7 (double-bit part) and R9 are not run |
 | Power manager beyond the Q-channel | No unit clock gates or idle enables yet, so the power targets are not measured |
 | `mw_ybuf` synthesis did not finish | ABC ran past 55 minutes on the 16,384-row written and pending flag vectors of `mw_ybuf_flags`; a RAM or queue-based form is needed |
