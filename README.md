@@ -99,7 +99,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Row-interleaved throughput, small build | `make throughput` | 95.6% of peak (target 85%), met |
 | Row-interleaved throughput, large build | `make throughput` | 87.0% of peak (target 85%), met; 81.0% before the table reads were pipelined |
 | Block-interleaved throughput | `make throughput` | Not run (known issue) |
-| Mutants | `make mutants` | 24 of the 30 are in CI and killed; the other six are listed in the known issues |
+| Mutants | `make mutants` | 25 of the 30 are in CI and killed; the other five are listed in the known issues |
 | Unit timing at the slow corner, before placement | `make synth UNIT=...` | See `doc/timing.rst` |
 | Power targets | none | Not measured |
 
@@ -119,5 +119,6 @@ Failing top-level tests are listed with their reason in
 | Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` about 492,000 cells, mostly buffering and read multiplexers |
 | Record detail of a write error is 0 | The write manager passes no burst address to the command processor |
 | The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
-| Six of the 30 mutants are not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy): each changes a replication or a constant function so that the elaborated logic is the same. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0; its eqy run on `mw_fetch` had not finished. M6 sits in logic that only the large build has (the second y update pick), and its catching test `make test-top-large` has not been run on it, so it stays out of `make mutants` |
+| Five of the 30 mutants are not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy): each changes a replication or a constant function so that the elaborated logic is the same. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0; its eqy run on `mw_fetch` had not finished |
+| CI takes longer than its ten-minute aim | `.ci/run` took 26 minutes in a clean clone on 8 cores, before mutant M6 (a large-build harness build of its own) joined `make mutants`; the large harness compile and the top-level mutants dominate |
 | Coverage, formal and `make pnr` | Not run; they join once every unit runs at the top level |
