@@ -365,3 +365,61 @@ Leaf modules
 The floating-point units have fixed latencies ``MW_FP_ADD_LAT`` and
 ``MW_FP_MUL_LAT`` and no stall. Binary32 operands and results use the low 32
 bits, and the high 32 bits of a binary32 result are zero.
+
+Combiner order
+--------------
+
+In the block-interleaved format the decoder tells ``mw_comb`` the global
+order of the segments of every tile. It sends one order entry for each
+replay step that starts at least one segment, and one entry with
+``tile_end`` set after the last step of each tile. Nothing is sent in the
+row-interleaved format.
+
+.. code-block:: none
+
+   m_order_valid, m_order_ready
+   m_order_mask[LANES]         lanes whose entry in this step starts a segment
+   m_order_start[LANES]        of those, the segments whose first entry is a
+                               row start; the others continue the row of the
+                               segment before them in global order
+   m_order_row[LANES*15]       row of each segment, relative to the row tile
+   m_order_tile_end            the tile has no further segments (mask is 0)
+
+Segments of one entry are in lane order, and entries are in step order, so
+the concatenation of the entries is the global order. The port is flow
+controlled: while ``m_order_ready`` is low the step that would push an entry
+halts. A full block leaves its lane's ``seg_last`` open until it is known.
+The decoder closes it when the lane's next item arrives or when a step shows
+that the block's row has ended (a later row start or empty run in global
+order, or the end of the tile), whichever comes first, so every segment of
+a row is closed by the step that ends the row.
+
+``mw_comb`` sits between the accumulators and the y buffer with one update
+port per lane on each side (fields as in the update token). In the
+row-interleaved format it passes every port straight through. In the
+block-interleaved format it folds the segment sums of each row in global
+order, sends one update per row that has a nonzero entry in the tile, and
+then sends a tile-end token on every output port.
+
+SECDED
+------
+
+Every x and y word is stored as 72 bits, the value in bits 63:0 and the
+Hsiao (72,64) check bits from ``mw_ecc_enc`` in bits 71:64. ``mw_ecc_dec``
+corrects a single-bit error and flags any even number of flipped bits and
+odd syndromes that name no bit.
+
+.. code-block:: none
+
+   mw_ecc_enc    data[64], check[8]
+   mw_ecc_dec    data[64], check[8], data_out[64], corrected, uncorrectable
+
+   from mw_cmd to mw_xbuf and mw_ybuf:
+              ecc_inject[1:0] (bit 0 single, bit 1 double: the buffer's bits
+              of ECC_INJECT), ecc_inject_bit0[6:0], ecc_inject_bit1[6:0],
+              ecc_inject_entry[14:0]
+   from mw_xbuf and mw_ybuf to mw_cmd:
+              m_inject_done (pulse: the injection was applied, clear the bits)
+              m_ecc_corr[5:0] (corrected words read in this cycle)
+   from mw_xbuf and mw_ybuf to mw_seq:
+              m_ecc_err_valid (pulse), m_ecc_err_entry[14:0]

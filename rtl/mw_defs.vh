@@ -146,6 +146,7 @@
 `define MW_REG_TIMEOUT 12'h044
 `define MW_REG_ECC_STATUS 12'h048
 `define MW_REG_ECC_INJECT 12'h04C
+`define MW_REG_ECC_ENTRY 12'h058
 `define MW_REG_FATAL_TAG 12'h050
 `define MW_REG_FATAL_STATUS 12'h054
 `define MW_REG_CNT_JOBS 12'h060
@@ -171,9 +172,24 @@
 `define MW_ATTR_AWPROT 14:12
 `define MW_ATTR_ARQOS 19:16
 `define MW_ATTR_AWQOS 23:20
+`define MW_INJ_X_SINGLE 0
+`define MW_INJ_X_DOUBLE 1
+`define MW_INJ_Y_SINGLE 2
+`define MW_INJ_Y_DOUBLE 3
+`define MW_INJ_BIT0 14:8
+`define MW_INJ_BIT1 22:16
+`define MW_ECC_STAT_COUNT 15:0
+`define MW_ECC_STAT_FAIL 16
+`define MW_ECC_DETAIL_Y 16
 `define MW_ATTR_RESET 32'h0000_0033
 `define MW_TIMEOUT_RESET 32'h0010_0000
 `define MW_RING_IDX_W 16
+
+// SECDED words
+`define MW_ECC_W 72
+`define MW_ECC_CHECK_W 8
+`define MW_ECC_BIT_W 7
+`define MW_ECC_CNT_W 6
 
 // Lane job token, decoder to lane
 `define MW_LJOB_TILE_END 0

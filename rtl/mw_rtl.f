@@ -8,6 +8,8 @@ rtl/mw_decode_entry.v
 rtl/mw_decode_out.v
 rtl/mw_decode_scan.v
 rtl/mw_decode_window.v
+rtl/mw_ecc_dec.v
+rtl/mw_ecc_enc.v
 rtl/mw_fetch.v
 rtl/mw_fetch_block.v
 rtl/mw_fetch_chunk.v
