@@ -235,7 +235,12 @@ phase (no wait states) except in reset and while the Q-channel is accepted.
      - RW
      - 0
      - [0] x single-bit, [1] x double-bit, [2] y single-bit,
-       [3] y double-bit, applied to the next write of that memory
+       [3] y double-bit, [14:8] ``BIT0``, [22:16] ``BIT1``
+   * - 0x058
+     - ``ECC_ENTRY``
+     - RW
+     - 0
+     - [14:0] entry that the next injection applies to
    * - 0x050
      - ``FATAL_TAG``
      - RO
@@ -265,9 +270,7 @@ phase (no wait states) except in reset and while the Q-channel is accepted.
 ``BUSY`` is set while a job is in the datapath or a record is pending.
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Ring bases and
 sizes must be written while ``ENABLE`` is 0; writes to them while it is 1 are
-ignored. Writing a ring's size sets both of that ring's indices to 0. ``ECC_STATUS`` and ``ECC_INJECT`` exist in the map, but the SECDED
-logic is not yet in the RTL: the status reads zero and injection has no
-effect (see the known issues in the README).
+ignored. Writing a ring's size sets both of that ring's indices to 0.
 
 Operation
 ---------
@@ -461,8 +464,10 @@ Completion record
      - Detail: the burst address of a read error, the tile number in walk
        order of a lane or decoder error, the invalid-descriptor bits (0
        opcode, 1 lane count, 2 M or N, 3 H or W, 4 alignment, 5 address
-       range, 6 lane table) of an invalid descriptor, otherwise 0 (a write
-       error also reports 0)
+       range, 6 lane table) of an invalid descriptor, the AXI address of the
+       first write burst of the job whose response was an error, the
+       buffer and entry of an uncorrectable ECC error (see below),
+       otherwise 0
    * - 0x10
      - 8
      - Cycles from the job's start in the datapath to its end
@@ -596,6 +601,37 @@ record, sets ``STATUS.FATAL``, ``FATAL_TAG``, ``FATAL_STATUS`` and
 ``IRQ_STATUS.FATAL``, and accepts no work until reset. A write error on a
 record is also fatal.
 
+SECDED
+------
+
+Every x and y word is stored with a Hsiao (72,64) code, value in bits 63:0
+and check bits in bits 71:64, and checked on every read. A single-bit error is
+corrected in the read path, adds one to ``ECC_STATUS[15:0]`` (which saturates
+at 0xFFFF) and leaves the result bit-identical. An uncorrectable error in a
+word that is read sets ``ECC_STATUS[16]`` and aborts the job with
+``ECC_ERROR``. The record's detail is the entry in bits 14:0 and the buffer
+in bit 16 (0 for x, 1 for y). For x the entry is the x buffer entry that was
+read, and for y it is the row within the row tile.
+
+``ECC_INJECT`` lets you exercise both paths on a running job. Set one of
+bits 0 to 3 and the bit positions (0 to 71 of the stored word), and write
+the entry to ``ECC_ENTRY`` first. The next write of that entry into that
+buffer stores the word with bit ``BIT0`` flipped (single) or bits ``BIT0``
+and ``BIT1`` flipped (double, ``BIT1`` must differ from ``BIT0``), and the
+engine then clears the applied bit. An x write goes to every replica, so the
+flip is seen by every lane. For y, the entry is the row within the row tile,
+and the write can be the first write of a tile sum or a read-modify-write.
+
+x buffer entries
+----------------
+
+Column ``j`` of column tile ``c`` is x buffer entry ``base + (j - c·W)``.
+When the job has more than one column tile and W is at most half of
+``TILE_ENTRIES``, the buffer is used as two halves: the k-th x load of the
+job (k = 0, 1, …, counted over every row tile) has base
+``(k mod 2) · TILE_ENTRIES / 2``, and it is loaded while the lanes still read
+the other half. Otherwise the base is 0.
+
 Shared resources and ordering
 -----------------------------
 
@@ -613,7 +649,9 @@ Shared resources and ordering
      - Job k+1's writes may issue before job k's responses return; a FENCE
        descriptor waits for every earlier record's response
    * - x bank reads by several lanes
-     - Order free; each lane receives its data in request order
+     - Order free; requests of one replica for the same entry in the same
+       cycle are served by one bank read; each lane receives its data in
+       request order
    * - Descriptor ring entry
      - Read once per start; again after a halt and resume
    * - Completion slot

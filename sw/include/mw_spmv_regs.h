@@ -26,6 +26,7 @@
 #define MW_REG_TIMEOUT        0x044u
 #define MW_REG_ECC_STATUS     0x048u
 #define MW_REG_ECC_INJECT     0x04Cu
+#define MW_REG_ECC_ENTRY      0x058u
 #define MW_REG_FATAL_TAG      0x050u
 #define MW_REG_FATAL_STATUS   0x054u
 #define MW_REG_CNT_JOBS       0x060u
