@@ -36,7 +36,10 @@ module mw_decode #(
     output wire                                   m_rmark_final,
     output wire                                   m_order_valid,
     input  wire                                   m_order_ready,
-    output wire [                            3:0] m_order_lane,
+    output wire [                      LANES-1:0] m_order_mask,
+    output wire [                      LANES-1:0] m_order_start,
+    output wire [            LANES*`MW_ROW_W-1:0] m_order_row,
+    output wire                                   m_order_tile_end,
     output wire                                   m_err_valid,
     output wire [                            3:0] m_err_lane,
     input  wire                                   job_fmt,
@@ -67,7 +70,9 @@ module mw_decode #(
   localparam PL_HAS = PL_ERROR + 1;
   localparam PL_FULL = PL_HAS + 1;
   localparam PL_W = PL_FULL + 1;
-  localparam PAYLOAD_W = LANES * PL_W + 1;
+  localparam PAYLOAD_W = LANES * PL_W + 2;
+  localparam PAYLOAD_STEP_END = PAYLOAD_W - 2;
+  localparam PAYLOAD_TILE_END = PAYLOAD_W - 1;
 
   // Tile registers
   reg tile_active_reg;
@@ -91,6 +96,7 @@ module mw_decode #(
   reg [LANES-1:0] rec_leave_reg;
   reg [LANES-1:0] rec_last_reg;
   reg rec_tile_end_reg;
+  reg rec_step_end_reg;
 
   // Row placement stage
   reg place_valid_reg;
@@ -103,6 +109,7 @@ module mw_decode #(
   reg [LANES-1:0] place_leave_reg;
   reg [LANES-1:0] place_error_reg;
   reg place_tile_end_reg;
+  reg place_step_end_reg;
   reg carry_full_reg;
   reg [SUM_W-1:0] row_base_reg;
   reg [LANES*ROW_W-1:0] last_row_reg;
@@ -117,10 +124,13 @@ module mw_decode #(
   reg [LANES-1:0] mark_set_reg;
   reg [LANES*ROW_W-1:0] mark_row_reg;
   reg mark_final_reg;
-  reg order_valid_reg;
-  reg [LANES-1:0] order_mask_reg;
+  reg close_valid_reg;
+  reg [ROW_W-1:0] close_last_reg;
 
-  wire stall;
+  wire out_stall;
+  wire order_stall;
+  wire order_busy;
+  wire stall = out_stall || order_stall;
   wire out_busy;
   wire scan_busy;
   wire advance = rst_n && !abort && !err_reg && !stall;
@@ -254,6 +264,7 @@ module mw_decode #(
       rec_leave_reg <= done & leave;
       rec_last_reg <= done & found & last_entry;
       rec_tile_end_reg <= tile_end_next;
+      rec_step_end_reg <= step_done;
     end
   end
 
@@ -326,7 +337,8 @@ module mw_decode #(
     end
   endgenerate
 
-  assign scan_payload_in[PAYLOAD_W-1] = rec_tile_end_reg;
+  assign scan_payload_in[PAYLOAD_STEP_END] = rec_step_end_reg;
+  assign scan_payload_in[PAYLOAD_TILE_END] = rec_tile_end_reg;
 
   // Lane-order prefix of the rows started
   wire                   scan_valid;
@@ -364,7 +376,7 @@ module mw_decode #(
   wire [      LANES-1:0] previous_full;
   wire [      LANES-1:0] lane_has;
   wire [      LANES-1:0] lane_full;
-  wire                   scan_tile_end = scan_payload[PAYLOAD_W-1];
+  wire                   scan_tile_end = scan_payload[PAYLOAD_TILE_END];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_place
@@ -408,6 +420,7 @@ module mw_decode #(
       place_total_reg <= end_next[(LANES-1)*SUM_W+:SUM_W];
       place_error_reg <= error_next;
       place_tile_end_reg <= scan_tile_end;
+      place_step_end_reg <= scan_payload[PAYLOAD_STEP_END];
       for (field = 0; field < LANES; field = field + 1) begin
         place_len_reg[field*LEN_W+:LEN_W] <= scan_payload[field*PL_W+PL_LEN+:LEN_W];
         place_nonzero_reg[field] <= scan_payload[field*PL_W+PL_NONZERO];
@@ -431,8 +444,9 @@ module mw_decode #(
   wire error_any = place_valid_reg && ((lane_error != {LANES{1'b0}}) || rows_short);
   wire place_take = advance && place_valid_reg && !error_any;
   wire mark_next = last_col_reg && (place_tile_end_reg || (rows_after != row_base_reg));
-  wire [LANES-1:0] order_mask_next = place_nonzero_reg & seg_first;
-  wire order_next = (job_fmt == `MW_FMT_BLOCK) && (order_mask_next != {LANES{1'b0}});
+  wire [LANES-1:0] order_mask = place_nonzero_reg & seg_first;
+  wire [LANES*ROW_W-1:0] order_row;
+  wire close_next = (rows_after != {SUM_W{1'b0}});
   reg [LANE_W-1:0] error_lane;
 
   generate
@@ -445,13 +459,15 @@ module mw_decode #(
       reg  [JOB_W-1:0] job;
 
       assign entry_row[lane*SUM_W+:SUM_W] = row;
+      assign order_row[lane*ROW_W+:ROW_W] = row[ROW_W-1:0];
       assign lane_error[lane] = place_error_reg[lane] || (lane_end > rows_wide);
       assign seg_first[lane] = !(place_cont_reg[lane] && last_row_valid_reg[lane] &&
           (last_row_reg[lane*ROW_W+:ROW_W] == row[ROW_W-1:0]));
       assign item_next[lane] = nonzero || place_leave_reg[lane];
 
-      // Leave seg_last open on a full block
-      assign item_known_next[lane] = !nonzero || (job_fmt == `MW_FMT_ROW) || !full;
+      // Leave seg_last open on a full block unless a lane above starts a row in this record
+      assign item_known_next[lane] = !nonzero || (job_fmt == `MW_FMT_ROW) || !full ||
+          (place_end_reg[lane*SUM_W+:SUM_W] != place_total_reg);
 
       always @(*) begin
         job = {JOB_W{1'b0}};
@@ -529,11 +545,11 @@ module mw_decode #(
     if (!rst_n || abort) begin
       item_valid_reg  <= {LANES{1'b0}};
       mark_valid_reg  <= 1'b0;
-      order_valid_reg <= 1'b0;
+      close_valid_reg <= 1'b0;
     end else if (advance) begin
       item_valid_reg  <= place_take ? item_next : {LANES{1'b0}};
       mark_valid_reg  <= place_take && mark_next;
-      order_valid_reg <= place_take && order_next;
+      close_valid_reg <= place_take && close_next;
     end
   end
 
@@ -560,11 +576,37 @@ module mw_decode #(
     end
   end
 
+  // Track the last row started, which ends the open segments of earlier rows
   always @(posedge clk) begin
-    if (place_take && order_next) begin
-      order_mask_reg <= order_mask_next;
+    if (place_take && close_next) begin
+      close_last_reg <= rows_after[ROW_W-1:0] - 1'b1;
     end
   end
+
+  // Combiner order
+  mw_decode_order #(
+      .LANES(LANES)
+  ) u_order (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .advance         (advance),
+      .take            (place_take),
+      .fmt             (job_fmt),
+      .step_end        (place_step_end_reg),
+      .tile_end        (place_tile_end_reg),
+      .mask            (order_mask),
+      .start           (row_start),
+      .row             (order_row),
+      .stall           (order_stall),
+      .busy            (order_busy),
+      .m_order_valid   (m_order_valid),
+      .m_order_ready   (m_order_ready),
+      .m_order_mask    (m_order_mask),
+      .m_order_start   (m_order_start),
+      .m_order_row     (m_order_row),
+      .m_order_tile_end(m_order_tile_end)
+  );
 
   // Output queues
   mw_decode_out #(
@@ -575,7 +617,7 @@ module mw_decode #(
       .abort        (abort),
       .advance      (advance),
       .freeze       (err_reg),
-      .stall        (stall),
+      .stall        (out_stall),
       .busy         (out_busy),
       .item_valid   (item_valid_reg),
       .item_data    (item_data_reg),
@@ -585,8 +627,8 @@ module mw_decode #(
       .mark_set     (mark_set_reg),
       .mark_row     (mark_row_reg),
       .mark_final   (mark_final_reg),
-      .order_valid  (order_valid_reg),
-      .order_mask   (order_mask_reg),
+      .close_valid  (close_valid_reg),
+      .close_last   (close_last_reg),
       .m_ljob_valid (m_ljob_valid),
       .m_ljob_ready (m_ljob_ready),
       .m_ljob_data  (m_ljob_data),
@@ -595,13 +637,10 @@ module mw_decode #(
       .m_rmark_upto (m_rmark_upto),
       .m_rmark_set  (m_rmark_set),
       .m_rmark_row  (m_rmark_row),
-      .m_rmark_final(m_rmark_final),
-      .m_order_valid(m_order_valid),
-      .m_order_ready(m_order_ready),
-      .m_order_lane (m_order_lane)
+      .m_rmark_final(m_rmark_final)
   );
 
   assign idle = !tile_active_reg && !rec_valid_reg && !scan_busy && !place_valid_reg &&
-      (item_valid_reg == {LANES{1'b0}}) && !mark_valid_reg && !order_valid_reg && !out_busy;
+      (item_valid_reg == {LANES{1'b0}}) && !mark_valid_reg && !order_busy && !out_busy;
 
 endmodule

@@ -22,8 +22,8 @@ module mw_decode_out #(
     input  wire [           LANES-1:0] mark_set,
     input  wire [ LANES*`MW_ROW_W-1:0] mark_row,
     input  wire                        mark_final,
-    input  wire                        order_valid,
-    input  wire [           LANES-1:0] order_mask,
+    input  wire                        close_valid,
+    input  wire [       `MW_ROW_W-1:0] close_last,
     output wire [           LANES-1:0] m_ljob_valid,
     input  wire [           LANES-1:0] m_ljob_ready,
     output wire [LANES*`MW_LJOB_W-1:0] m_ljob_data,
@@ -32,42 +32,29 @@ module mw_decode_out #(
     output wire [       `MW_ROW_W-1:0] m_rmark_upto,
     output wire [           LANES-1:0] m_rmark_set,
     output wire [ LANES*`MW_ROW_W-1:0] m_rmark_row,
-    output wire                        m_rmark_final,
-    output wire                        m_order_valid,
-    input  wire                        m_order_ready,
-    output wire [                 3:0] m_order_lane
+    output wire                        m_rmark_final
 );
 
   localparam JOB_W = `MW_LJOB_W;
   localparam ROW_W = `MW_ROW_W;
-  localparam LANE_W = 4;
   localparam JOB_DEPTH = 4;
   localparam JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam MARK_DEPTH = 2;
   localparam MARK_COUNT_W = $clog2(MARK_DEPTH + 1);
   localparam MARK_W = ROW_W + LANES + LANES * ROW_W + 1;
-  localparam ORDER_DEPTH = 4;
-  localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
 
-  reg  [        LANES-1:0] hold_valid_reg;
-  reg  [  LANES*JOB_W-1:0] hold_data_reg;
-  reg  [        LANES-1:0] hold_known_reg;
-  reg  [        LANES-1:0] order_done_reg;
+  reg  [       LANES-1:0] hold_valid_reg;
+  reg  [ LANES*JOB_W-1:0] hold_data_reg;
+  reg  [       LANES-1:0] hold_known_reg;
 
-  wire [        LANES-1:0] job_ready;
-  wire [        LANES-1:0] job_busy;
-  wire [        LANES-1:0] job_blocked;
-  wire                     mark_ready;
-  wire [ MARK_COUNT_W-1:0] mark_count;
-  wire                     order_ready;
-  wire [ORDER_COUNT_W-1:0] order_count;
-  wire                     order_head_valid;
-  wire [        LANES-1:0] order_head;
-  wire                     running = rst_n && !abort && !freeze;
-  wire                     order_pop;
+  wire [       LANES-1:0] job_ready;
+  wire [       LANES-1:0] job_busy;
+  wire [       LANES-1:0] job_blocked;
+  wire                    mark_ready;
+  wire [MARK_COUNT_W-1:0] mark_count;
+  wire                    running = rst_n && !abort && !freeze;
 
-  assign stall = (job_blocked != {LANES{1'b0}}) || (mark_valid && !mark_ready) ||
-      (order_valid && !order_ready);
+  assign stall = (job_blocked != {LANES{1'b0}}) || (mark_valid && !mark_ready);
 
   genvar lane;
 
@@ -75,9 +62,14 @@ module mw_decode_out #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [JOB_W-1:0] held = hold_data_reg[lane*JOB_W+:JOB_W];
       wire [JOB_W-1:0] next = item_data[lane*JOB_W+:JOB_W];
+      wire [ROW_W-1:0] held_row = held[`MW_LJOB_ROW];
       wire take = advance && item_valid[lane];
-      wire                   send = running && hold_valid_reg[lane] && job_ready[lane] &&
-          (hold_known_reg[lane] || take);
+      wire open = hold_valid_reg[lane] && !hold_known_reg[lane];
+      wire ended = close_valid && (held_row < close_last);
+      wire settled = item_valid[lane] || ended;
+      wire seg_last = !item_valid[lane] || next[`MW_LJOB_TILE_END] || next[`MW_LJOB_SEG_FIRST];
+      wire send = running && hold_valid_reg[lane] && job_ready[lane] &&
+          (hold_known_reg[lane] || settled);
       wire [JOB_COUNT_W-1:0] count;
       reg [JOB_W-1:0] job;
 
@@ -85,12 +77,14 @@ module mw_decode_out #(
       assign job_busy[lane] = hold_valid_reg[lane] || (count != {JOB_COUNT_W{1'b0}});
 
       // A full block job can be continued by the lane's next entry, so it waits here with
-      // seg_last open until the lane's next item arrives. The job's segment ends unless that
-      // item is a continuation of the same row, which the decoder marks by a clear seg_first.
+      // seg_last open. The segment ends unless the lane's next item continues the same row
+      // (seg_first clear), and it ends once the record in the item stage has started a later
+      // row. Both are read from the item stage whether or not it advances, so a step that
+      // halts on a full queue still closes the rows it ends.
       always @(*) begin
         job = held;
         if (!hold_known_reg[lane]) begin
-          job[`MW_LJOB_SEG_LAST] = next[`MW_LJOB_TILE_END] || next[`MW_LJOB_SEG_FIRST];
+          job[`MW_LJOB_SEG_LAST] = seg_last;
         end
       end
 
@@ -104,10 +98,14 @@ module mw_decode_out #(
         end
       end
 
+      // Keep a settled seg_last while the job queue is full
       always @(posedge clk) begin
         if (take) begin
           hold_data_reg[lane*JOB_W+:JOB_W] <= next;
           hold_known_reg[lane] <= item_known[lane];
+        end else if (open && settled) begin
+          hold_data_reg[lane*JOB_W+`MW_LJOB_SEG_LAST] <= seg_last;
+          hold_known_reg[lane] <= 1'b1;
         end
       end
 
@@ -146,50 +144,6 @@ module mw_decode_out #(
       .flush  (abort)
   );
 
-  // Combiner order, one lane mask per step
-  mw_fifo #(
-      .WIDTH(LANES),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(advance && order_valid),
-      .s_ready(order_ready),
-      .s_data (order_mask),
-      .m_valid(order_head_valid),
-      .m_ready(order_pop),
-      .m_data (order_head),
-      .count  (order_count),
-      .flush  (abort)
-  );
-
-  // Send the lanes of the head mask lowest first
-  wire [LANES-1:0] order_left = order_head & ~order_done_reg;
-  wire [LANES-1:0] order_lowest = order_left & (~order_left + 1'b1);
-  wire             order_send = order_head_valid && m_order_ready;
-  assign order_pop = order_send && ((order_left & ~order_lowest) == {LANES{1'b0}});
-  reg     [LANE_W-1:0] order_lane;
-  integer              index;
-
-  always @(*) begin
-    order_lane = {LANE_W{1'b0}};
-    for (index = 0; index < LANES; index = index + 1) begin
-      if (order_lowest[index]) order_lane = index[LANE_W-1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      order_done_reg <= {LANES{1'b0}};
-    end else if (order_send) begin
-      order_done_reg <= order_pop ? {LANES{1'b0}} : (order_done_reg | order_lowest);
-    end
-  end
-
-  assign m_order_valid = order_head_valid;
-  assign m_order_lane = order_lane;
-
-  assign busy = (job_busy != {LANES{1'b0}}) || (mark_count != {MARK_COUNT_W{1'b0}}) ||
-      (order_count != {ORDER_COUNT_W{1'b0}});
+  assign busy = (job_busy != {LANES{1'b0}}) || (mark_count != {MARK_COUNT_W{1'b0}});
 
 endmodule

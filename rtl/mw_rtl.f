@@ -5,6 +5,7 @@ rtl/mw_cmd_dsc.v
 rtl/mw_cmd_regs.v
 rtl/mw_decode.v
 rtl/mw_decode_entry.v
+rtl/mw_decode_order.v
 rtl/mw_decode_out.v
 rtl/mw_decode_scan.v
 rtl/mw_decode_window.v

@@ -222,7 +222,10 @@ module mw_spmv_top #(
   wire [   LANES*ROW_W-1:0] rmark_row;
   wire                      rmark_final;
   wire                      order_valid;
-  wire [               3:0] order_lane;
+  wire [         LANES-1:0] order_mask;
+  wire [         LANES-1:0] order_start;
+  wire [   LANES*ROW_W-1:0] order_row;
+  wire                      order_tile_end;
 
   // y_old client
   wire                      yold_req_valid;
@@ -592,7 +595,10 @@ module mw_spmv_top #(
       .m_rmark_final    (rmark_final),
       .m_order_valid    (order_valid),
       .m_order_ready    (1'b1),
-      .m_order_lane     (order_lane),
+      .m_order_mask     (order_mask),
+      .m_order_start    (order_start),
+      .m_order_row      (order_row),
+      .m_order_tile_end (order_tile_end),
       .m_err_valid      (dec_err_valid),
       .m_err_lane       (dec_err_lane),
       .job_fmt          (job_fmt),

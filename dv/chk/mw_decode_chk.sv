@@ -23,7 +23,10 @@ module mw_decode_chk #(
     input logic                           m_rmark_final,
     input logic                           m_order_valid,
     input logic                           m_order_ready,
-    input logic [                    3:0] m_order_lane,
+    input logic [              LANES-1:0] m_order_mask,
+    input logic [              LANES-1:0] m_order_start,
+    input logic [    LANES*`MW_ROW_W-1:0] m_order_row,
+    input logic                           m_order_tile_end,
     input logic                           m_err_valid,
     input logic                           abort,
     input logic                           idle,
@@ -69,14 +72,15 @@ module mw_decode_chk #(
   logic mark_held;
   logic [ROW_W+LANES+LANES*ROW_W:0] mark_before;
   logic order_held;
-  logic [3:0] order_before;
+  logic [2*LANES+LANES*ROW_W:0] order_before;
   wire [ROW_W+LANES+LANES*ROW_W:0] mark = {m_rmark_final, m_rmark_row, m_rmark_set, m_rmark_upto};
+  wire [2*LANES+LANES*ROW_W:0] order = {m_order_tile_end, m_order_row, m_order_start, m_order_mask};
 
   always_ff @(posedge clk) begin
     mark_held    <= rst_n && !abort && m_rmark_valid && !m_rmark_ready;
     mark_before  <= mark;
     order_held   <= rst_n && !abort && m_order_valid && !m_order_ready;
-    order_before <= m_order_lane;
+    order_before <= order;
   end
 
   a_rmark_stable :
@@ -85,11 +89,20 @@ module mw_decode_chk #(
 
   a_order_stable :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      order_held |-> m_order_valid && (m_order_lane == order_before));
+      order_held |-> m_order_valid && (order == order_before));
 
-  a_order_lane :
+  // Every order entry starts a segment or ends a tile, never both
+  a_order_tile_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_order_valid |-> (32'(m_order_lane) < LANES));
+      m_order_valid && m_order_tile_end |-> (m_order_mask == '0));
+
+  a_order_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_order_valid && !m_order_tile_end |-> (m_order_mask != '0));
+
+  a_order_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_order_valid |-> ((m_order_start & ~m_order_mask) == '0));
 
   a_rmark_final :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,6 +138,11 @@ module mw_decode_chk #(
       a_job_row :
       assert property (@(posedge clk) disable iff (!rst_n)
           m_ljob_valid[lane] && !job[`MW_LJOB_TILE_END] |-> (32'(job[`MW_LJOB_ROW]) < TILE_ENTRIES));
+
+      a_order_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_order_valid && m_order_mask[lane] |->
+          (32'(m_order_row[lane*ROW_W+:ROW_W]) < TILE_ENTRIES));
 
       a_mark_row :
       assert property (@(posedge clk) disable iff (!rst_n)

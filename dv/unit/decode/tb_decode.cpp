@@ -1,6 +1,7 @@
 // Structure decoder unit testbench
 
 #include <algorithm>
+#include <climits>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -30,6 +31,11 @@ constexpr int kBlock = 8;
 constexpr int kMaxRun = 16383;
 constexpr bool kFmtRow = false;
 constexpr bool kFmtBlock = true;
+// Items a held lane absorbs (job FIFO and hold register) and order entries a held order port
+// absorbs, before the decoder halts with the next one in its item stage
+constexpr int kJobRoom = 5;
+constexpr int kOrderRoom = 4;
+constexpr int kNever = INT_MAX;
 
 // Bit access on narrow and wide Verilator signals
 template <typename T>
@@ -78,7 +84,18 @@ struct Job {
   int len;
   int width;
   int xbase;
-  long index;  // global position of the entry in the tile
+  long index;     // global position of the entry in the tile
+  int deal_rec;   // decoder record that deals the entry
+  int close_rec;  // record from which seg_last is known
+};
+
+// One combiner order entry, and the record that completes its step
+struct Order {
+  uint32_t mask = 0;
+  uint32_t start = 0;
+  int row[kLanes] = {};
+  bool tile_end = false;
+  int rec = 0;
 };
 
 struct Entry {
@@ -97,11 +114,14 @@ struct Tile {
   bool first_col = true;
   bool last_col = true;
   std::vector<uint16_t> stream[kLanes];
+  std::vector<int> stream_rec[kLanes];
   uint64_t nnz[kLanes] = {};
   uint64_t str[kLanes] = {};
   std::vector<Job> jobs[kLanes];
   std::vector<bool> row_set;
-  std::vector<int> order;
+  std::vector<Order> order;
+  int records = 0;
+  std::vector<bool> gated;  // the record's first lane takes an entry, so input can stop it
   long bad_index = -1;  // first entry that must not be dealt
   bool expect_error = false;
   int error_lane = -1;
@@ -133,6 +153,7 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
     int row;
     Entry e;
     long index;
+    uint64_t time;
   };
   std::vector<Dealt> dealt;
   std::vector<std::vector<int>> lane_list(kLanes);
@@ -144,11 +165,12 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
     for (int l = 1; l < kLanes; ++l) {
       if (finish[l] < finish[lane]) lane = l;
     }
+    uint64_t time = finish[lane];
     finish[lane] += e.len;
     int row = static_cast<int>(e.rows > 0 ? started : started - 1);
     started += e.rows;
     lane_list[lane].push_back(static_cast<int>(dealt.size()));
-    dealt.push_back({lane, row, e, i});
+    dealt.push_back({lane, row, e, i, time});
     tile.stream[lane].push_back(entries[i]);
     tile.str[lane]++;
     if (e.block) tile.nnz[lane] += e.len;
@@ -159,6 +181,69 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
   }
   tile.rows = static_cast<int>(started);
   tile.row_set.resize(tile.rows, false);
+
+  // Replay the steps as the decoder records them. A lane whose window shows four zero-type
+  // entries with more to come takes them in a record of their own, and the step goes on in
+  // the next record.
+  std::vector<uint64_t> times;
+  for (const Dealt& d : dealt) times.push_back(d.time);
+  for (int l = 0; l < kLanes; ++l) times.push_back(finish[l]);
+  std::sort(times.begin(), times.end());
+  times.erase(std::unique(times.begin(), times.end()), times.end());
+  std::vector<int> rec_of(dealt.size(), 0);
+  std::vector<int> leave_rec(kLanes, 0);
+  std::vector<std::size_t> pos(kLanes, 0);
+  tile.order.clear();
+  int rec = 0;
+  tile.gated.clear();
+  for (uint64_t time : times) {
+    Order step;
+    for (int l = 0; l < kLanes; ++l) {
+      const auto& list = lane_list[l];
+      std::size_t end = pos[l];
+      while (end < list.size() && dealt[list[end]].time == time) ++end;
+      bool served = end > pos[l] || (pos[l] == list.size() && finish[l] == time);
+      if (!served) continue;
+      if (static_cast<int>(tile.gated.size()) == rec) tile.gated.push_back(end > pos[l]);
+      long left = static_cast<long>(list.size() - pos[l]);
+      int zeros = 0;
+      bool nonzero = false;
+      for (std::size_t k = pos[l]; k < end; ++k) {
+        if (dealt[list[k]].e.block) {
+          nonzero = true;
+        } else {
+          ++zeros;
+        }
+      }
+      std::size_t k = pos[l];
+      while (zeros >= kWin && left > kWin) {
+        for (int j = 0; j < kWin; ++j) rec_of[list[k++]] = rec;
+        zeros -= kWin;
+        left -= kWin;
+        ++rec;
+        tile.gated.push_back(true);
+      }
+      for (; k < end; ++k) rec_of[list[k]] = rec;
+      if (!nonzero) leave_rec[l] = rec;
+      pos[l] = end;
+    }
+    step.rec = rec;
+    tile.order.push_back(step);
+    ++rec;
+  }
+  tile.records = rec;
+  for (int l = 0; l < kLanes; ++l) {
+    for (int index : lane_list[l]) tile.stream_rec[l].push_back(rec_of[index]);
+  }
+
+  // Record of the first row-starting entry after each entry
+  std::vector<int> row_end_rec(dealt.size(), kNever);
+  int next_start = kNever;
+  for (long i = static_cast<long>(dealt.size()) - 1; i >= 0; --i) {
+    row_end_rec[i] = next_start;
+    if (dealt[i].e.rows > 0) next_start = rec_of[i];
+  }
+
   for (int l = 0; l < kLanes; ++l) {
     const auto& list = lane_list[l];
     for (std::size_t k = 0; k < list.size(); ++k) {
@@ -170,6 +255,8 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
       job.width = tile.width;
       job.xbase = tile.xbase;
       job.index = d.index;
+      job.deal_rec = rec_of[list[k]];
+      job.close_rec = job.deal_rec;
       if (tile.fmt == kFmtRow) {
         job.seg_first = true;
         job.seg_last = true;
@@ -180,23 +267,47 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
                          dealt[list[k + 1]].row == d.row;
         job.seg_first = !prev_same;
         job.seg_last = !next_same;
+        if (d.e.len == kBlock) job.close_rec = row_end_rec[list[k]];
       }
       tile.jobs[l].push_back(job);
     }
     Job end{};
     end.tile_end = true;
     end.index = -1;
+    end.deal_rec = leave_rec[l];
+    end.close_rec = leave_rec[l];
     tile.jobs[l].push_back(end);
-  }
-  // Combiner order follows the global order of each segment's first entry
-  tile.order.clear();
-  if (tile.fmt == kFmtBlock) {
-    for (const Dealt& d : dealt) {
-      if (!d.e.block) continue;
-      for (const Job& job : tile.jobs[d.lane]) {
-        if (job.index == d.index && job.seg_first) tile.order.push_back(d.lane);
-      }
+    // A held full block is settled at the latest by the lane's next item
+    for (std::size_t k = 0; k + 1 < tile.jobs[l].size(); ++k) {
+      Job& job = tile.jobs[l][k];
+      job.close_rec = std::min(job.close_rec, tile.jobs[l][k + 1].deal_rec);
     }
+  }
+
+  // Combiner order: one entry per step that starts a segment, then the tile end. Entries are
+  // dealt in time order, so each step is a run of them.
+  std::vector<Order> steps;
+  steps.swap(tile.order);
+  if (tile.fmt == kFmtBlock) {
+    std::vector<std::size_t> job_pos(kLanes, 0);
+    std::size_t i = 0;
+    for (std::size_t t = 0; t < times.size(); ++t) {
+      Order entry = steps[t];
+      for (; i < dealt.size() && dealt[i].time == times[t]; ++i) {
+        const Dealt& d = dealt[i];
+        if (!d.e.block) continue;
+        const Job& job = tile.jobs[d.lane][job_pos[d.lane]++];
+        if (!job.seg_first) continue;
+        entry.mask |= 1u << d.lane;
+        if (!(d.e.word & 0x8000)) entry.start |= 1u << d.lane;
+        entry.row[d.lane] = d.row;
+      }
+      if (entry.mask) tile.order.push_back(entry);
+    }
+    Order end;
+    end.tile_end = true;
+    end.rec = tile.records - 1;
+    tile.order.push_back(end);
   }
 }
 
@@ -301,19 +412,99 @@ class Bench {
   int job_stall_percent = 0;
   int mark_stall_percent = 0;
   int order_stall_percent = 0;
+  int hold_lane = -1;
+  bool hold_order = false;
   bool present_in_reset = false;
 
   void set_fmt(bool fmt) { fmt_ = fmt; }
 
+  // Queue a tile, numbering its records after those of the tiles before it
   void queue_tile(const Tile& tile) {
+    auto shift = [&](int rec) { return rec == kNever ? kNever : rec + rec_base_; };
     tiles_.push_back(tile);
     pending_.push_back(tiles_.size() - 1);
     for (int l = 0; l < kLanes; ++l) {
       for (uint16_t word : tile.stream[l]) stream_[l].push_back(word);
-      for (const Job& job : tile.jobs[l]) expect_job_[l].push_back({tiles_.size() - 1, job});
+      for (int rec : tile.stream_rec[l]) stream_rec_[l].push_back(shift(rec));
+      for (Job job : tile.jobs[l]) {
+        job.deal_rec = shift(job.deal_rec);
+        job.close_rec = shift(job.close_rec);
+        expect_job_[l].push_back({tiles_.size() - 1, job});
+      }
     }
     if (tile.last_col) mark_tiles_.push_back(tiles_.size() - 1);
-    for (int lane : tile.order) expect_order_.push_back(lane);
+    for (Order entry : tile.order) {
+      entry.rec = shift(entry.rec);
+      expect_order_.push_back(entry);
+    }
+    rec_base_ += tile.records;
+  }
+
+  // Find the record at which the held port halts the decoder
+  void arm_halt() {
+    halt_rec_ = kNever;
+    if (hold_lane >= 0 && expect_job_[hold_lane].size() > static_cast<std::size_t>(kJobRoom)) {
+      halt_rec_ = expect_job_[hold_lane][kJobRoom].job.deal_rec;
+    }
+    if (hold_order && expect_order_.size() > static_cast<std::size_t>(kOrderRoom)) {
+      halt_rec_ = expect_order_[kOrderRoom].rec;
+    }
+  }
+
+  // Run until nothing has moved for a while
+  void run_until_quiet(uint64_t quiet, uint64_t limit) {
+    uint64_t start = cycle_;
+    last_activity_ = cycle_;
+    while (cycle_ - last_activity_ < quiet && cycle_ - start < limit && failures_ == 0) step();
+    if (cycle_ - start >= limit) fail("decoder still busy while a port is held");
+  }
+
+  // Every segment closed by a record up to the halted one has been sent
+  void check_halt() {
+    for (int l = 0; l < kLanes; ++l) {
+      if (l == hold_lane) continue;
+      for (const Expected& want : expect_job_[l]) {
+        if (want.job.deal_rec < halt_rec_ && want.job.close_rec <= halt_rec_) {
+          char text[160];
+          std::snprintf(text, sizeof text,
+                        "lane %d job of row %d (end=%d) settled by record %d but not sent, halted at %d", l,
+                        want.job.row, want.job.tile_end, want.job.close_rec, halt_rec_);
+          fail(text);
+          break;
+        }
+      }
+    }
+    if (!hold_order && !expect_order_.empty() && expect_order_.front().rec < halt_rec_) {
+      fail("order entry of record " + std::to_string(expect_order_.front().rec) + " not sent, halted at " +
+           std::to_string(halt_rec_));
+    }
+  }
+
+  // Show only the entries of the records up to a limit, so that the decoder waits on input
+  void starve_after(int rec) { deal_limit_ = rec; }
+
+  // Every segment settled by the records dealt so far has been sent
+  void check_settled() {
+    for (int l = 0; l < kLanes; ++l) {
+      if (!expect_job_[l].empty() && expect_job_[l].front().job.close_rec <= deal_limit_) {
+        const Job& job = expect_job_[l].front().job;
+        char text[160];
+        std::snprintf(text, sizeof text, "lane %d job of row %d (end=%d) settled by record %d but not sent, input stops after %d", l,
+                      job.row, job.tile_end, job.close_rec, deal_limit_);
+        fail(text);
+      }
+    }
+    if (!expect_order_.empty() && expect_order_.front().rec <= deal_limit_) {
+      fail("order entry of record " + std::to_string(expect_order_.front().rec) + " not sent, input stops after " +
+           std::to_string(deal_limit_));
+    }
+  }
+
+  void release() {
+    hold_lane = -1;
+    hold_order = false;
+    halt_rec_ = -1;
+    deal_limit_ = -1;
   }
 
   // One clock cycle with all checks
@@ -341,12 +532,15 @@ class Bench {
   void clear_model() {
     for (int l = 0; l < kLanes; ++l) {
       stream_[l].clear();
+      stream_rec_[l].clear();
       expect_job_[l].clear();
     }
     tiles_.clear();
     pending_.clear();
     mark_tiles_.clear();
     expect_order_.clear();
+    rec_base_ = 0;
+    halt_rec_ = -1;
     mark_upto_ = 0;
     mark_reported_.clear();
     error_seen_ = false;
@@ -387,6 +581,7 @@ class Bench {
   uint64_t first_pop = 0;
   uint64_t last_pop = 0;
   uint64_t pop_cycles = 0;
+  uint64_t first_order = 0;
 
  private:
   struct Expected {
@@ -415,6 +610,11 @@ class Bench {
     // Structure windows with random starvation
     for (int l = 0; l < kLanes; ++l) {
       int visible = std::min<int>(kWin, static_cast<int>(stream_[l].size()));
+      if (deal_limit_ >= 0) {
+        int shown = 0;
+        while (shown < visible && stream_rec_[l][shown] <= deal_limit_) ++shown;
+        visible = shown;
+      }
       if (starve_percent && static_cast<int>(rng_() % 100) < starve_percent) {
         visible = std::min<int>(visible, static_cast<int>(rng_() % (kWin + 1)));
       }
@@ -428,10 +628,11 @@ class Bench {
     // Output backpressure
     for (int l = 0; l < kLanes; ++l) {
       bool ready = !(job_stall_percent && static_cast<int>(rng_() % 100) < job_stall_percent);
-      put(dut_->m_ljob_ready, l, 1, ready);
+      put(dut_->m_ljob_ready, l, 1, ready && l != hold_lane);
     }
     dut_->m_rmark_ready = !(mark_stall_percent && static_cast<int>(rng_() % 100) < mark_stall_percent);
-    dut_->m_order_ready = !(order_stall_percent && static_cast<int>(rng_() % 100) < order_stall_percent);
+    dut_->m_order_ready = !(order_stall_percent && static_cast<int>(rng_() % 100) < order_stall_percent) &&
+                          !hold_order;
   }
 
   void sample() {
@@ -449,10 +650,14 @@ class Bench {
       int pop = static_cast<int>(get(dut_->m_str_pop, l * 3, 3));
       if (pop > visible_[l]) fail("lane " + std::to_string(l) + " popped more than visible");
       if (pop && dut_->__SYM__abort) fail("pop during abort");
-      for (int j = 0; j < pop && !stream_[l].empty(); ++j) stream_[l].pop_front();
+      for (int j = 0; j < pop && !stream_[l].empty(); ++j) {
+        stream_[l].pop_front();
+        stream_rec_[l].pop_front();
+      }
       if (pop) any_pop = true;
     }
     if (any_pop) {
+      last_activity_ = cycle_;
       if (!pop_cycles) first_pop = cycle_;
       last_pop = cycle_;
       ++pop_cycles;
@@ -476,6 +681,13 @@ class Bench {
       }
       Job want = expect_job_[l].front().job;
       expect_job_[l].pop_front();
+      last_activity_ = cycle_;
+      if (halt_rec_ >= 0 && (want.deal_rec >= halt_rec_ || want.close_rec > halt_rec_)) {
+        fail("lane " + std::to_string(l) + " sent a job past the halted record " + std::to_string(halt_rec_));
+      }
+      if (deal_limit_ >= 0 && want.close_rec > deal_limit_) {
+        fail("lane " + std::to_string(l) + " sent a job not settled by record " + std::to_string(deal_limit_));
+      }
       if (bad_index_ >= 0 && want.index >= bad_index_) {
         fail("lane " + std::to_string(l) + " dealt a job at or after the bad entry");
       }
@@ -497,24 +709,54 @@ class Bench {
       }
     }
     // Row marks
-    if (dut_->m_rmark_valid && dut_->m_rmark_ready) check_mark();
-    // Combiner order
-    if (dut_->m_order_valid && dut_->m_order_ready) {
-      int lane = dut_->m_order_lane;
-      if (expect_order_.empty()) {
-        fail("unexpected combiner order entry");
-      } else {
-        if (expect_order_.front() != lane) {
-          fail("combiner order lane " + std::to_string(lane) + " want " + std::to_string(expect_order_.front()));
-        }
-        expect_order_.pop_front();
-      }
+    if (dut_->m_rmark_valid && dut_->m_rmark_ready) {
+      last_activity_ = cycle_;
+      check_mark();
     }
+    // Combiner order
+    if (dut_->m_order_valid && dut_->m_order_ready) check_order();
     // Errors
     if (dut_->m_err_valid) {
       if (error_seen_) fail("second error pulse");
       error_seen_ = true;
       error_lane_seen_ = dut_->m_err_lane;
+    }
+  }
+
+  void check_order() {
+    last_activity_ = cycle_;
+    if (!first_order) first_order = cycle_;
+    uint64_t mask = get(dut_->m_order_mask, 0, kLanes);
+    uint64_t start = get(dut_->m_order_start, 0, kLanes);
+    bool tile_end = dut_->m_order_tile_end;
+    if (expect_order_.empty()) {
+      fail("unexpected combiner order entry");
+      return;
+    }
+    Order want = expect_order_.front();
+    expect_order_.pop_front();
+    if (halt_rec_ >= 0 && want.rec >= halt_rec_) {
+      fail("order entry sent past the halted record " + std::to_string(halt_rec_));
+    }
+    if (deal_limit_ >= 0 && want.rec > deal_limit_) {
+      fail("order entry sent before its step was dealt, input stops after " + std::to_string(deal_limit_));
+    }
+    bool match = mask == want.mask && start == want.start && tile_end == want.tile_end;
+    for (int l = 0; l < kLanes && match; ++l) {
+      if ((mask >> l) & 1) match = static_cast<int>(get(dut_->m_order_row, l * kRowW, kRowW)) == want.row[l];
+    }
+    if (!match) {
+      std::string text = "order entry got mask " + std::to_string(mask) + " start " + std::to_string(start) +
+                         " end " + std::to_string(tile_end) + " rows";
+      for (int l = 0; l < kLanes; ++l) {
+        if ((mask >> l) & 1) text += " " + std::to_string(get(dut_->m_order_row, l * kRowW, kRowW));
+      }
+      text += ", want mask " + std::to_string(want.mask) + " start " + std::to_string(want.start) + " end " +
+              std::to_string(want.tile_end) + " rows";
+      for (int l = 0; l < kLanes; ++l) {
+        if ((want.mask >> l) & 1) text += " " + std::to_string(want.row[l]);
+      }
+      fail(text);
     }
   }
 
@@ -564,9 +806,14 @@ class Bench {
   std::vector<Tile> tiles_;
   std::deque<std::size_t> pending_;
   std::deque<uint16_t> stream_[kLanes];
+  std::deque<int> stream_rec_[kLanes];
   std::deque<Expected> expect_job_[kLanes];
   std::deque<std::size_t> mark_tiles_;
-  std::deque<int> expect_order_;
+  std::deque<Order> expect_order_;
+  int rec_base_ = 0;
+  int halt_rec_ = -1;
+  int deal_limit_ = -1;
+  uint64_t last_activity_ = 0;
   int visible_[kLanes] = {};
   int mark_upto_ = 0;
   std::vector<bool> mark_reported_;
@@ -578,6 +825,16 @@ void report(const char* name, bool ok) {
   std::printf("  %-56s %s\n", name, ok ? "ok" : "FAILED");
   std::fflush(stdout);
   if (!ok) ++total_failures;
+}
+
+Tile tile_of(bool fmt, const std::vector<uint16_t>& entries) {
+  Tile tile;
+  tile.fmt = fmt;
+  tile.width = 64;
+  tile.xbase = 32;
+  tile.last_col = true;
+  deal(tile, entries);
+  return tile;
 }
 
 // Random multi-tile jobs in one format
@@ -601,36 +858,28 @@ bool run_runs(uint64_t seed, bool fmt) {
   bench.set_fmt(fmt);
   bench.starve_percent = 20;
   bench.job_stall_percent = 10;
-  auto tile_of = [&](std::vector<uint16_t> entries) {
-    Tile tile;
-    tile.fmt = fmt;
-    tile.width = 64;
-    tile.xbase = 32;
-    tile.last_col = true;
-    deal(tile, entries);
-    return tile;
-  };
+  bench.order_stall_percent = 30;
   uint16_t one = 0xC001;
   uint16_t most = 0xC000 | kMaxRun;
   uint16_t row = fmt == kFmtRow ? 20 : 8;
   std::vector<uint16_t> lane_start;
   for (int l = 0; l < kLanes - 1; ++l) lane_start.push_back(static_cast<uint16_t>(3 + l % 6));
   // Tile start and end, and the start and end of lanes 0 and 1
-  bench.queue_tile(tile_of({most, 5}));
-  bench.queue_tile(tile_of({3, most}));
-  bench.queue_tile(tile_of({one, 5, 7, one}));
+  bench.queue_tile(tile_of(fmt, {most, 5}));
+  bench.queue_tile(tile_of(fmt, {3, most}));
+  bench.queue_tile(tile_of(fmt, {one, 5, 7, one}));
   // Lane start: runs as the first entry of the last lane
   {
     std::vector<uint16_t> entries = lane_start;
     entries.push_back(one);
     entries.push_back(row);
     entries.push_back(4);
-    bench.queue_tile(tile_of(entries));
+    bench.queue_tile(tile_of(fmt, entries));
     // Keep the row tile within 16,384 rows
     entries = lane_start;
     entries.push_back(static_cast<uint16_t>(0xC000 | (kMaxRun - kLanes)));
     entries.push_back(2);
-    bench.queue_tile(tile_of(entries));
+    bench.queue_tile(tile_of(fmt, entries));
   }
   // Lane end: a lane whose last entry is a run, after others finished
   {
@@ -639,13 +888,13 @@ bool run_runs(uint64_t seed, bool fmt) {
     entries.push_back(one);
     entries.push_back(2);
     entries.push_back(one);
-    bench.queue_tile(tile_of(entries));
+    bench.queue_tile(tile_of(fmt, entries));
     entries.pop_back();
     entries.push_back(static_cast<uint16_t>(0xC000 | (kMaxRun - kLanes - 2)));
-    bench.queue_tile(tile_of(entries));
+    bench.queue_tile(tile_of(fmt, entries));
   }
   // Zero-length rows among runs
-  bench.queue_tile(tile_of({0, 0, one, 0, 6, 0, one, 0}));
+  bench.queue_tile(tile_of(fmt, {0, 0, one, 0, 6, 0, one, 0}));
   return bench.run_until_drained(400000) && bench.failures() == 0;
 }
 
@@ -656,6 +905,7 @@ bool run_long(uint64_t seed, bool fmt) {
   bench.reset(4);
   bench.set_fmt(fmt);
   bench.starve_percent = 10;
+  bench.order_stall_percent = 20;
   std::vector<int> rows;
   rows.push_back(fmt == kFmtRow ? 256 : 200);
   for (int r = 0; r < 60; ++r) rows.push_back(r % 3 == 0 ? 0 : 1 + r % 5);
@@ -668,8 +918,8 @@ bool run_long(uint64_t seed, bool fmt) {
   return bench.run_until_drained(100000) && bench.failures() == 0;
 }
 
-// Every lane tied on every step: one step per cycle
-bool run_tied(uint64_t seed, bool fmt, bool need_rate) {
+// Every lane tied on every step: one step per cycle in either format
+bool run_tied(uint64_t seed, bool fmt) {
   Bench bench(seed);
   std::mt19937_64 rng(seed);
   bench.reset(4);
@@ -679,10 +929,98 @@ bool run_tied(uint64_t seed, bool fmt, bool need_rate) {
   bench.queue_tile(make_tile(rng, fmt, rows, 32, 0, true));
   bool ok = bench.run_until_drained(10000) && bench.failures() == 0;
   uint64_t span = bench.last_pop - bench.first_pop + 1;
-  std::printf("    %d lanes tied: %d steps in %llu cycles%s\n", kLanes, steps,
-              static_cast<unsigned long long>(span),
-              fmt == kFmtBlock ? " (combiner order sends one segment a cycle)" : "");
-  return ok && (!need_rate || span == static_cast<uint64_t>(steps));
+  std::printf("    %d lanes tied, %s format: %d steps in %llu cycles\n", kLanes,
+              fmt == kFmtBlock ? "block" : "row", steps, static_cast<unsigned long long>(span));
+  if (fmt == kFmtBlock) {
+    std::printf("    first order entry offered %llu cycles after the first step\n",
+                static_cast<unsigned long long>(bench.first_order - bench.first_pop));
+  }
+  return ok && span == static_cast<uint64_t>(steps);
+}
+
+// Hold one lane's jobs or the order port until the decoder halts, check that every segment
+// settled by a record up to the halted one has been sent, then release and drain
+bool run_held(uint64_t seed, bool fmt, const std::vector<Tile>& tiles, int lane, bool order) {
+  Bench bench(seed);
+  bench.reset(4);
+  bench.set_fmt(fmt);
+  bench.hold_lane = lane;
+  bench.hold_order = order;
+  for (const Tile& tile : tiles) bench.queue_tile(tile);
+  bench.arm_halt();
+  bench.run_until_quiet(600, 100000);
+  bench.check_halt();
+  bench.release();
+  return bench.run_until_drained(100000) && bench.failures() == 0;
+}
+
+// The lanes holding full blocks of row A wait for their next entries at time 8. The row ends
+// at time 1, when the last lane starts the next row with a row start, a zero-length row or an
+// empty run, and that lane's held jobs halt the decoder at time 5.
+bool run_close_lane(uint64_t seed, uint16_t ender) {
+  std::vector<uint16_t> entries = {0x0008};
+  for (int l = 1; l < kLanes - 1; ++l) entries.push_back(0x8008);
+  entries.push_back(0x8001);
+  if (ender != 0x0001) entries.push_back(ender);
+  for (int r = 0; r < 8; ++r) entries.push_back(0x0001);
+  for (int r = 0; r < 2 * kLanes; ++r) entries.push_back(0x0003);
+  return run_held(seed, kFmtBlock, {tile_of(kFmtBlock, entries)}, kLanes - 1, false);
+}
+
+// One row of full blocks on every lane for eight rounds. Lane 0 halts the decoder in the
+// sixth round, whose entries continue the segments the other lanes hold open.
+bool run_close_next(uint64_t seed) {
+  std::vector<uint16_t> entries = {0x0008};
+  for (int b = 1; b < 8 * kLanes; ++b) entries.push_back(0x8008);
+  for (int r = 0; r < 2 * kLanes; ++r) entries.push_back(0x0005);
+  return run_held(seed, kFmtBlock, {tile_of(kFmtBlock, entries)}, 0, false);
+}
+
+// Lanes 0 to 2 take full blocks of row A at times 1 to 3 and wait until time 9. Lane 3 ends
+// the row at time 8 in the fifth order entry, which halts on a full order queue.
+bool run_close_order(uint64_t seed) {
+  std::vector<uint16_t> entries = {0x0001, 0x0002, 0x0003};
+  for (int l = 3; l < kLanes; ++l) entries.push_back(0x0008);
+  entries.push_back(0x0008);
+  entries.push_back(0x8008);
+  entries.push_back(0x8008);
+  for (int l = 3; l < kLanes; ++l) entries.push_back(0x0001);
+  for (int r = 0; r < 3 * kLanes; ++r) entries.push_back(0x0002);
+  return run_held(seed, kFmtBlock, {tile_of(kFmtBlock, entries)}, -1, true);
+}
+
+// Stop the input after random records and check that nothing settled waits for more input
+bool run_starved(uint64_t seed, bool fmt) {
+  std::mt19937_64 rng(seed * 15485863 + 5);
+  Bench bench(seed);
+  bench.reset(4);
+  bench.set_fmt(fmt);
+  std::vector<bool> gated;
+  for (int t = 0; t < 3; ++t) {
+    Tile tile = make_random_tile(rng, fmt, rng() % 2);
+    gated.insert(gated.end(), tile.gated.begin(), tile.gated.end());
+    bench.queue_tile(tile);
+  }
+  // Stop only where the next record needs an entry; a lane with nothing left leaves without one
+  int records = static_cast<int>(gated.size());
+  for (int stop = static_cast<int>(rng() % 8); stop + 1 < records && bench.failures() == 0;
+       stop += 1 + static_cast<int>(rng() % 24)) {
+    if (!gated[stop + 1]) continue;
+    bench.starve_after(stop);
+    bench.run_until_quiet(600, 100000);
+    bench.check_settled();
+  }
+  bench.release();
+  return bench.run_until_drained(100000) && bench.failures() == 0;
+}
+
+// Random tiles with one lane or the order port held
+bool run_close_random(uint64_t seed, bool fmt, bool order) {
+  std::mt19937_64 rng(seed * 104729 + 3);
+  std::vector<Tile> tiles;
+  for (int t = 0; t < 3; ++t) tiles.push_back(make_random_tile(rng, fmt, rng() % 2));
+  int lane = order ? -1 : static_cast<int>(rng() % kLanes);
+  return run_held(seed, fmt, tiles, lane, order);
 }
 
 enum class Fault {
@@ -834,6 +1172,7 @@ bool run_abort(uint64_t seed, bool fmt) {
   bench.set_fmt(fmt);
   bench.starve_percent = 20;
   bench.job_stall_percent = 20;
+  bench.order_stall_percent = 20;
   for (int t = 0; t < 3; ++t) bench.queue_tile(make_random_tile(rng, fmt, true));
   for (int i = 0; i < 150; ++i) bench.step();
   bench.set_abort(true);
@@ -892,8 +1231,13 @@ int main(int argc, char** argv) {
   }
   std::printf("decode unit test, %d lanes, %zu seeds\n", kLanes, seeds.size());
   uint64_t base = seeds[0];
-  report("all lanes tied, row format, one step per cycle", run_tied(base, kFmtRow, true));
-  report("all lanes tied, block format", run_tied(base + 1, kFmtBlock, false));
+  report("all lanes tied, row format, one step per cycle", run_tied(base, kFmtRow));
+  report("all lanes tied, block format, one step per cycle", run_tied(base + 1, kFmtBlock));
+  report("close: row ended by a row start, lane held", run_close_lane(base, 0x0001));
+  report("close: row ended by a zero-length row, lane held", run_close_lane(base, 0x0000));
+  report("close: row ended by an empty run, lane held", run_close_lane(base, 0xC002));
+  report("close: row ended in the halted step, order held", run_close_order(base));
+  report("close: segments continued in the halted step, lane held", run_close_next(base));
   report("empty runs, row format", run_runs(base, kFmtRow));
   report("empty runs, block format", run_runs(base, kFmtBlock));
   report("long rows, row format", run_long(base, kFmtRow));
@@ -904,6 +1248,11 @@ int main(int argc, char** argv) {
     report((name + " block").c_str(), run_random(seed, kFmtBlock, 12, 25, 20));
     report((name + " row, no stalls").c_str(), run_random(seed + 100, kFmtRow, 6, 0, 0));
     report((name + " block, no stalls").c_str(), run_random(seed + 100, kFmtBlock, 6, 0, 0));
+    report((name + " row, lane held").c_str(), run_close_random(seed, kFmtRow, false));
+    report((name + " block, lane held").c_str(), run_close_random(seed, kFmtBlock, false));
+    report((name + " block, order held").c_str(), run_close_random(seed, kFmtBlock, true));
+    report((name + " row, input stopped by record").c_str(), run_starved(seed, kFmtRow));
+    report((name + " block, input stopped by record").c_str(), run_starved(seed, kFmtBlock));
   }
   const std::pair<const char*, Fault> faults[] = {
       {"error: nonzero sum over the count", Fault::kNnzLow},
