@@ -1,0 +1,617 @@
+// Cross-lane combiner
+
+`include "mw_defs.vh"
+
+module mw_comb #(
+    parameter LANES        = 16,
+    parameter CONTEXTS     = (LANES > 4) ? 48 : 16,
+    parameter VALUE_DEPTH  = 8,
+    parameter TICKET_DEPTH = (LANES > 4) ? 32 : 16,
+    parameter ORDER_DEPTH  = 2
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [          LANES-1:0] s_upd_valid,
+    output wire [          LANES-1:0] s_upd_ready,
+    input  wire [ LANES*`MW_FP_W-1:0] s_upd_data,
+    input  wire [LANES*`MW_ROW_W-1:0] s_upd_row,
+    input  wire [          LANES-1:0] s_upd_tile_end,
+    input  wire                       s_order_valid,
+    output wire                       s_order_ready,
+    input  wire [          LANES-1:0] s_order_mask,
+    input  wire [          LANES-1:0] s_order_start,
+    input  wire [LANES*`MW_ROW_W-1:0] s_order_row,
+    input  wire                       s_order_tile_end,
+    output wire [          LANES-1:0] m_upd_valid,
+    input  wire [          LANES-1:0] m_upd_ready,
+    output wire [ LANES*`MW_FP_W-1:0] m_upd_data,
+    output wire [LANES*`MW_ROW_W-1:0] m_upd_row,
+    output wire [          LANES-1:0] m_upd_tile_end,
+    input  wire                       job_fmt,
+    input  wire                       job_prec,
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                       abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire                       idle
+);
+  localparam FP_W = `MW_FP_W;
+  localparam ROW_W = `MW_ROW_W;
+  localparam ADD_LAT = `MW_FP_ADD_LAT;
+  localparam UPD_RATE = (LANES > 4) ? 2 : 1;
+  localparam ADDERS = UPD_RATE;
+  localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam CTX_W = $clog2(CONTEXTS);
+  localparam CTX_CNT_W = $clog2(CONTEXTS + 1);
+  localparam CNT_W = $clog2(LANES + 1);
+  localparam VALUE_W = FP_W + ROW_W + 1;
+  localparam TICKET_W = CTX_W + CNT_W;
+  localparam VALUE_CNT_W = $clog2(VALUE_DEPTH + 1);
+  localparam TICKET_CNT_W = $clog2(TICKET_DEPTH + 1);
+
+  genvar l;
+  genvar a;
+  integer i;
+
+  wire block;
+
+  assign block = (job_fmt == `MW_FMT_BLOCK);
+
+  // Segment sums and tile ends from the accumulators
+  wire [      LANES-1:0] value_room;
+  wire [      LANES-1:0] value_valid;
+  wire [      LANES-1:0] value_pop;
+  wire [      LANES-1:0] value_held;
+  wire [      LANES-1:0] value_tile_end;
+  wire [ LANES*FP_W-1:0] value_data;
+  wire [LANES*ROW_W-1:0] value_row;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_value
+      wire [    VALUE_W-1:0] head;
+      wire [VALUE_CNT_W-1:0] count;
+
+      mw_fifo #(
+          .WIDTH(VALUE_W),
+          .DEPTH(VALUE_DEPTH)
+      ) u_value (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(block & s_upd_valid[l] & ~abort),
+          .s_ready(value_room[l]),
+          .s_data ({s_upd_tile_end[l], s_upd_row[l*ROW_W+:ROW_W], s_upd_data[l*FP_W+:FP_W]}),
+          .m_valid(value_valid[l]),
+          .m_ready(value_pop[l]),
+          .m_data (head),
+          .count  (count),
+          .flush  (abort)
+      );
+
+      assign value_data[l*FP_W+:FP_W] = head[FP_W-1:0];
+      assign value_row[l*ROW_W+:ROW_W] = head[FP_W+:ROW_W];
+      assign value_tile_end[l] = head[VALUE_W-1];
+      assign value_held[l] = (count != {VALUE_CNT_W{1'b0}});
+    end
+  endgenerate
+
+  // Tickets: the context and row position of every expanded segment
+  wire [      LANES-1:0] ticket_room;
+  wire [      LANES-1:0] ticket_push;
+  wire [LANES*CTX_W-1:0] ticket_push_ctx;
+  wire [LANES*CNT_W-1:0] ticket_push_pos;
+  wire [      LANES-1:0] ticket_valid;
+  wire [      LANES-1:0] ticket_pop;
+  wire [      LANES-1:0] ticket_held;
+  wire [LANES*CTX_W-1:0] ticket_ctx;
+  wire [LANES*CNT_W-1:0] ticket_pos;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_ticket
+      wire [    TICKET_W-1:0] head;
+      wire [TICKET_CNT_W-1:0] count;
+
+      mw_fifo #(
+          .WIDTH(TICKET_W),
+          .DEPTH(TICKET_DEPTH)
+      ) u_ticket (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(ticket_push[l]),
+          .s_ready(ticket_room[l]),
+          .s_data ({ticket_push_ctx[l*CTX_W+:CTX_W], ticket_push_pos[l*CNT_W+:CNT_W]}),
+          .m_valid(ticket_valid[l]),
+          .m_ready(ticket_pop[l]),
+          .m_data (head),
+          .count  (count),
+          .flush  (abort)
+      );
+
+      assign ticket_ctx[l*CTX_W+:CTX_W] = head[CNT_W+:CTX_W];
+      assign ticket_pos[l*CNT_W+:CNT_W] = head[CNT_W-1:0];
+      assign ticket_held[l] = (count != {TICKET_CNT_W{1'b0}});
+    end
+  endgenerate
+
+  // Free contexts
+  wire [     CTX_CNT_W-1:0] free_count;
+  wire [         CTX_W-1:0] free_first;
+  wire [         CTX_W-1:0] free_second;
+  wire [               1:0] free_take;
+  reg  [      UPD_RATE-1:0] send;
+  reg  [UPD_RATE*CTX_W-1:0] send_ctx;
+
+  mw_comb_free #(
+      .CONTEXTS(CONTEXTS),
+      .RETIRES (UPD_RATE)
+  ) u_free (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (abort),
+      .count       (free_count),
+      .first       (free_first),
+      .second      (free_second),
+      .take        (free_take),
+      .retire_valid(send),
+      .retire_ctx  (send_ctx)
+  );
+
+  // Tiles between the expander and the output
+  reg  [      1:0] ahead_reg;
+  reg              expand_parity_reg;
+  reg              out_parity_reg;
+  wire             tile_end_seen;
+  wire             token_launch;
+
+  // Order expander
+  wire             new_first;
+  wire [ROW_W-1:0] new_first_row;
+  wire             new_first_closed;
+  wire [CNT_W-1:0] new_first_count;
+  wire             new_second;
+  wire [ROW_W-1:0] new_second_row;
+  wire             close_valid;
+  wire [CTX_W-1:0] close_ctx;
+  wire [CNT_W-1:0] close_count;
+  // The checker watches for continuations without an open row
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             orphan;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             order_empty;
+
+  mw_comb_order #(
+      .LANES      (LANES),
+      .CONTEXTS   (CONTEXTS),
+      .ORDER_DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_order_valid   (s_order_valid),
+      .s_order_ready   (s_order_ready),
+      .s_order_mask    (s_order_mask),
+      .s_order_start   (s_order_start),
+      .s_order_row     (s_order_row),
+      .s_order_tile_end(s_order_tile_end),
+      .ticket_room     (ticket_room),
+      .free_count      (free_count),
+      .free_first      (free_first),
+      .free_second     (free_second),
+      .tile_hold       (ahead_reg == 2'd2),
+      .ticket_push     (ticket_push),
+      .ticket_ctx      (ticket_push_ctx),
+      .ticket_pos      (ticket_push_pos),
+      .free_take       (free_take),
+      .new_first       (new_first),
+      .new_first_row   (new_first_row),
+      .new_first_closed(new_first_closed),
+      .new_first_count (new_first_count),
+      .new_second      (new_second),
+      .new_second_row  (new_second_row),
+      .close_valid     (close_valid),
+      .close_ctx       (close_ctx),
+      .close_count     (close_count),
+      .tile_end_seen   (tile_end_seen),
+      .orphan          (orphan),
+      .empty           (order_empty),
+      .abort           (abort)
+  );
+
+  // Row contexts
+  reg [CONTEXTS-1:0] ctx_alloc_reg;
+  reg [CONTEXTS-1:0] ctx_closed_reg;
+  reg [CONTEXTS-1:0] ctx_busy_reg;
+  reg [CONTEXTS-1:0] ctx_parity_reg;
+  reg [   CNT_W-1:0] ctx_count_reg  [0:CONTEXTS-1];
+  reg [   CNT_W-1:0] ctx_next_reg   [0:CONTEXTS-1];
+  reg [   ROW_W-1:0] ctx_row_reg    [0:CONTEXTS-1];
+  reg [    FP_W-1:0] ctx_acc_reg    [0:CONTEXTS-1];
+
+  // Lanes whose head segment is the next one its row expects
+  reg [   LANES-1:0] s2_lane_reg;
+  reg [   LANES-1:0] merge_want;
+  reg [   LANES-1:0] load_want;
+  reg [   CTX_W-1:0] lane_ctx;
+  reg [   CNT_W-1:0] lane_pos;
+  reg                lane_fit;
+
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      lane_ctx = ticket_ctx[i*CTX_W+:CTX_W];
+      lane_pos = ticket_pos[i*CNT_W+:CNT_W];
+      lane_fit = ticket_valid[i] & value_valid[i] & ~value_tile_end[i] & ~s2_lane_reg[i] &
+          ctx_alloc_reg[lane_ctx] & ~ctx_busy_reg[lane_ctx] & (ctx_next_reg[lane_ctx] == lane_pos);
+      merge_want[i] = lane_fit & (lane_pos != {CNT_W{1'b0}});
+      load_want[i] = lane_fit & (lane_pos == {CNT_W{1'b0}});
+    end
+  end
+
+  // Pick merges and loads, rotating over the lanes
+  reg  [  LANE_W-1:0] pick_pointer_reg;
+  wire [ 2*LANES-1:0] merge_onehot;
+  wire [ 2*LANES-1:0] load_onehot;
+  // The small build issues only the first pick of each kind
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         1:0] merge_found;
+  wire [2*LANE_W-1:0] merge_lane;
+  wire [         1:0] load_found;
+  wire [2*LANE_W-1:0] load_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mw_comb_pick #(
+      .WIDTH  (LANES),
+      .INDEX_W(LANE_W)
+  ) u_merge_pick (
+      .want       (merge_want),
+      .pointer    (pick_pointer_reg),
+      .first      (merge_onehot[0+:LANES]),
+      .first_valid(merge_found[0]),
+      .first_index(merge_lane[0+:LANE_W]),
+      .last       (merge_onehot[LANES+:LANES]),
+      .last_valid (merge_found[1]),
+      .last_index (merge_lane[LANE_W+:LANE_W])
+  );
+
+  mw_comb_pick #(
+      .WIDTH  (LANES),
+      .INDEX_W(LANE_W)
+  ) u_load_pick (
+      .want       (load_want),
+      .pointer    (pick_pointer_reg),
+      .first      (load_onehot[0+:LANES]),
+      .first_valid(load_found[0]),
+      .first_index(load_lane[0+:LANE_W]),
+      .last       (load_onehot[LANES+:LANES]),
+      .last_valid (load_found[1]),
+      .last_index (load_lane[LANE_W+:LANE_W])
+  );
+
+  // Issue slots, ADDERS merges and as many loads
+  wire [      ADDERS-1:0] merge_pick;
+  wire [      ADDERS-1:0] load_pick;
+  wire [ADDERS*CTX_W-1:0] merge_pick_ctx;
+  wire [ADDERS*CTX_W-1:0] load_pick_ctx;
+  reg  [       LANES-1:0] picked_lanes;
+
+  generate
+    for (a = 0; a < ADDERS; a = a + 1) begin : g_slot
+      assign merge_pick[a] = merge_found[a];
+      assign load_pick[a] = load_found[a];
+      assign merge_pick_ctx[a*CTX_W+:CTX_W] = ticket_ctx[merge_lane[a*LANE_W+:LANE_W]*CTX_W+:CTX_W];
+      assign load_pick_ctx[a*CTX_W+:CTX_W] = ticket_ctx[load_lane[a*LANE_W+:LANE_W]*CTX_W+:CTX_W];
+    end
+  endgenerate
+
+  always @(*) begin
+    picked_lanes = {LANES{1'b0}};
+    for (i = 0; i < ADDERS; i = i + 1) begin
+      if (merge_pick[i]) begin
+        picked_lanes = picked_lanes | merge_onehot[i*LANES+:LANES];
+      end
+      if (load_pick[i]) begin
+        picked_lanes = picked_lanes | load_onehot[i*LANES+:LANES];
+      end
+    end
+  end
+
+  // Second stage: read the operands and pop the lane heads
+  reg [       ADDERS-1:0] s2_merge_reg;
+  reg [       ADDERS-1:0] s2_load_reg;
+  reg [ADDERS*LANE_W-1:0] s2_merge_lane_reg;
+  reg [ADDERS*LANE_W-1:0] s2_load_lane_reg;
+  reg [ ADDERS*CTX_W-1:0] s2_merge_ctx_reg;
+  reg [ ADDERS*CTX_W-1:0] s2_load_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s2_merge_reg <= {ADDERS{1'b0}};
+      s2_load_reg <= {ADDERS{1'b0}};
+      s2_lane_reg <= {LANES{1'b0}};
+      pick_pointer_reg <= {LANE_W{1'b0}};
+    end else begin
+      s2_merge_reg <= merge_pick;
+      s2_load_reg <= load_pick;
+      s2_lane_reg <= picked_lanes;
+      pick_pointer_reg <= pick_pointer_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_merge_lane_reg <= merge_lane[ADDERS*LANE_W-1:0];
+    s2_load_lane_reg  <= load_lane[ADDERS*LANE_W-1:0];
+    s2_merge_ctx_reg  <= merge_pick_ctx;
+    s2_load_ctx_reg   <= load_pick_ctx;
+  end
+
+  assign ticket_pop = s2_lane_reg;
+  assign value_pop  = s2_lane_reg | {LANES{token_launch}};
+
+  // Adders, one per merge slot
+  wire [      ADDERS-1:0] add_done;
+  wire [ADDERS*CTX_W-1:0] add_done_ctx;
+  wire [ ADDERS*FP_W-1:0] add_result;
+  wire [ ADDERS*FP_W-1:0] load_value;
+  // The checker compares the rows of the consumed segments with their contexts
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ADDERS*ROW_W-1:0] merge_value_row;
+  wire [ADDERS*ROW_W-1:0] load_value_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (a = 0; a < ADDERS; a = a + 1) begin : g_adder
+      wire [       LANE_W-1:0] merge_lane_sel;
+      wire [        CTX_W-1:0] merge_ctx_sel;
+      wire                     out_valid;
+      reg  [      ADD_LAT-1:0] tag_valid_reg;
+      reg  [ADD_LAT*CTX_W-1:0] tag_ctx_reg;
+
+      assign merge_lane_sel = s2_merge_lane_reg[a*LANE_W+:LANE_W];
+      assign merge_ctx_sel = s2_merge_ctx_reg[a*CTX_W+:CTX_W];
+      assign load_value[a*FP_W+:FP_W] = value_data[s2_load_lane_reg[a*LANE_W+:LANE_W]*FP_W+:FP_W];
+      assign load_value_row[a*ROW_W+:ROW_W] =
+          value_row[s2_load_lane_reg[a*LANE_W+:LANE_W]*ROW_W+:ROW_W];
+      assign merge_value_row[a*ROW_W+:ROW_W] = value_row[merge_lane_sel*ROW_W+:ROW_W];
+
+      mw_fp_add u_add (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (s2_merge_reg[a]),
+          .prec     (job_prec),
+          .a        (ctx_acc_reg[merge_ctx_sel]),
+          .b        (value_data[merge_lane_sel*FP_W+:FP_W]),
+          .out_valid(out_valid),
+          .out_data (add_result[a*FP_W+:FP_W])
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          tag_valid_reg <= {ADD_LAT{1'b0}};
+        end else begin
+          tag_valid_reg <= {tag_valid_reg[ADD_LAT-2:0], s2_merge_reg[a]};
+        end
+      end
+
+      always @(posedge clk) begin
+        tag_ctx_reg <= {tag_ctx_reg[(ADD_LAT-1)*CTX_W-1:0], merge_ctx_sel};
+      end
+
+      assign add_done[a] = out_valid & tag_valid_reg[ADD_LAT-1];
+      assign add_done_ctx[a*CTX_W+:CTX_W] = tag_ctx_reg[(ADD_LAT-1)*CTX_W+:CTX_W];
+    end
+  endgenerate
+
+  // Finished rows of the output tile
+  reg  [      CONTEXTS-1:0] ctx_done;
+  wire                      token_pending;
+  wire [      CONTEXTS-1:0] row_want;
+  wire [               1:0] row_found;
+  wire [       2*CTX_W-1:0] row_ctx;
+  reg  [         LANES-1:0] out_valid_reg;
+  reg  [         LANES-1:0] out_tile_end_reg;
+  reg  [ UPD_RATE*FP_W-1:0] out_data_reg;
+  reg  [UPD_RATE*ROW_W-1:0] out_row_reg;
+  wire [      UPD_RATE-1:0] port_room;
+
+  always @(*) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      ctx_done[i] = ctx_alloc_reg[i] & ctx_closed_reg[i] & ~ctx_busy_reg[i] &
+          (ctx_next_reg[i] == ctx_count_reg[i]) & (ctx_parity_reg[i] == out_parity_reg);
+    end
+  end
+
+  // Hold the next tile's rows until every end token has gone
+  assign token_pending = |(out_valid_reg & out_tile_end_reg);
+  assign row_want = ctx_done & {CONTEXTS{block & ~abort & ~token_pending}};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mw_comb_pick #(
+      .WIDTH  (CONTEXTS),
+      .INDEX_W(CTX_W)
+  ) u_row_pick (
+      .want       (row_want),
+      .pointer    ({CTX_W{1'b0}}),
+      .first      (),
+      .first_valid(row_found[0]),
+      .first_index(row_ctx[0+:CTX_W]),
+      .last       (),
+      .last_valid (row_found[1]),
+      .last_index (row_ctx[CTX_W+:CTX_W])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign port_room = ~out_valid_reg[UPD_RATE-1:0] | m_upd_ready[UPD_RATE-1:0];
+
+  // Fill the row ports that have room, first pick first
+  always @(*) begin
+    send = {UPD_RATE{1'b0}};
+    send_ctx = {(UPD_RATE * CTX_W) {1'b0}};
+    if (UPD_RATE == 1) begin
+      send[0] = row_found[0] & port_room[0];
+      send_ctx[0+:CTX_W] = row_ctx[0+:CTX_W];
+    end else if (port_room[0]) begin
+      send[0] = row_found[0];
+      send_ctx[0+:CTX_W] = row_ctx[0+:CTX_W];
+      send[UPD_RATE-1] = row_found[1] & port_room[UPD_RATE-1];
+      send_ctx[(UPD_RATE-1)*CTX_W+:CTX_W] = row_ctx[CTX_W+:CTX_W];
+    end else begin
+      send[UPD_RATE-1] = row_found[0] & port_room[UPD_RATE-1];
+      send_ctx[(UPD_RATE-1)*CTX_W+:CTX_W] = row_ctx[0+:CTX_W];
+    end
+  end
+
+  // Send the end tokens once the tile's rows are out and every lane is at its tile end
+  reg tile_open;
+
+  always @(*) begin
+    tile_open = 1'b0;
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      tile_open = tile_open | (ctx_alloc_reg[i] & (ctx_parity_reg[i] == out_parity_reg));
+    end
+  end
+
+  assign token_launch = block & ~abort & (ahead_reg != 2'd0) & ~tile_open &
+      (&(value_valid & value_tile_end)) & ~|out_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      ahead_reg <= 2'd0;
+      expand_parity_reg <= 1'b0;
+      out_parity_reg <= 1'b0;
+    end else begin
+      ahead_reg <= ahead_reg + {1'b0, tile_end_seen} - {1'b0, token_launch};
+      if (tile_end_seen) begin
+        expand_parity_reg <= ~expand_parity_reg;
+      end
+      if (token_launch) begin
+        out_parity_reg <= ~out_parity_reg;
+      end
+    end
+  end
+
+  // Output ports
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      out_valid_reg <= {LANES{1'b0}};
+      out_tile_end_reg <= {LANES{1'b0}};
+    end else if (token_launch) begin
+      out_valid_reg <= {LANES{1'b1}};
+      out_tile_end_reg <= {LANES{1'b1}};
+    end else begin
+      for (i = 0; i < LANES; i = i + 1) begin
+        if (i < UPD_RATE && send[i]) begin
+          out_valid_reg[i] <= 1'b1;
+          out_tile_end_reg[i] <= 1'b0;
+        end else if (m_upd_ready[i]) begin
+          out_valid_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < UPD_RATE; i = i + 1) begin
+      if (send[i]) begin
+        out_data_reg[i*FP_W+:FP_W]  <= ctx_acc_reg[send_ctx[i*CTX_W+:CTX_W]];
+        out_row_reg[i*ROW_W+:ROW_W] <= ctx_row_reg[send_ctx[i*CTX_W+:CTX_W]];
+      end
+    end
+  end
+
+  // Pass every port straight through in the row format
+  wire [ LANES*FP_W-1:0] block_data;
+  wire [LANES*ROW_W-1:0] block_row;
+
+  assign block_data = {{((LANES - UPD_RATE) * FP_W) {1'b0}}, out_data_reg};
+  assign block_row = {{((LANES - UPD_RATE) * ROW_W) {1'b0}}, out_row_reg};
+  assign m_upd_valid = block ? (out_valid_reg & {LANES{rst_n & ~abort}}) : s_upd_valid;
+  assign m_upd_data = block ? block_data : s_upd_data;
+  assign m_upd_row = block ? block_row : s_upd_row;
+  assign m_upd_tile_end = block ? out_tile_end_reg : s_upd_tile_end;
+  assign s_upd_ready = block ? (value_room | {LANES{abort}}) & {LANES{rst_n}} : m_upd_ready;
+
+  // Context control
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      ctx_alloc_reg  <= {CONTEXTS{1'b0}};
+      ctx_closed_reg <= {CONTEXTS{1'b0}};
+      ctx_busy_reg   <= {CONTEXTS{1'b0}};
+      ctx_parity_reg <= {CONTEXTS{1'b0}};
+      for (i = 0; i < CONTEXTS; i = i + 1) begin
+        ctx_count_reg[i] <= {CNT_W{1'b0}};
+        ctx_next_reg[i]  <= {CNT_W{1'b0}};
+      end
+    end else begin
+      // Clear the loads and merges that have written their sum
+      for (i = 0; i < ADDERS; i = i + 1) begin
+        if (s2_load_reg[i]) begin
+          ctx_busy_reg[s2_load_ctx_reg[i*CTX_W+:CTX_W]] <= 1'b0;
+        end
+        if (add_done[i]) begin
+          ctx_busy_reg[add_done_ctx[i*CTX_W+:CTX_W]] <= 1'b0;
+        end
+      end
+
+      // Claim the sum for every picked segment
+      for (i = 0; i < ADDERS; i = i + 1) begin
+        if (merge_pick[i]) begin
+          ctx_busy_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] <= 1'b1;
+          ctx_next_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] <=
+              ctx_next_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] + 1'b1;
+        end
+        if (load_pick[i]) begin
+          ctx_busy_reg[load_pick_ctx[i*CTX_W+:CTX_W]] <= 1'b1;
+          ctx_next_reg[load_pick_ctx[i*CTX_W+:CTX_W]] <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+
+      // Free the rows that were sent
+      for (i = 0; i < UPD_RATE; i = i + 1) begin
+        if (send[i]) begin
+          ctx_alloc_reg[send_ctx[i*CTX_W+:CTX_W]] <= 1'b0;
+        end
+      end
+
+      // Close the open row
+      if (close_valid) begin
+        ctx_closed_reg[close_ctx] <= 1'b1;
+        ctx_count_reg[close_ctx]  <= close_count;
+      end
+
+      // Open new rows
+      if (new_first) begin
+        ctx_alloc_reg[free_first]  <= 1'b1;
+        ctx_closed_reg[free_first] <= new_first_closed;
+        ctx_busy_reg[free_first]   <= 1'b0;
+        ctx_parity_reg[free_first] <= expand_parity_reg;
+        ctx_count_reg[free_first]  <= new_first_count;
+        ctx_next_reg[free_first]   <= {CNT_W{1'b0}};
+      end
+      if (new_second) begin
+        ctx_alloc_reg[free_second]  <= 1'b1;
+        ctx_closed_reg[free_second] <= 1'b0;
+        ctx_busy_reg[free_second]   <= 1'b0;
+        ctx_parity_reg[free_second] <= expand_parity_reg;
+        ctx_next_reg[free_second]   <= {CNT_W{1'b0}};
+      end
+    end
+  end
+
+  // Context rows and sums
+  always @(posedge clk) begin
+    if (new_first) begin
+      ctx_row_reg[free_first] <= new_first_row;
+    end
+    if (new_second) begin
+      ctx_row_reg[free_second] <= new_second_row;
+    end
+    for (i = 0; i < ADDERS; i = i + 1) begin
+      if (s2_load_reg[i]) begin
+        ctx_acc_reg[s2_load_ctx_reg[i*CTX_W+:CTX_W]] <= load_value[i*FP_W+:FP_W];
+      end
+      if (add_done[i]) begin
+        ctx_acc_reg[add_done_ctx[i*CTX_W+:CTX_W]] <= add_result[i*FP_W+:FP_W];
+      end
+    end
+  end
+
+  assign idle = ~|value_held & ~|ticket_held & order_empty & ~|ctx_alloc_reg & ~|out_valid_reg &
+      (ahead_reg == 2'd0) & ~|s2_merge_reg & ~|s2_load_reg;
+
+endmodule
