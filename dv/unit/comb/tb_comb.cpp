@@ -1,0 +1,596 @@
+// Cross-lane combiner testbench
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmw_comb.h"
+#include "verilated.h"
+
+#ifndef TB_LANES
+#error "TB_LANES must be defined"
+#endif
+
+// Verilator renames the abort port because it is a C library name
+#define abort_port __SYM__abort
+
+namespace {
+
+constexpr int kLanes = TB_LANES;
+constexpr int kUpdRate = kLanes > 4 ? 2 : 1;
+constexpr int kRowW = 15;
+constexpr int kBlock = 8;
+constexpr uint64_t kNan64 = 0x7FF8000000000000ULL;
+constexpr uint64_t kNan32 = 0x7FC00000ULL;
+
+// Bit access on narrow and wide Verilator signals
+template <typename T>
+void put(T &sig, int lo, int width, uint64_t value) {
+  const uint64_t mask = (width >= 64) ? ~0ULL : ((1ULL << width) - 1);
+  uint64_t word = static_cast<uint64_t>(sig);
+  word &= ~(mask << lo);
+  word |= (value & mask) << lo;
+  sig = static_cast<T>(word);
+}
+
+template <std::size_t N>
+void put(VlWide<N> &sig, int lo, int width, uint64_t value) {
+  for (int bit = 0; bit < width; ++bit) {
+    const int pos = lo + bit;
+    const uint32_t mask = 1u << (pos % 32);
+    if ((value >> bit) & 1) {
+      sig[pos / 32] |= mask;
+    } else {
+      sig[pos / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename T>
+uint64_t get(const T &sig, int lo, int width) {
+  const uint64_t mask = (width >= 64) ? ~0ULL : ((1ULL << width) - 1);
+  return (static_cast<uint64_t>(sig) >> lo) & mask;
+}
+
+template <std::size_t N>
+uint64_t get(const VlWide<N> &sig, int lo, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    const int pos = lo + bit;
+    value |= static_cast<uint64_t>((sig[pos / 32] >> (pos % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+// Reference addition in the job precision, rounded by the host
+uint64_t add_bits(bool b32, uint64_t a, uint64_t b) {
+  if (b32) {
+    const uint32_t x = static_cast<uint32_t>(a);
+    const uint32_t y = static_cast<uint32_t>(b);
+    float fx;
+    float fy;
+    std::memcpy(&fx, &x, 4);
+    std::memcpy(&fy, &y, 4);
+    volatile float sum = fx + fy;
+    const float result = sum;
+    if (std::isnan(result)) return kNan32;
+    uint32_t bits;
+    std::memcpy(&bits, &result, 4);
+    return bits;
+  }
+  double fx;
+  double fy;
+  std::memcpy(&fx, &a, 8);
+  std::memcpy(&fy, &b, 8);
+  volatile double sum = fx + fy;
+  const double result = sum;
+  if (std::isnan(result)) return kNan64;
+  uint64_t bits;
+  std::memcpy(&bits, &result, 8);
+  return bits;
+}
+
+struct Order {
+  unsigned mask = 0;
+  unsigned start = 0;
+  unsigned row[kLanes] = {};
+  bool tile_end = false;
+};
+
+struct Value {
+  uint64_t data;
+  unsigned row;
+  bool tile_end;
+};
+
+struct Segment {
+  int lane;
+  unsigned row;
+  bool start;
+  uint64_t value;
+};
+
+struct Tile {
+  std::map<unsigned, uint64_t> expected;
+  unsigned segments = 0;
+};
+
+struct Profile {
+  const char *name;
+  int tiles;
+  int rows;
+  int shape;  // 0 mixed, 1 three segments per row, 2 long rows, 3 single blocks
+  unsigned order_gap;
+  unsigned value_gap;
+  unsigned stall;
+  bool abort_midway;
+};
+
+class Bench {
+ public:
+  explicit Bench(unsigned seed) : rng_(seed) { dut_ = new Vmw_comb; }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  unsigned errors() const { return errors_; }
+
+  void reset(unsigned cycles) {
+    dut_->rst_n = 0;
+    dut_->abort_port = 0;
+    for (unsigned i = 0; i < cycles; ++i) {
+      drive_random();
+      step();
+    }
+    quiet();
+    step();
+    dut_->rst_n = 1;
+  }
+
+  bool pass_through() {
+    std::printf("comb: row format, %d ports passed straight through\n", kLanes);
+    dut_->job_fmt = 0;
+    dut_->abort_port = 0;
+    uint64_t held = 0;
+    for (int cycle = 0; cycle < 2000; ++cycle) {
+      drive_held(held);
+      dut_->clk = 0;
+      dut_->eval();
+      for (int lane = 0; lane < kLanes; ++lane) {
+        bool same = get(dut_->m_upd_valid, lane, 1) == get(dut_->s_upd_valid, lane, 1) &&
+                    get(dut_->s_upd_ready, lane, 1) == get(dut_->m_upd_ready, lane, 1) &&
+                    get(dut_->m_upd_tile_end, lane, 1) == get(dut_->s_upd_tile_end, lane, 1) &&
+                    get(dut_->m_upd_data, lane * 64, 64) == get(dut_->s_upd_data, lane * 64, 64) &&
+                    get(dut_->m_upd_row, lane * kRowW, kRowW) ==
+                        get(dut_->s_upd_row, lane * kRowW, kRowW);
+        if (!same) return fail("row format port differs from its input");
+      }
+      held = get(dut_->s_upd_valid, 0, kLanes) & ~get(dut_->s_upd_ready, 0, kLanes);
+      dut_->clk = 1;
+      dut_->eval();
+      ++cycle_;
+    }
+
+    // Let the stalled transfers go before the inputs fall
+    drive_held(held);
+    put(dut_->m_upd_ready, 0, kLanes, (1ULL << kLanes) - 1);
+    step();
+    quiet();
+    step();
+    if (!dut_->idle) return fail("not idle in the row format");
+    std::printf("comb: row format passed, 2000 cycles\n");
+    return true;
+  }
+
+  bool run(const Profile &profile, bool b32) {
+    dut_->job_fmt = 1;
+    dut_->job_prec = b32;
+    generate(profile, b32);
+    std::printf("comb: phase %s %s: %d tiles, %zu order entries, %u segments, %u rows\n",
+                profile.name, b32 ? "b32" : "b64", profile.tiles, orders_.size(),
+                total_segments_, total_rows_);
+    const uint64_t start = cycle_;
+    const unsigned abort_after = profile.abort_midway ? total_rows_ / 2 : ~0u;
+    unsigned rows_seen = 0;
+    while (current_tile_ < tiles_.size()) {
+      if (cycle_ - start > 400000) return fail("timeout");
+      drive(profile);
+      step();
+      for (int port = 0; port < kLanes; ++port) {
+        if (!out_fire_[port]) continue;
+        if (!check_output(port)) return false;
+        if (!out_tile_end_[port]) ++rows_seen;
+      }
+      if (rows_seen >= abort_after) return abort_midway(rows_seen);
+    }
+    const uint64_t cycles = cycle_ - start;
+    if (!wait_idle()) return false;
+    std::printf("comb: %u rows checked in %llu cycles: %.2f segments, %.2f merges, %.2f rows "
+                "per cycle\n",
+                total_rows_, static_cast<unsigned long long>(cycles),
+                double(total_segments_) / cycles,
+                double(total_segments_ - total_rows_) / cycles, double(total_rows_) / cycles);
+    last_merge_rate_ = double(total_segments_ - total_rows_) / cycles;
+    return errors_ == 0;
+  }
+
+  double last_merge_rate() const { return last_merge_rate_; }
+
+ private:
+  bool fail(const char *what) {
+    std::printf("comb: error at cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what);
+    ++errors_;
+    return false;
+  }
+
+  uint64_t random_value(bool b32) {
+    const unsigned pick = rng_() % 1000;
+    const uint64_t sign = rng_() & 1;
+    if (b32) {
+      uint32_t bits;
+      if (pick < 10) {
+        bits = 0;
+      } else if (pick < 16) {
+        bits = 0x7F800000;
+      } else if (pick < 20) {
+        bits = 0x7F800000 | (1 + rng_() % 0x3FFFFF);
+      } else if (pick < 60) {
+        bits = rng_() & 0x7FFFFF;
+      } else if (pick < 80) {
+        bits = 0x7F000000 | (rng_() & 0x7FFFFF);
+      } else {
+        bits = ((127 - 6 + rng_() % 12) << 23) | (rng_() & 0x7FFFFF);
+      }
+      return static_cast<uint64_t>(bits | (sign << 31));
+    }
+    uint64_t bits;
+    if (pick < 10) {
+      bits = 0;
+    } else if (pick < 16) {
+      bits = 0x7FF0000000000000ULL;
+    } else if (pick < 20) {
+      bits = 0x7FF0000000000000ULL | (1 + rng_() % 0x7FFFFFFFFFFFFULL);
+    } else if (pick < 60) {
+      bits = rng_() & 0xFFFFFFFFFFFFFULL;
+    } else if (pick < 80) {
+      bits = 0x7FE0000000000000ULL | (rng_() & 0xFFFFFFFFFFFFFULL);
+    } else {
+      bits = ((1023 - 6 + rng_() % 12) << 52) | (rng_() & 0xFFFFFFFFFFFFFULL);
+    }
+    return bits | (sign << 63);
+  }
+
+  unsigned row_length(const Profile &profile, int index, int long_row) {
+    if (index == long_row) return kLanes * kBlock * (2 + rng_() % 3) + rng_() % kBlock;
+    switch (profile.shape) {
+      case 1:
+        return 2 * kBlock + 1 + rng_() % kBlock;
+      case 2:
+        return (rng_() % 3 == 0) ? kLanes * kBlock + rng_() % (kLanes * kBlock) : rng_() % 20;
+      case 3:
+        return (rng_() % 8 == 0) ? 0 : 1 + rng_() % kBlock;
+      default:
+        break;
+    }
+    const unsigned pick = rng_() % 100;
+    if (pick < 15) return 0;
+    if (pick < 40) return 1 + rng_() % kBlock;
+    return rng_() % 101;
+  }
+
+  // Deal one tile and list its segments in global order
+  void deal_tile(const Profile &profile, bool b32) {
+    std::vector<unsigned> finish(kLanes, 0);
+    std::vector<int> lane_row(kLanes, -1);
+    std::vector<Segment> segments;
+    std::vector<std::vector<size_t>> lane_segments(kLanes);
+    const int long_row = (profile.shape == 0 || profile.shape == 1) ? int(rng_() % profile.rows) : -1;
+    for (int row = 0; row < profile.rows; ++row) {
+      unsigned left = row_length(profile, row, long_row);
+      bool first = true;
+      while (left > 0) {
+        const unsigned length = std::min<unsigned>(left, kBlock);
+        left -= length;
+        int lane = 0;
+        for (int other = 1; other < kLanes; ++other) {
+          if (finish[other] < finish[lane]) lane = other;
+        }
+        finish[lane] += length;
+        if (lane_row[lane] != row) {
+          lane_row[lane] = row;
+          lane_segments[lane].push_back(segments.size());
+          segments.push_back({lane, unsigned(row), first, random_value(b32)});
+        }
+        first = false;
+      }
+    }
+
+    // Fold every row left to right in global order
+    Tile tile;
+    tile.segments = segments.size();
+    for (const Segment &segment : segments) {
+      auto found = tile.expected.find(segment.row);
+      if (found == tile.expected.end()) {
+        tile.expected[segment.row] = segment.value;
+      } else {
+        found->second = add_bits(b32, found->second, segment.value);
+      }
+    }
+    total_segments_ += segments.size();
+    total_rows_ += tile.expected.size();
+    tiles_.push_back(tile);
+
+    // Cut the global order into entries with lanes rising inside each
+    Order entry;
+    int last_lane = -1;
+    for (const Segment &segment : segments) {
+      const bool cut = segment.lane <= last_lane || (profile.shape != 1 && rng_() % 4 == 0);
+      if (entry.mask != 0 && cut) {
+        orders_.push_back(entry);
+        entry = Order();
+      }
+      entry.mask |= 1u << segment.lane;
+      if (segment.start) entry.start |= 1u << segment.lane;
+      entry.row[segment.lane] = segment.row;
+      last_lane = segment.lane;
+    }
+    if (entry.mask != 0) orders_.push_back(entry);
+    Order end;
+    end.tile_end = true;
+    orders_.push_back(end);
+
+    // Each lane sends its segment sums in its own order, then a tile end
+    for (int lane = 0; lane < kLanes; ++lane) {
+      for (size_t index : lane_segments[lane]) {
+        values_[lane].push_back({segments[index].value, segments[index].row, false});
+      }
+      values_[lane].push_back({rng_(), 0, true});
+    }
+  }
+
+  void generate(const Profile &profile, bool b32) {
+    orders_.clear();
+    tiles_.clear();
+    for (int lane = 0; lane < kLanes; ++lane) values_[lane].clear();
+    total_segments_ = 0;
+    total_rows_ = 0;
+    current_tile_ = 0;
+    received_.clear();
+    ended_ = 0;
+    for (int tile = 0; tile < profile.tiles; ++tile) deal_tile(profile, b32);
+  }
+
+  void quiet() {
+    dut_->s_order_valid = 0;
+    dut_->s_upd_valid = 0;
+    put(dut_->m_upd_ready, 0, kLanes, (1ULL << kLanes) - 1);
+    order_holding_ = false;
+    for (int lane = 0; lane < kLanes; ++lane) value_holding_[lane] = false;
+  }
+
+  void drive_random() {
+    put(dut_->s_upd_valid, 0, kLanes, rng_());
+    put(dut_->s_upd_tile_end, 0, kLanes, rng_());
+    put(dut_->m_upd_ready, 0, kLanes, rng_());
+    for (int lane = 0; lane < kLanes; ++lane) {
+      put(dut_->s_upd_data, lane * 64, 64, rng_());
+      put(dut_->s_upd_row, lane * kRowW, kRowW, rng_());
+      put(dut_->s_order_row, lane * kRowW, kRowW, rng_());
+    }
+    dut_->s_order_valid = rng_() & 1;
+    put(dut_->s_order_mask, 0, kLanes, rng_());
+    put(dut_->s_order_start, 0, kLanes, rng_());
+    dut_->s_order_tile_end = rng_() & 1;
+  }
+
+  // Random inputs that keep every stalled transfer in place
+  void drive_held(uint64_t held) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if ((held >> lane) & 1) continue;
+      put(dut_->s_upd_valid, lane, 1, rng_() & 1);
+      put(dut_->s_upd_tile_end, lane, 1, rng_() & 1);
+      put(dut_->s_upd_data, lane * 64, 64, rng_());
+      put(dut_->s_upd_row, lane * kRowW, kRowW, rng_());
+    }
+    put(dut_->m_upd_ready, 0, kLanes, rng_());
+    dut_->s_order_valid = 0;
+  }
+
+  void drive(const Profile &profile) {
+    if (!order_holding_ && !orders_.empty() && rng_() % 100 >= profile.order_gap) {
+      order_holding_ = true;
+    }
+    if (order_holding_) {
+      const Order &entry = orders_.front();
+      dut_->s_order_valid = 1;
+      put(dut_->s_order_mask, 0, kLanes, entry.mask);
+      put(dut_->s_order_start, 0, kLanes, entry.start);
+      for (int lane = 0; lane < kLanes; ++lane) {
+        put(dut_->s_order_row, lane * kRowW, kRowW, entry.row[lane]);
+      }
+      dut_->s_order_tile_end = entry.tile_end;
+    } else {
+      dut_->s_order_valid = 0;
+    }
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (!value_holding_[lane] && !values_[lane].empty() &&
+          rng_() % 100 >= profile.value_gap) {
+        value_holding_[lane] = true;
+      }
+      if (value_holding_[lane]) {
+        const Value &value = values_[lane].front();
+        put(dut_->s_upd_valid, lane, 1, 1);
+        put(dut_->s_upd_data, lane * 64, 64, value.data);
+        put(dut_->s_upd_row, lane * kRowW, kRowW, value.row);
+        put(dut_->s_upd_tile_end, lane, 1, value.tile_end);
+      } else {
+        put(dut_->s_upd_valid, lane, 1, 0);
+        put(dut_->s_upd_data, lane * 64, 64, rng_());
+      }
+      put(dut_->m_upd_ready, lane, 1, rng_() % 100 >= profile.stall);
+    }
+  }
+
+  // Sample the handshakes before the edge, then clock
+  void step() {
+    dut_->clk = 0;
+    dut_->eval();
+    if (dut_->s_order_valid && dut_->s_order_ready && order_holding_) {
+      orders_.pop_front();
+      order_holding_ = false;
+    }
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (value_holding_[lane] && get(dut_->s_upd_valid, lane, 1) &&
+          get(dut_->s_upd_ready, lane, 1)) {
+        values_[lane].pop_front();
+        value_holding_[lane] = false;
+      }
+      out_fire_[lane] = get(dut_->m_upd_valid, lane, 1) && get(dut_->m_upd_ready, lane, 1);
+      out_tile_end_[lane] = get(dut_->m_upd_tile_end, lane, 1);
+      out_data_[lane] = get(dut_->m_upd_data, lane * 64, 64);
+      out_row_[lane] = get(dut_->m_upd_row, lane * kRowW, kRowW);
+    }
+    out_any_valid_ = get(dut_->m_upd_valid, 0, kLanes) != 0;
+    dut_->clk = 1;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  bool check_output(int port) {
+    if (current_tile_ >= tiles_.size()) return fail("output after the last tile");
+    Tile &tile = tiles_[current_tile_];
+    if (out_tile_end_[port]) {
+      if (ended_ & (1u << port)) return fail("second tile end on one port");
+      if (received_.size() != tile.expected.size()) {
+        std::printf("comb: tile %zu ended on port %d after %zu of %zu rows\n", current_tile_, port,
+                    received_.size(), tile.expected.size());
+        return fail("tile end before the tile's rows");
+      }
+      ended_ |= 1u << port;
+      if (ended_ == (1u << kLanes) - 1) {
+        ++current_tile_;
+        ended_ = 0;
+        received_.clear();
+      }
+      return true;
+    }
+    if (port >= kUpdRate) return fail("row update on a port above the update rate");
+    if (ended_ != 0) return fail("row sent between the end tokens of a tile");
+    const auto found = tile.expected.find(out_row_[port]);
+    if (found == tile.expected.end()) {
+      std::printf("comb: row %u is not in tile %zu\n", out_row_[port], current_tile_);
+      return fail("unexpected row");
+    }
+    if (received_.count(out_row_[port])) return fail("row sent twice");
+    received_.insert({out_row_[port], true});
+    if (found->second != out_data_[port]) {
+      std::printf("comb: tile %zu row %u got %016llx, want %016llx\n", current_tile_,
+                  out_row_[port], static_cast<unsigned long long>(out_data_[port]),
+                  static_cast<unsigned long long>(found->second));
+      return fail("row sum mismatch");
+    }
+    return true;
+  }
+
+  bool wait_idle() {
+    quiet();
+    for (int i = 0; i < 100; ++i) {
+      step();
+      if (out_any_valid_) return fail("update after the last tile");
+      if (dut_->idle) return true;
+    }
+    return fail("idle not reached");
+  }
+
+  bool abort_midway(unsigned rows_seen) {
+    std::printf("comb: abort after %u rows, in tile %zu\n", rows_seen, current_tile_);
+    bool reached = false;
+    for (int i = 0; i < 40 && !reached; ++i) {
+      drive_random();
+      dut_->job_fmt = 1;
+      dut_->abort_port = 1;
+      step();
+      if (out_any_valid_) return fail("update offered during abort");
+      reached = dut_->idle && i >= 2;
+    }
+    if (!reached) return fail("idle not reached after abort");
+    dut_->abort_port = 0;
+    quiet();
+    step();
+    if (!dut_->idle) return fail("not idle after abort");
+    std::printf("comb: idle after abort\n");
+    return true;
+  }
+
+  Vmw_comb *dut_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  unsigned errors_ = 0;
+  std::deque<Order> orders_;
+  std::deque<Value> values_[kLanes];
+  std::vector<Tile> tiles_;
+  std::map<unsigned, bool> received_;
+  size_t current_tile_ = 0;
+  unsigned ended_ = 0;
+  unsigned total_segments_ = 0;
+  unsigned total_rows_ = 0;
+  bool order_holding_ = false;
+  bool value_holding_[kLanes] = {};
+  bool out_fire_[kLanes] = {};
+  bool out_tile_end_[kLanes] = {};
+  uint64_t out_data_[kLanes] = {};
+  unsigned out_row_[kLanes] = {};
+  bool out_any_valid_ = false;
+  double last_merge_rate_ = 0.0;
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  const unsigned seed = argc > 1 ? std::atoi(argv[1]) : 1;
+  std::printf("comb: %d lanes, seed %u\n", kLanes, seed);
+
+  static const Profile profiles[] = {
+      {"mixed", 6, 120, 0, 0, 0, 0, false},
+      {"mixed-gaps-backpressure", 6, 120, 0, 30, 40, 40, false},
+      {"long-rows", 4, 60, 2, 10, 20, 20, false},
+      {"single-blocks", 4, 300, 3, 0, 10, 10, false},
+      {"heavy-backpressure", 3, 80, 0, 0, 0, 85, false},
+      {"abort", 4, 120, 0, 10, 10, 10, true},
+      {"after-abort", 2, 80, 0, 10, 10, 10, false},
+  };
+  static const Profile rate = {"merge-rate", 2, 3000, 1, 0, 0, 0, false};
+  const double rate_need = kLanes > 4 ? 2.0 : 1.0;
+
+  Bench bench(seed);
+  bench.reset(4);
+  bool ok = bench.pass_through();
+  for (int b32 = 0; b32 < 2 && ok; ++b32) {
+    for (const Profile &profile : profiles) {
+      if (!bench.run(profile, b32)) {
+        ok = false;
+        break;
+      }
+    }
+  }
+  if (ok && bench.run(rate, false)) {
+    const double merges = bench.last_merge_rate();
+    std::printf("comb: merge rate %.2f per cycle on three-segment rows (need %.2f at steady state)\n",
+                merges, rate_need);
+  } else {
+    ok = false;
+  }
+  ok = ok && bench.errors() == 0;
+  std::printf("comb: %s\n", ok ? "PASS" : "FAIL");
+  return ok ? 0 : 1;
+}
