@@ -7,6 +7,7 @@ module mw_comb #(
     parameter CONTEXTS     = (LANES > 4) ? 48 : 16,
     parameter VALUE_DEPTH  = 8,
     parameter TICKET_DEPTH = (LANES > 4) ? 32 : 16,
+    parameter WINDOW       = 4,
     parameter ORDER_DEPTH  = 2
 ) (
     input  wire                       clk,
@@ -47,10 +48,12 @@ module mw_comb #(
   localparam TICKET_W = CTX_W + CNT_W;
   localparam VALUE_CNT_W = $clog2(VALUE_DEPTH + 1);
   localparam TICKET_CNT_W = $clog2(TICKET_DEPTH + 1);
+  localparam SLOT_W = $clog2(WINDOW);
 
   genvar l;
   genvar a;
   integer i;
+  integer j;
 
   wire block;
 
@@ -128,6 +131,45 @@ module mw_comb #(
       assign ticket_ctx[l*CTX_W+:CTX_W] = head[CNT_W+:CTX_W];
       assign ticket_pos[l*CNT_W+:CNT_W] = head[CNT_W-1:0];
       assign ticket_held[l] = (count != {TICKET_CNT_W{1'b0}});
+    end
+  endgenerate
+
+  // Lane windows of paired segments waiting for their turn
+  wire [             LANES-1:0] pair;
+  wire [             LANES-1:0] remove;
+  reg  [      LANES*SLOT_W-1:0] remove_slot;
+  wire [      LANES*WINDOW-1:0] win_valid;
+  wire [LANES*WINDOW*CTX_W-1:0] win_ctx;
+  wire [LANES*WINDOW*CNT_W-1:0] win_pos;
+  wire [LANES*WINDOW*ROW_W-1:0] win_row;
+  wire [ LANES*WINDOW*FP_W-1:0] win_data;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_window
+      mw_comb_window #(
+          .WINDOW(WINDOW),
+          .CTX_W (CTX_W),
+          .CNT_W (CNT_W)
+      ) u_window (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .flush         (abort),
+          .value_valid   (value_valid[l]),
+          .value_tile_end(value_tile_end[l]),
+          .value_data    (value_data[l*FP_W+:FP_W]),
+          .value_row     (value_row[l*ROW_W+:ROW_W]),
+          .ticket_valid  (ticket_valid[l]),
+          .ticket_ctx    (ticket_ctx[l*CTX_W+:CTX_W]),
+          .ticket_pos    (ticket_pos[l*CNT_W+:CNT_W]),
+          .pair          (pair[l]),
+          .remove        (remove[l]),
+          .remove_slot   (remove_slot[l*SLOT_W+:SLOT_W]),
+          .entry_valid   (win_valid[l*WINDOW+:WINDOW]),
+          .entry_ctx     (win_ctx[l*WINDOW*CTX_W+:WINDOW*CTX_W]),
+          .entry_pos     (win_pos[l*WINDOW*CNT_W+:WINDOW*CNT_W]),
+          .entry_row     (win_row[l*WINDOW*ROW_W+:WINDOW*ROW_W]),
+          .entry_data    (win_data[l*WINDOW*FP_W+:WINDOW*FP_W])
+      );
     end
   endgenerate
 
@@ -215,31 +257,47 @@ module mw_comb #(
   );
 
   // Row contexts
-  reg [CONTEXTS-1:0] ctx_alloc_reg;
-  reg [CONTEXTS-1:0] ctx_closed_reg;
-  reg [CONTEXTS-1:0] ctx_busy_reg;
-  reg [CONTEXTS-1:0] ctx_parity_reg;
-  reg [   CNT_W-1:0] ctx_count_reg  [0:CONTEXTS-1];
-  reg [   CNT_W-1:0] ctx_next_reg   [0:CONTEXTS-1];
-  reg [   ROW_W-1:0] ctx_row_reg    [0:CONTEXTS-1];
-  reg [    FP_W-1:0] ctx_acc_reg    [0:CONTEXTS-1];
+  reg [    CONTEXTS-1:0] ctx_alloc_reg;
+  reg [    CONTEXTS-1:0] ctx_closed_reg;
+  reg [    CONTEXTS-1:0] ctx_busy_reg;
+  reg [    CONTEXTS-1:0] ctx_parity_reg;
+  reg [       CNT_W-1:0] ctx_count_reg  [0:CONTEXTS-1];
+  reg [       CNT_W-1:0] ctx_next_reg   [0:CONTEXTS-1];
+  reg [       ROW_W-1:0] ctx_row_reg    [0:CONTEXTS-1];
+  reg [        FP_W-1:0] ctx_acc_reg    [0:CONTEXTS-1];
 
-  // Lanes whose head segment is the next one its row expects
-  reg [   LANES-1:0] s2_lane_reg;
-  reg [   LANES-1:0] merge_want;
-  reg [   LANES-1:0] load_want;
-  reg [   CTX_W-1:0] lane_ctx;
-  reg [   CNT_W-1:0] lane_pos;
-  reg                lane_fit;
+  // Oldest window entry of each lane that its row expects next
+  reg [       LANES-1:0] s2_lane_reg;
+  reg [       LANES-1:0] merge_want;
+  reg [       LANES-1:0] load_want;
+  reg [LANES*SLOT_W-1:0] lane_slot;
+  reg [ LANES*CTX_W-1:0] lane_ctx;
+  reg [       CTX_W-1:0] entry_ctx;
+  reg [       CNT_W-1:0] entry_pos;
+  reg                    entry_fit;
+  reg                    lane_found;
+  reg                    lane_first;
 
   always @(*) begin
     for (i = 0; i < LANES; i = i + 1) begin
-      lane_ctx = ticket_ctx[i*CTX_W+:CTX_W];
-      lane_pos = ticket_pos[i*CNT_W+:CNT_W];
-      lane_fit = ticket_valid[i] & value_valid[i] & ~value_tile_end[i] & ~s2_lane_reg[i] &
-          ctx_alloc_reg[lane_ctx] & ~ctx_busy_reg[lane_ctx] & (ctx_next_reg[lane_ctx] == lane_pos);
-      merge_want[i] = lane_fit & (lane_pos != {CNT_W{1'b0}});
-      load_want[i] = lane_fit & (lane_pos == {CNT_W{1'b0}});
+      lane_found = 1'b0;
+      lane_first = 1'b0;
+      lane_slot[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      lane_ctx[i*CTX_W+:CTX_W] = {CTX_W{1'b0}};
+      for (j = WINDOW - 1; j >= 0; j = j - 1) begin
+        entry_ctx = win_ctx[(i*WINDOW+j)*CTX_W+:CTX_W];
+        entry_pos = win_pos[(i*WINDOW+j)*CNT_W+:CNT_W];
+        entry_fit = win_valid[i*WINDOW+j] & ctx_alloc_reg[entry_ctx] & ~ctx_busy_reg[entry_ctx] &
+            (ctx_next_reg[entry_ctx] == entry_pos);
+        if (entry_fit) begin
+          lane_found = 1'b1;
+          lane_first = (entry_pos == {CNT_W{1'b0}});
+          lane_slot[i*SLOT_W+:SLOT_W] = j[SLOT_W-1:0];
+          lane_ctx[i*CTX_W+:CTX_W] = entry_ctx;
+        end
+      end
+      merge_want[i] = lane_found & ~lane_first & ~s2_lane_reg[i];
+      load_want[i]  = lane_found & lane_first & ~s2_lane_reg[i];
     end
   end
 
@@ -284,18 +342,24 @@ module mw_comb #(
   );
 
   // Issue slots, ADDERS merges and as many loads
-  wire [      ADDERS-1:0] merge_pick;
-  wire [      ADDERS-1:0] load_pick;
-  wire [ADDERS*CTX_W-1:0] merge_pick_ctx;
-  wire [ADDERS*CTX_W-1:0] load_pick_ctx;
-  reg  [       LANES-1:0] picked_lanes;
+  wire [       ADDERS-1:0] merge_pick;
+  wire [       ADDERS-1:0] load_pick;
+  wire [ ADDERS*CTX_W-1:0] merge_pick_ctx;
+  wire [ ADDERS*CTX_W-1:0] load_pick_ctx;
+  wire [ADDERS*SLOT_W-1:0] merge_pick_slot;
+  wire [ADDERS*SLOT_W-1:0] load_pick_slot;
+  reg  [        LANES-1:0] picked_lanes;
 
   generate
     for (a = 0; a < ADDERS; a = a + 1) begin : g_slot
       assign merge_pick[a] = merge_found[a];
       assign load_pick[a] = load_found[a];
-      assign merge_pick_ctx[a*CTX_W+:CTX_W] = ticket_ctx[merge_lane[a*LANE_W+:LANE_W]*CTX_W+:CTX_W];
-      assign load_pick_ctx[a*CTX_W+:CTX_W] = ticket_ctx[load_lane[a*LANE_W+:LANE_W]*CTX_W+:CTX_W];
+      assign merge_pick_ctx[a*CTX_W+:CTX_W] = lane_ctx[merge_lane[a*LANE_W+:LANE_W]*CTX_W+:CTX_W];
+      assign load_pick_ctx[a*CTX_W+:CTX_W] = lane_ctx[load_lane[a*LANE_W+:LANE_W]*CTX_W+:CTX_W];
+      assign merge_pick_slot[a*SLOT_W+:SLOT_W] =
+          lane_slot[merge_lane[a*LANE_W+:LANE_W]*SLOT_W+:SLOT_W];
+      assign load_pick_slot[a*SLOT_W+:SLOT_W] =
+          lane_slot[load_lane[a*LANE_W+:LANE_W]*SLOT_W+:SLOT_W];
     end
   endgenerate
 
@@ -318,6 +382,8 @@ module mw_comb #(
   reg [ADDERS*LANE_W-1:0] s2_load_lane_reg;
   reg [ ADDERS*CTX_W-1:0] s2_merge_ctx_reg;
   reg [ ADDERS*CTX_W-1:0] s2_load_ctx_reg;
+  reg [ADDERS*SLOT_W-1:0] s2_merge_slot_reg;
+  reg [ADDERS*SLOT_W-1:0] s2_load_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -338,10 +404,28 @@ module mw_comb #(
     s2_load_lane_reg  <= load_lane[ADDERS*LANE_W-1:0];
     s2_merge_ctx_reg  <= merge_pick_ctx;
     s2_load_ctx_reg   <= load_pick_ctx;
+    s2_merge_slot_reg <= merge_pick_slot;
+    s2_load_slot_reg  <= load_pick_slot;
   end
 
-  assign ticket_pop = s2_lane_reg;
-  assign value_pop  = s2_lane_reg | {LANES{token_launch}};
+  assign ticket_pop = pair;
+  assign value_pop  = pair | {LANES{token_launch}};
+  assign remove     = s2_lane_reg;
+
+  // Slot of the entry that each lane gives up
+  always @(*) begin
+    remove_slot = {(LANES * SLOT_W) {1'b0}};
+    for (i = 0; i < ADDERS; i = i + 1) begin
+      if (s2_merge_reg[i]) begin
+        remove_slot[s2_merge_lane_reg[i*LANE_W+:LANE_W]*SLOT_W+:SLOT_W] =
+            s2_merge_slot_reg[i*SLOT_W+:SLOT_W];
+      end
+      if (s2_load_reg[i]) begin
+        remove_slot[s2_load_lane_reg[i*LANE_W+:LANE_W]*SLOT_W+:SLOT_W] =
+            s2_load_slot_reg[i*SLOT_W+:SLOT_W];
+      end
+    end
+  end
 
   // Adders, one per merge slot
   wire [      ADDERS-1:0] add_done;
@@ -357,6 +441,8 @@ module mw_comb #(
   generate
     for (a = 0; a < ADDERS; a = a + 1) begin : g_adder
       wire [       LANE_W-1:0] merge_lane_sel;
+      wire [LANE_W+SLOT_W-1:0] merge_entry;
+      wire [LANE_W+SLOT_W-1:0] load_entry;
       wire [        CTX_W-1:0] merge_ctx_sel;
       wire                     out_valid;
       reg  [      ADD_LAT-1:0] tag_valid_reg;
@@ -364,10 +450,11 @@ module mw_comb #(
 
       assign merge_lane_sel = s2_merge_lane_reg[a*LANE_W+:LANE_W];
       assign merge_ctx_sel = s2_merge_ctx_reg[a*CTX_W+:CTX_W];
-      assign load_value[a*FP_W+:FP_W] = value_data[s2_load_lane_reg[a*LANE_W+:LANE_W]*FP_W+:FP_W];
-      assign load_value_row[a*ROW_W+:ROW_W] =
-          value_row[s2_load_lane_reg[a*LANE_W+:LANE_W]*ROW_W+:ROW_W];
-      assign merge_value_row[a*ROW_W+:ROW_W] = value_row[merge_lane_sel*ROW_W+:ROW_W];
+      assign load_entry = {s2_load_lane_reg[a*LANE_W+:LANE_W], s2_load_slot_reg[a*SLOT_W+:SLOT_W]};
+      assign merge_entry = {merge_lane_sel, s2_merge_slot_reg[a*SLOT_W+:SLOT_W]};
+      assign load_value[a*FP_W+:FP_W] = win_data[load_entry*FP_W+:FP_W];
+      assign load_value_row[a*ROW_W+:ROW_W] = win_row[load_entry*ROW_W+:ROW_W];
+      assign merge_value_row[a*ROW_W+:ROW_W] = win_row[merge_entry*ROW_W+:ROW_W];
 
       mw_fp_add u_add (
           .clk      (clk),
@@ -375,7 +462,7 @@ module mw_comb #(
           .in_valid (s2_merge_reg[a]),
           .prec     (job_prec),
           .a        (ctx_acc_reg[merge_ctx_sel]),
-          .b        (value_data[merge_lane_sel*FP_W+:FP_W]),
+          .b        (win_data[merge_entry*FP_W+:FP_W]),
           .out_valid(out_valid),
           .out_data (add_result[a*FP_W+:FP_W])
       );
@@ -611,7 +698,7 @@ module mw_comb #(
     end
   end
 
-  assign idle = ~|value_held & ~|ticket_held & order_empty & ~|ctx_alloc_reg & ~|out_valid_reg &
+  assign idle = ~|value_held & ~|ticket_held & ~|win_valid & order_empty & ~|ctx_alloc_reg & ~|out_valid_reg &
       (ahead_reg == 2'd0) & ~|s2_merge_reg & ~|s2_load_reg;
 
 endmodule

@@ -5,6 +5,7 @@ rtl/mw_comb_free.v
 rtl/mw_comb_order.v
 rtl/mw_comb_pick.v
 rtl/mw_comb_scan.v
+rtl/mw_comb_window.v
 rtl/mw_cmd.v
 rtl/mw_cmd_dsc.v
 rtl/mw_cmd_regs.v
