@@ -280,6 +280,13 @@ module mw_spmv_top #(
   wire [    LANES*FP_W-1:0] upd_data;
   wire [   LANES*ROW_W-1:0] upd_row;
   wire [         LANES-1:0] upd_tile_end;
+  wire [         LANES-1:0] comb_valid;
+  wire [         LANES-1:0] comb_ready;
+  wire [    LANES*FP_W-1:0] comb_data;
+  wire [   LANES*ROW_W-1:0] comb_row;
+  wire [         LANES-1:0] comb_tile_end;
+  wire                      order_ready;
+  wire                      comb_idle;
   wire [         LANES-1:0] lane_tile_done;
   wire [         LANES-1:0] lane_fire;
   wire [         LANES-1:0] lane_err;
@@ -468,7 +475,7 @@ module mw_spmv_top #(
       .s_fetch_idle     (fetch_idle),
       .s_decode_idle    (decode_idle),
       .s_lane_idle      (lane_idle),
-      .s_racc_idle      (racc_idle),
+      .s_racc_idle      (racc_idle & {LANES{comb_idle}}),
       .s_xbuf_idle      (xbuf_idle),
       .s_ybuf_idle      (ybuf_idle),
       .s_wr_idle        (wr_idle),
@@ -594,7 +601,7 @@ module mw_spmv_top #(
       .m_rmark_row      (rmark_row),
       .m_rmark_final    (rmark_final),
       .m_order_valid    (order_valid),
-      .m_order_ready    (1'b1),
+      .m_order_ready    (order_ready),
       .m_order_mask     (order_mask),
       .m_order_start    (order_start),
       .m_order_row      (order_row),
@@ -665,6 +672,34 @@ module mw_spmv_top #(
     end
   endgenerate
 
+  // Cross-lane combiner
+  mw_comb #(
+      .LANES(LANES)
+  ) u_comb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_upd_valid     (upd_valid),
+      .s_upd_ready     (upd_ready),
+      .s_upd_data      (upd_data),
+      .s_upd_row       (upd_row),
+      .s_upd_tile_end  (upd_tile_end),
+      .s_order_valid   (order_valid),
+      .s_order_ready   (order_ready),
+      .s_order_mask    (order_mask),
+      .s_order_start   (order_start),
+      .s_order_row     (order_row),
+      .s_order_tile_end(order_tile_end),
+      .m_upd_valid     (comb_valid),
+      .m_upd_ready     (comb_ready),
+      .m_upd_data      (comb_data),
+      .m_upd_row       (comb_row),
+      .m_upd_tile_end  (comb_tile_end),
+      .job_fmt         (job_fmt),
+      .job_prec        (job_prec),
+      .abort           (abort),
+      .idle            (comb_idle)
+  );
+
   // x buffer
   mw_xbuf #(
       .LANES       (LANES),
@@ -707,11 +742,11 @@ module mw_spmv_top #(
       .s_ytile_cols    (ytile_cols),
       .s_ytile_last_job(ytile_last_job),
       .m_ytile_issued  (ytile_issued),
-      .s_upd_valid     (upd_valid),
-      .s_upd_ready     (upd_ready),
-      .s_upd_data      (upd_data),
-      .s_upd_row       (upd_row),
-      .s_upd_tile_end  (upd_tile_end),
+      .s_upd_valid     (comb_valid),
+      .s_upd_ready     (comb_ready),
+      .s_upd_data      (comb_data),
+      .s_upd_row       (comb_row),
+      .s_upd_tile_end  (comb_tile_end),
       .s_rmark_valid   (rmark_valid),
       .s_rmark_ready   (rmark_ready),
       .s_rmark_upto    (rmark_upto),
