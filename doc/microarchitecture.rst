@@ -191,7 +191,8 @@ mw_seq
    errors:    s_rd_err_valid, s_rd_err_port[3:0], s_rd_err_addr[47:0]
               s_dec_err_valid, s_dec_err_lane[3:0]
               s_lane_err[LANES]
-              s_ecc_err_valid
+              s_xecc_err_valid, s_xecc_err_entry[14:0]   (from mw_xbuf)
+              s_yecc_err_valid, s_yecc_err_entry[14:0]   (from mw_ybuf)
    job settings out: job_prec, job_fmt, job_alpha[63:0], job_beta[63:0],
                      job_id[1:0]
    abort, and s_idle_* from every unit (fetch, decode, lanes, accumulators,
@@ -212,7 +213,9 @@ first credit, which the lane-table check relies on. ``mw_lane`` pulses
 entries.
 
 The sequencer counts tiles in walk order and reports the tile number of a
-lane or decoder error in the detail field. It holds ``m_dtile`` for the
+lane or decoder error in the detail field. An uncorrectable ECC error is
+reported with the entry in detail bits 14:0 and, for the y buffer, bit
+``MW_ECC_DETAIL_Y`` set. Its unit field is 0. It holds ``m_dtile`` for the
 tiles of column tile ``c`` until the x load of ``c`` is done, and starts the
 load of column tile ``c+1`` into the same buffer only after every lane has
 reported the end of the last tile that reads it.

@@ -89,7 +89,10 @@ module mw_seq #(
     input  wire                      s_dec_err_valid,
     input  wire [               3:0] s_dec_err_lane,
     input  wire [         LANES-1:0] s_lane_err,
-    input  wire                      s_ecc_err_valid,
+    input  wire                      s_xecc_err_valid,
+    input  wire [   `MW_XADDR_W-1:0] s_xecc_err_entry,
+    input  wire                      s_yecc_err_valid,
+    input  wire [   `MW_XADDR_W-1:0] s_yecc_err_entry,
     input  wire                      s_rd_beat,
     input  wire                      s_wr_beat,
     output wire                      job_prec,
@@ -114,6 +117,7 @@ module mw_seq #(
   localparam DTW = `MW_DETAIL_W;
   localparam TW = `MW_TILE_NUM_W;
   localparam DIMW = `MW_DIM_W;
+  localparam XW = `MW_XADDR_W;
   localparam FIRE_W = $clog2(LANES + 1);
 
   localparam [2:0] S_IDLE = 3'd0;
@@ -241,8 +245,13 @@ module mw_seq #(
       err_now_status = `MW_ST_COLUMN_RANGE;
       err_now_unit   = {4'd0, lane_err_index};
       err_now_detail = {{(DTW - TW) {1'b0}}, lane_err_tile};
-    end else if (s_ecc_err_valid) begin
+    end else if (s_xecc_err_valid) begin
       err_now_status = `MW_ST_ECC_ERROR;
+      err_now_detail = {{(DTW - XW) {1'b0}}, s_xecc_err_entry};
+    end else if (s_yecc_err_valid) begin
+      err_now_status                   = `MW_ST_ECC_ERROR;
+      err_now_detail                   = {{(DTW - XW) {1'b0}}, s_yecc_err_entry};
+      err_now_detail[`MW_ECC_DETAIL_Y] = 1'b1;
     end else if (timed_out) begin
       err_now_status = `MW_ST_TIMEOUT;
     end else begin

@@ -287,7 +287,10 @@ module mw_spmv_top #(
   wire [            AW-1:0] rd_err_addr;
   wire                      dec_err_valid;
   wire [               3:0] dec_err_lane;
-  wire                      ecc_err;
+  wire                      xecc_err;
+  wire [          XA_W-1:0] xecc_err_entry;
+  wire                      yecc_err;
+  wire [          XA_W-1:0] yecc_err_entry;
   wire                      fetch_idle;
   wire                      decode_idle;
   wire [         LANES-1:0] lane_idle;
@@ -369,6 +372,11 @@ module mw_spmv_top #(
       .s_rd_idle      (fetch_idle),
       .s_wr_idle      (wr_idle)
   );
+
+  // Tie off the ECC reports that the buffers do not drive yet
+  assign xecc_err       = 1'b0;
+  assign xecc_err_entry = {XA_W{1'b0}};
+  assign yecc_err_entry = {XA_W{1'b0}};
 
   // Job sequencer
   mw_seq #(
@@ -455,7 +463,10 @@ module mw_spmv_top #(
       .s_dec_err_valid  (dec_err_valid),
       .s_dec_err_lane   (dec_err_lane),
       .s_lane_err       (lane_err),
-      .s_ecc_err_valid  (ecc_err),
+      .s_xecc_err_valid (xecc_err),
+      .s_xecc_err_entry (xecc_err_entry),
+      .s_yecc_err_valid (yecc_err),
+      .s_yecc_err_entry (yecc_err_entry),
       .job_prec         (job_prec),
       .job_fmt          (job_fmt),
       .job_alpha        (job_alpha),
@@ -730,7 +741,7 @@ module mw_spmv_top #(
       .m_wbd_data      (wbd_data),
       .m_wbd_strb      (wbd_strb),
       .m_wbd_last      (wbd_last),
-      .m_ecc_err       (ecc_err),
+      .m_ecc_err       (yecc_err),
       .job_prec        (job_prec),
       .job_alpha       (job_alpha),
       .job_beta        (job_beta),
