@@ -177,6 +177,7 @@ mw_seq
               m_xload_valid, m_xload_ready, m_xload_addr[47:0],
               m_xload_count[14:0], m_xload_base[14:0]
               s_xload_done (pulse from mw_xbuf, load complete)
+   x extents (for bank sleep): m_xext_lo[14:0], m_xext_hi[14:0]
    decoder tiles (to mw_decode, one per tile in walk order):
               m_dtile_valid, m_dtile_ready, m_dtile_nnz[LANES*32],
               m_dtile_str[LANES*32], m_dtile_rows[14:0],
@@ -215,10 +216,48 @@ entries.
 The sequencer counts tiles in walk order and reports the tile number of a
 lane or decoder error in the detail field. An uncorrectable ECC error is
 reported with the entry in detail bits 14:0 and, for the y buffer, bit
-``MW_ECC_DETAIL_Y`` set. Its unit field is 0. It holds ``m_dtile`` for the
-tiles of column tile ``c`` until the x load of ``c`` is done, and starts the
-load of column tile ``c+1`` into the same buffer only after every lane has
-reported the end of the last tile that reads it.
+``MW_ECC_DETAIL_Y`` set. Its unit field is 0.
+
+x loads are issued by ``mw_seq_xload``, which walks the column tiles on its
+own and runs at most one load at a time. Load ``k`` of a job is issued once
+the tile table entry of its tile has arrived, load ``k-1`` is done, and the
+half it writes is free. ``m_dtile`` of a tile is held until the load of its
+tile is done, and it carries that load's base in ``m_dtile_xbase``. The job
+uses the x buffer in one of three ways.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Loads
+     - Base of load ``k``
+     - The buffer is reloaded after
+   * - One column tile (N ≤ W)
+     - One per job
+     - 0
+     - Never; x stays resident across row tiles
+   * - Several column tiles, W > ``TILE_ENTRIES/2``
+     - One per tile
+     - 0
+     - Every lane has finished tile ``k-1``
+   * - Several column tiles, W ≤ ``TILE_ENTRIES/2``
+     - One per tile
+     - ``(k mod 2)·TILE_ENTRIES/2``
+     - Every lane has finished tile ``k-2``, the last reader of that half
+
+In the last case the load of the next tile runs while the lanes still read
+the current one. Lanes flow from one tile into the next without a barrier,
+so each half keeps the number of the last tile that reads it, and it is
+freed when every lane's tile count has passed that number. The counts and
+the comparison are registered, so a load into a freed half is offered three
+cycles after the last lane's ``s_lane_tile_done`` pulse at the earliest.
+
+``m_xext_lo`` and ``m_xext_hi`` give the entries in use in each half, that
+is the count of the load into it. Without halves the whole buffer is
+reported as half 0 and ``m_xext_hi`` is 0. An extent is set in the cycle
+its load is accepted, well before the first beat can be written, and
+returns to 0 when the half is freed, when the job aborts and when the next
+job starts.
 
 mw_fetch and mw_rd_mgr
 ~~~~~~~~~~~~~~~~~~~~~~

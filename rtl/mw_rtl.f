@@ -32,6 +32,7 @@ rtl/mw_seq.v
 rtl/mw_seq_tbl.v
 rtl/mw_seq_tiles.v
 rtl/mw_seq_walk.v
+rtl/mw_seq_xload.v
 rtl/mw_sync.v
 rtl/mw_wr_mgr.v
 rtl/mw_xbuf.v

@@ -7,8 +7,8 @@ module mw_seq #(
     // Taken for a uniform build interface
     /* verilator lint_off UNUSEDPARAM */
     parameter RD_PORTS     = 8,
-    parameter TILE_ENTRIES = 16384
     /* verilator lint_on UNUSEDPARAM */
+    parameter TILE_ENTRIES = 16384
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -65,6 +65,8 @@ module mw_seq #(
     output wire [   `MW_XADDR_W-1:0] m_xload_count,
     output wire [   `MW_XADDR_W-1:0] m_xload_base,
     input  wire                      s_xload_done,
+    output wire [   `MW_XADDR_W-1:0] m_xext_lo,
+    output wire [   `MW_XADDR_W-1:0] m_xext_hi,
     output wire                      m_dtile_valid,
     input  wire                      m_dtile_ready,
     output wire [      LANES*32-1:0] m_dtile_nnz,
@@ -375,7 +377,8 @@ module mw_seq #(
   );
 
   mw_seq_walk #(
-      .LANES(LANES)
+      .LANES       (LANES),
+      .TILE_ENTRIES(TILE_ENTRIES)
   ) u_walk (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -397,6 +400,8 @@ module mw_seq #(
       .m_xload_count    (m_xload_count),
       .m_xload_base     (m_xload_base),
       .s_xload_done     (s_xload_done),
+      .m_xext_lo        (m_xext_lo),
+      .m_xext_hi        (m_xext_hi),
       .m_dtile_valid    (m_dtile_valid),
       .m_dtile_ready    (m_dtile_ready),
       .m_dtile_nnz      (m_dtile_nnz),

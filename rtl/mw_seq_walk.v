@@ -3,7 +3,8 @@
 `include "mw_defs.vh"
 
 module mw_seq_walk #(
-    parameter LANES = 16
+    parameter LANES        = 16,
+    parameter TILE_ENTRIES = 16384
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
@@ -25,6 +26,8 @@ module mw_seq_walk #(
     output wire [         `MW_XADDR_W-1:0] m_xload_count,
     output wire [         `MW_XADDR_W-1:0] m_xload_base,
     input  wire                            s_xload_done,
+    output wire [         `MW_XADDR_W-1:0] m_xext_lo,
+    output wire [         `MW_XADDR_W-1:0] m_xext_hi,
     output wire                            m_dtile_valid,
     input  wire                            m_dtile_ready,
     output wire [            LANES*32-1:0] m_dtile_nnz,
@@ -93,12 +96,8 @@ module mw_seq_walk #(
   // Walk position of the next entry
   reg [DIMW-1:0] walk_row_rem_reg;
   reg [DIMW-1:0] walk_col_rem_reg;
-  reg [AW-1:0] walk_xaddr_reg;
   reg [AW-1:0] walk_yaddr_reg;
   reg walk_first_col_reg;
-  reg multi_col_reg;
-  reg x_loaded_reg;
-  reg x_loading_reg;
 
   wire [AW-1:0] w_bytes = job_prec ? {{(AW - DIMW - 2) {1'b0}}, job_w, 2'b00} :
       {{(AW - DIMW - 3) {1'b0}}, job_w, 3'b000};
@@ -113,30 +112,25 @@ module mw_seq_walk #(
   reg [CW-1:0] a_str_reg;
   reg [RW-1:0] a_rows_reg;
   reg [XW-1:0] a_width_reg;
-  reg [AW-1:0] a_xaddr_reg;
   reg [AW-1:0] a_yaddr_reg;
   reg a_first_col_reg;
   reg a_last_col_reg;
   reg a_last_row_reg;
 
-  // Load and dispatch stage
+  // Dispatch stage
   reg b_valid_reg;
-  reg b_load_pend_reg;
-  reg b_load_sent_reg;
   reg b_dtile_sent_reg;
   reg b_ytile_sent_reg;
   reg [CW-1:0] b_nnz_reg;
   reg [CW-1:0] b_str_reg;
   reg [RW-1:0] b_rows_reg;
   reg [XW-1:0] b_width_reg;
-  reg [AW-1:0] b_xaddr_reg;
   reg [AW-1:0] b_yaddr_reg;
   reg b_first_col_reg;
   reg b_last_col_reg;
   reg b_last_row_reg;
 
   // Handshakes
-  wire xload_fire = m_xload_valid && m_xload_ready;
   wire dtile_fire = m_dtile_valid && m_dtile_ready;
   wire ytile_fire = m_ytile_valid && m_ytile_ready;
   wire b_done = b_valid_reg && (b_dtile_sent_reg || dtile_fire) &&
@@ -166,7 +160,6 @@ module mw_seq_walk #(
       a_valid_reg        <= 1'b0;
       walk_row_rem_reg   <= job_m;
       walk_col_rem_reg   <= job_n;
-      walk_xaddr_reg     <= job_xaddr;
       walk_yaddr_reg     <= job_yaddr;
       walk_first_col_reg <= 1'b1;
     end else if (drop) begin
@@ -179,7 +172,6 @@ module mw_seq_walk #(
         a_str_reg       <= entry_str;
         a_rows_reg      <= walk_last_row ? walk_row_rem_reg[RW-1:0] : job_h[RW-1:0];
         a_width_reg     <= walk_last_col ? walk_col_rem_reg[XW-1:0] : job_w[XW-1:0];
-        a_xaddr_reg     <= walk_xaddr_reg;
         a_yaddr_reg     <= walk_yaddr_reg;
         a_first_col_reg <= walk_first_col_reg;
         a_last_col_reg  <= walk_last_col;
@@ -187,12 +179,10 @@ module mw_seq_walk #(
         if (walk_last_col) begin
           walk_col_rem_reg   <= job_n;
           walk_row_rem_reg   <= walk_row_rem_reg - job_h;
-          walk_xaddr_reg     <= job_xaddr;
           walk_yaddr_reg     <= walk_yaddr_reg + h_bytes;
           walk_first_col_reg <= 1'b1;
         end else begin
           walk_col_rem_reg   <= walk_col_rem_reg - job_w;
-          walk_xaddr_reg     <= walk_xaddr_reg + w_bytes;
           walk_first_col_reg <= 1'b0;
         end
       end
@@ -200,15 +190,8 @@ module mw_seq_walk #(
   end
 
   // Count tiles per lane
-  reg [   TW-1:0] dtile_count_reg;
-  reg [   TW-1:0] lane_count_reg  [0:LANES-1];
-  reg [LANES-1:0] lane_caught;
-
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_caught[lane] = (lane_count_reg[lane] == dtile_count_reg);
-    end
-  end
+  reg [TW-1:0] dtile_count_reg;
+  reg [TW-1:0] lane_count_reg  [0:LANES-1];
 
   always @(posedge clk) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -218,58 +201,33 @@ module mw_seq_walk #(
   end
 
   // Advance the dispatch stage
-  // A new x load waits until every lane has finished every tile handed to
-  // the decoder, because all of them read the single x buffer.
-  wire lanes_caught_up = &lane_caught;
-  wire load_needed = multi_col_reg || !x_loaded_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg      <= 1'b0;
-      b_load_pend_reg  <= 1'b0;
-      b_load_sent_reg  <= 1'b0;
       b_dtile_sent_reg <= 1'b0;
       b_ytile_sent_reg <= 1'b0;
       dtile_count_reg  <= {TW{1'b0}};
-      x_loaded_reg     <= 1'b0;
-      x_loading_reg    <= 1'b0;
-      multi_col_reg    <= 1'b0;
     end else if (start) begin
       b_valid_reg     <= 1'b0;
       dtile_count_reg <= {TW{1'b0}};
-      x_loaded_reg    <= 1'b0;
-      x_loading_reg   <= 1'b0;
-      multi_col_reg   <= (job_n > job_w);
     end else if (drop) begin
-      b_valid_reg   <= 1'b0;
-      x_loading_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
     end else begin
       if (dtile_fire) begin
         b_dtile_sent_reg <= 1'b1;
         dtile_count_reg  <= dtile_count_reg + 1'b1;
       end
       if (ytile_fire) b_ytile_sent_reg <= 1'b1;
-      if (xload_fire) begin
-        b_load_sent_reg <= 1'b1;
-        x_loading_reg   <= 1'b1;
-      end
-      if (s_xload_done) begin
-        x_loading_reg   <= 1'b0;
-        x_loaded_reg    <= 1'b1;
-        b_load_pend_reg <= 1'b0;
-      end
       if (b_done) b_valid_reg <= 1'b0;
       if (a_move) begin
         b_valid_reg      <= 1'b1;
-        b_load_pend_reg  <= load_needed;
-        b_load_sent_reg  <= 1'b0;
         b_dtile_sent_reg <= 1'b0;
         b_ytile_sent_reg <= 1'b0;
         b_nnz_reg        <= a_nnz_reg;
         b_str_reg        <= a_str_reg;
         b_rows_reg       <= a_rows_reg;
         b_width_reg      <= a_width_reg;
-        b_xaddr_reg      <= a_xaddr_reg;
         b_yaddr_reg      <= a_yaddr_reg;
         b_first_col_reg  <= a_first_col_reg;
         b_last_col_reg   <= a_last_col_reg;
@@ -293,19 +251,47 @@ module mw_seq_walk #(
     end
   end
 
+  // Load x ahead of the decoder
+  wire          x_ready;
+  wire [XW-1:0] dtile_xbase;
+
+  mw_seq_xload #(
+      .LANES       (LANES),
+      .TILE_ENTRIES(TILE_ENTRIES)
+  ) u_xload (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .drop           (drop),
+      .job_n          (job_n),
+      .job_w          (job_w),
+      .job_xaddr      (job_xaddr),
+      .job_w_bytes    (w_bytes),
+      .tile_taken     (tile_pop),
+      .m_xload_valid  (m_xload_valid),
+      .m_xload_ready  (m_xload_ready),
+      .m_xload_addr   (m_xload_addr),
+      .m_xload_count  (m_xload_count),
+      .m_xload_base   (m_xload_base),
+      .s_xload_done   (s_xload_done),
+      .dtile_fire     (dtile_fire),
+      .dtile_last     (b_last_col_reg && b_last_row_reg),
+      .dtile_count    (dtile_count_reg),
+      .lane_tile_count(lane_tile_count),
+      .x_ready        (x_ready),
+      .dtile_xbase    (dtile_xbase),
+      .m_xext_lo      (m_xext_lo),
+      .m_xext_hi      (m_xext_hi)
+  );
+
   // Drive outputs
   assign tile_ready = a_free && !drop && !start;
-  assign m_xload_valid     = rst_n && b_valid_reg && b_load_pend_reg && !b_load_sent_reg &&
-      !x_loading_reg && lanes_caught_up && !drop;
-  assign m_xload_addr = b_xaddr_reg;
-  assign m_xload_count = b_width_reg;
-  assign m_xload_base = {XW{1'b0}};
-  assign m_dtile_valid = rst_n && b_valid_reg && !b_load_pend_reg && !b_dtile_sent_reg && !drop;
+  assign m_dtile_valid = rst_n && b_valid_reg && x_ready && !b_dtile_sent_reg && !drop;
   assign m_dtile_nnz = b_nnz_reg;
   assign m_dtile_str = b_str_reg;
   assign m_dtile_rows = b_rows_reg;
   assign m_dtile_width = b_width_reg;
-  assign m_dtile_xbase = {XW{1'b0}};
+  assign m_dtile_xbase = dtile_xbase;
   assign m_dtile_first_col = b_first_col_reg;
   assign m_dtile_last_col = b_last_col_reg;
   assign m_ytile_valid     = rst_n && b_valid_reg && b_first_col_reg && !b_ytile_sent_reg &&

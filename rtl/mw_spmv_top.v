@@ -192,6 +192,11 @@ module mw_spmv_top #(
   wire [          XA_W-1:0] xload_count;
   wire [          XA_W-1:0] xload_base;
   wire                      xload_done;
+  // Extents for bank sleep, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          XA_W-1:0] xext_lo;
+  wire [          XA_W-1:0] xext_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [      RD_PORTS-1:0] xld_valid;
   wire [      RD_PORTS-1:0] xld_ready;
   wire [   RD_PORTS*DW-1:0] xld_data;
@@ -439,6 +444,8 @@ module mw_spmv_top #(
       .m_xload_count    (xload_count),
       .m_xload_base     (xload_base),
       .s_xload_done     (xload_done),
+      .m_xext_lo        (xext_lo),
+      .m_xext_hi        (xext_hi),
       .m_dtile_valid    (dtile_valid),
       .m_dtile_ready    (dtile_ready),
       .m_dtile_nnz      (dtile_nnz),

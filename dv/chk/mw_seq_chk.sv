@@ -3,7 +3,8 @@
 `include "mw_defs.vh"
 
 module mw_seq_chk #(
-    parameter int LANES = 16
+    parameter int LANES        = 16,
+    parameter int TILE_ENTRIES = 16384
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -31,20 +32,27 @@ module mw_seq_chk #(
     input logic                m_xload_ready,
     input logic [        47:0] m_xload_addr,
     input logic [        14:0] m_xload_count,
+    input logic [        14:0] m_xload_base,
+    input logic                s_xload_done,
+    input logic [        14:0] m_xext_lo,
+    input logic [        14:0] m_xext_hi,
     input logic                m_dtile_valid,
     input logic                m_dtile_ready,
     input logic [LANES*32-1:0] m_dtile_nnz,
     input logic [        14:0] m_dtile_rows,
     input logic [        14:0] m_dtile_width,
+    input logic [        14:0] m_dtile_xbase,
     input logic                m_ytile_valid,
     input logic                m_ytile_ready,
     input logic [        14:0] m_ytile_rows,
     input logic [        47:0] m_ytile_addr,
     input logic                m_ytile_last_job,
     input logic                s_ytile_issued,
+    input logic [   LANES-1:0] s_lane_tile_done,
+    input logic                start,
+    input logic [        31:0] job_n,
+    input logic [        31:0] job_w,
     input logic                lanes_done,
-    input logic                lanes_caught_up,
-    input logic                x_loading_reg,
     input logic [         3:0] y_pend_reg,
     input logic                y_last_sent_reg,
     input logic                tile_push,
@@ -55,9 +63,76 @@ module mw_seq_chk #(
   localparam logic [2:0] S_IDLE = 3'd0;
   localparam logic [2:0] S_ABORT = 3'd2;
   localparam logic [2:0] S_END = 3'd3;
+  localparam int HALF = TILE_ENTRIES / 2;
 
   default clocking cb @(posedge clk);
   endclocking
+
+  function automatic logic [14:0] half_base(input logic half);
+    return half ? 15'(HALF) : 15'd0;
+  endfunction
+
+  // Model the x buffer halves
+  // Each half remembers one past the last decoder tile that reads it, and
+  // a load into it is legal once every lane has counted that many tiles.
+  wire         xload_fire = m_xload_valid && m_xload_ready;
+  wire         dtile_fire = m_dtile_valid && m_dtile_ready;
+  wire         load_half = (m_xload_base == 15'(HALF));
+  wire         dtile_half = (m_dtile_xbase == 15'(HALF));
+
+  logic        halves_q;
+  logic        loading_q;
+  logic        loading_half_q;
+  logic        next_load_half_q;
+  logic        next_dtile_half_q;
+  logic [ 1:0] filled_q;
+  logic [31:0] dtiles_q;
+  logic [31:0] reader_end_q                                [    2];
+  logic [31:0] lane_tiles_q                                [LANES];
+  logic [ 1:0] half_read;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      half_read[half] = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_tiles_q[lane] < reader_end_q[half]) half_read[half] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      halves_q          <= rst_n && (job_n > job_w) && (job_w <= 32'(HALF));
+      loading_q         <= 1'b0;
+      loading_half_q    <= 1'b0;
+      next_load_half_q  <= 1'b0;
+      next_dtile_half_q <= 1'b0;
+      filled_q          <= 2'b00;
+      dtiles_q          <= 32'd0;
+      reader_end_q[0]   <= 32'd0;
+      reader_end_q[1]   <= 32'd0;
+      for (int lane = 0; lane < LANES; lane++) lane_tiles_q[lane] <= 32'd0;
+    end else begin
+      if (xload_fire) begin
+        loading_q           <= 1'b1;
+        loading_half_q      <= load_half;
+        filled_q[load_half] <= 1'b0;
+        next_load_half_q    <= halves_q && !next_load_half_q;
+      end
+      if (s_xload_done) begin
+        loading_q                <= 1'b0;
+        filled_q[loading_half_q] <= 1'b1;
+      end
+      if (dtile_fire) begin
+        dtiles_q                 <= dtiles_q + 1'b1;
+        reader_end_q[dtile_half] <= dtiles_q + 1'b1;
+        next_dtile_half_q        <= halves_q && !next_dtile_half_q;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (s_lane_tile_done[lane]) lane_tiles_q[lane] <= lane_tiles_q[lane] + 1'b1;
+      end
+    end
+  end
 
   // Check that nothing is accepted or offered in reset
   a_reset_quiet :
@@ -147,12 +222,38 @@ module mw_seq_chk #(
   a_credit_after_lanes :
   assert property (m_credit_valid |-> lanes_done)
   else $error("mw_seq_chk %m: credit before every lane was programmed");
-  a_xload_after_lanes :
-  assert property (m_xload_valid |-> lanes_caught_up && !x_loading_reg)
-  else $error("mw_seq_chk %m: x load while lanes still read the buffer");
+  a_xload_one :
+  assert property (m_xload_valid |-> !loading_q)
+  else $error("mw_seq_chk %m: x load offered while another runs");
+  a_xload_half_free :
+  assert property (xload_fire |-> half_read[load_half])
+  else $error("mw_seq_chk %m: x load into half %0d while lanes still read it", load_half);
+  a_xload_alternate :
+  assert property (xload_fire |-> m_xload_base == half_base(next_load_half_q))
+  else
+    $error(
+        "mw_seq_chk %m: x load base %0d, expected %0d", m_xload_base, half_base(next_load_half_q)
+    );
   a_dtile_after_load :
-  assert property (m_dtile_valid |-> !x_loading_reg)
+  assert property (m_dtile_valid |-> filled_q[dtile_half])
   else $error("mw_seq_chk %m: decoder tile before its x load finished");
+  a_dtile_alternate :
+  assert property (dtile_fire |-> m_dtile_xbase == half_base(next_dtile_half_q))
+  else
+    $error(
+        "mw_seq_chk %m: decoder tile base %0d, expected %0d",
+        m_dtile_xbase,
+        half_base(
+            next_dtile_half_q
+        )
+    );
+  a_xext_covers :
+  assert property (m_dtile_valid && !abort |-> m_dtile_width <= (dtile_half ? m_xext_hi : m_xext_lo))
+  else
+    $error("mw_seq_chk %m: extent of half %0d below the tile width %0d", dtile_half, m_dtile_width);
+  a_xext_single :
+  assert property (!halves_q |-> m_xext_hi == 15'd0)
+  else $error("mw_seq_chk %m: upper extent set without halves");
   a_ytile_pending :
   assert property (!(y_pend_reg == 4'hF && m_ytile_valid && m_ytile_ready))
   else $error("mw_seq_chk %m: row tile count overflow");
@@ -171,11 +272,14 @@ module mw_seq_chk #(
   cover property ($past(state_reg) == S_ABORT && state_reg == S_END);
   c_xload :
   cover property (m_xload_valid && m_xload_ready);
+  c_xload_overlap :
+  cover property (xload_fire && load_half && !half_read[1'b0]);
 
 endmodule
 
 bind mw_seq mw_seq_chk #(
-    .LANES(LANES)
+    .LANES       (LANES),
+    .TILE_ENTRIES(TILE_ENTRIES)
 ) u_mw_seq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -203,20 +307,27 @@ bind mw_seq mw_seq_chk #(
     .m_xload_ready   (m_xload_ready),
     .m_xload_addr    (m_xload_addr),
     .m_xload_count   (m_xload_count),
+    .m_xload_base    (m_xload_base),
+    .s_xload_done    (s_xload_done),
+    .m_xext_lo       (m_xext_lo),
+    .m_xext_hi       (m_xext_hi),
     .m_dtile_valid   (m_dtile_valid),
     .m_dtile_ready   (m_dtile_ready),
     .m_dtile_nnz     (m_dtile_nnz),
     .m_dtile_rows    (m_dtile_rows),
     .m_dtile_width   (m_dtile_width),
+    .m_dtile_xbase   (m_dtile_xbase),
     .m_ytile_valid   (m_ytile_valid),
     .m_ytile_ready   (m_ytile_ready),
     .m_ytile_rows    (m_ytile_rows),
     .m_ytile_addr    (m_ytile_addr),
     .m_ytile_last_job(m_ytile_last_job),
     .s_ytile_issued  (s_ytile_issued),
+    .s_lane_tile_done(s_lane_tile_done),
+    .start           (start_reg),
+    .job_n           (n_reg),
+    .job_w           (w_reg),
     .lanes_done      (u_tbl.lanes_done),
-    .lanes_caught_up (u_walk.lanes_caught_up),
-    .x_loading_reg   (u_walk.x_loading_reg),
     .y_pend_reg      (u_walk.y_pend_reg),
     .y_last_sent_reg (u_walk.y_last_sent_reg),
     .tile_push       (u_tbl.u_walk_tiles.entry_complete),

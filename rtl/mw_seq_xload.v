@@ -1,0 +1,221 @@
+// Mweru-SpMV x load control
+
+`include "mw_defs.vh"
+
+module mw_seq_xload #(
+    parameter LANES        = 16,
+    parameter TILE_ENTRIES = 16384
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            start,
+    input  wire                            drop,
+    input  wire [           `MW_DIM_W-1:0] job_n,
+    input  wire [           `MW_DIM_W-1:0] job_w,
+    input  wire [      `MW_AXI_ADDR_W-1:0] job_xaddr,
+    input  wire [      `MW_AXI_ADDR_W-1:0] job_w_bytes,
+    input  wire                            tile_taken,
+    output wire                            m_xload_valid,
+    input  wire                            m_xload_ready,
+    output wire [      `MW_AXI_ADDR_W-1:0] m_xload_addr,
+    output wire [         `MW_XADDR_W-1:0] m_xload_count,
+    output wire [         `MW_XADDR_W-1:0] m_xload_base,
+    input  wire                            s_xload_done,
+    input  wire                            dtile_fire,
+    input  wire                            dtile_last,
+    input  wire [      `MW_TILE_NUM_W-1:0] dtile_count,
+    input  wire [LANES*`MW_TILE_NUM_W-1:0] lane_tile_count,
+    output wire                            x_ready,
+    output wire [         `MW_XADDR_W-1:0] dtile_xbase,
+    output wire [         `MW_XADDR_W-1:0] m_xext_lo,
+    output wire [         `MW_XADDR_W-1:0] m_xext_hi
+);
+
+  localparam AW = `MW_AXI_ADDR_W;
+  localparam DIMW = `MW_DIM_W;
+  localparam XW = `MW_XADDR_W;
+  localparam TW = `MW_TILE_NUM_W;
+  localparam HALVES = 2;
+  localparam [31:0] HALF_32 = TILE_ENTRIES / 2;
+  localparam [XW-1:0] HALF_BASE = HALF_32[XW-1:0];
+
+  integer lane;
+  integer half;
+
+  // Job mode
+  // With one column tile x stays resident for the whole job. With several,
+  // every tile has its own load, and narrow tiles alternate halves.
+  reg multi_col_reg;
+  reg halves_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      multi_col_reg <= 1'b0;
+      halves_reg    <= 1'b0;
+    end else if (start) begin
+      multi_col_reg <= (job_n > job_w);
+      halves_reg    <= (job_n > job_w) && (job_w <= HALF_32);
+    end
+  end
+
+  // Load walk state
+  reg [DIMW-1:0] col_rem_reg;
+  reg [AW-1:0] xaddr_reg;
+  reg [XW-1:0] count_reg;
+  reg geom_reg;
+  reg load_half_reg;
+  reg [1:0] ahead_reg;
+  reg seen_reg;
+  reg issued_reg;
+  reg loading_reg;
+
+  // Per-half state
+  reg [HALVES-1:0] busy_reg;
+  reg [HALVES-1:0] closed_reg;
+  reg [HALVES-1:0] drained_reg;
+  reg [TW-1:0] end_reg[0:HALVES-1];
+  reg [XW-1:0] ext_reg[0:HALVES-1];
+
+  // Dispatch state
+  reg [1:0] ready_count_reg;
+  reg loaded_reg;
+  reg disp_half_reg;
+
+  wire xload_fire = m_xload_valid && m_xload_ready;
+  wire last_col = (col_rem_reg <= job_w);
+  wire wanted = multi_col_reg ? (ahead_reg != 2'd0) : (seen_reg && !issued_reg);
+  wire half_free = !busy_reg[load_half_reg];
+
+  // Walk the column tiles of the loads
+  // The count is registered one cycle after the walk moves, and geom_reg
+  // holds the next load back for that cycle.
+  always @(posedge clk) begin
+    count_reg <= last_col ? col_rem_reg[XW-1:0] : job_w[XW-1:0];
+    if (!rst_n) begin
+      geom_reg <= 1'b0;
+    end else begin
+      geom_reg <= !(start || xload_fire);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      col_rem_reg <= job_n;
+      xaddr_reg   <= job_xaddr;
+    end else if (xload_fire) begin
+      if (last_col) begin
+        col_rem_reg <= job_n;
+        xaddr_reg   <= job_xaddr;
+      end else begin
+        col_rem_reg <= col_rem_reg - job_w;
+        xaddr_reg   <= xaddr_reg + job_w_bytes;
+      end
+    end
+  end
+
+  // Pace loads by the tiles read from the table
+  wire ahead_up = tile_taken && multi_col_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start || drop) begin
+      load_half_reg <= 1'b0;
+      ahead_reg     <= 2'd0;
+      seen_reg      <= 1'b0;
+      issued_reg    <= 1'b0;
+      loading_reg   <= 1'b0;
+    end else begin
+      if (tile_taken) seen_reg <= 1'b1;
+      if (ahead_up && !xload_fire) ahead_reg <= ahead_reg + 1'b1;
+      else if (xload_fire && !ahead_up) ahead_reg <= ahead_reg - 1'b1;
+      if (xload_fire) begin
+        issued_reg    <= 1'b1;
+        loading_reg   <= 1'b1;
+        load_half_reg <= halves_reg ? !load_half_reg : 1'b0;
+      end
+      if (s_xload_done) loading_reg <= 1'b0;
+    end
+  end
+
+  // Count loads that wait for their decoder tile
+  wire ready_up = s_xload_done && multi_col_reg;
+  wire ready_down = dtile_fire && multi_col_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start || drop) begin
+      ready_count_reg <= 2'd0;
+      loaded_reg      <= 1'b0;
+      disp_half_reg   <= 1'b0;
+    end else begin
+      if (s_xload_done) loaded_reg <= 1'b1;
+      if (ready_up && !ready_down) ready_count_reg <= ready_count_reg + 1'b1;
+      else if (ready_down && !ready_up) ready_count_reg <= ready_count_reg - 1'b1;
+      if (dtile_fire && halves_reg) disp_half_reg <= !disp_half_reg;
+    end
+  end
+
+  // Compare every lane with the last reader of each half
+  reg [HALVES-1:0] reached;
+
+  always @(*) begin
+    for (half = 0; half < HALVES; half = half + 1) begin
+      reached[half] = 1'b1;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (lane_tile_count[lane*TW+:TW] < end_reg[half]) reached[half] = 1'b0;
+      end
+    end
+  end
+
+  // Track each half from its load until its last reader is done
+  // A half is closed when the last tile that reads it goes to the decoder,
+  // and freed once every lane has counted past that tile.
+  reg [HALVES-1:0] load_into;
+  reg [HALVES-1:0] close_into;
+
+  always @(*) begin
+    for (half = 0; half < HALVES; half = half + 1) begin
+      load_into[half]  = xload_fire && (load_half_reg == half[0]);
+      close_into[half] = dtile_fire && (disp_half_reg == half[0]) && (multi_col_reg || dtile_last);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (half = 0; half < HALVES; half = half + 1) begin
+      if (!rst_n || start || drop) begin
+        busy_reg[half]    <= 1'b0;
+        closed_reg[half]  <= 1'b0;
+        drained_reg[half] <= 1'b0;
+        ext_reg[half]     <= {XW{1'b0}};
+      end else begin
+        drained_reg[half] <= closed_reg[half] && reached[half] && !load_into[half];
+        if (load_into[half]) begin
+          busy_reg[half]   <= 1'b1;
+          closed_reg[half] <= 1'b0;
+          ext_reg[half]    <= count_reg;
+        end else if (busy_reg[half] && drained_reg[half]) begin
+          busy_reg[half]   <= 1'b0;
+          closed_reg[half] <= 1'b0;
+          ext_reg[half]    <= {XW{1'b0}};
+        end
+        if (close_into[half]) closed_reg[half] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (half = 0; half < HALVES; half = half + 1) begin
+      if (close_into[half]) end_reg[half] <= dtile_count + 1'b1;
+    end
+  end
+
+  // Drive outputs
+  assign m_xload_valid = rst_n && wanted && geom_reg && !loading_reg && half_free && !start &&
+      !drop;
+  assign m_xload_addr = xaddr_reg;
+  assign m_xload_count = count_reg;
+  assign m_xload_base = load_half_reg ? HALF_BASE : {XW{1'b0}};
+  assign x_ready = multi_col_reg ? (ready_count_reg != 2'd0) : loaded_reg;
+  assign dtile_xbase = disp_half_reg ? HALF_BASE : {XW{1'b0}};
+  assign m_xext_lo = ext_reg[0];
+  assign m_xext_hi = ext_reg[1];
+
+endmodule
