@@ -389,6 +389,18 @@ to the design review.
      - W at most half the tile entries with several column tiles
      - Accuracy
      - R9
+   * - ``narrow_columns``
+     - 16 to 32 column tiles of 64 to 128 columns over three to five row
+       tiles, so that x loads alternate halves many times and across row
+       tiles, both formats and precisions
+     - Accuracy
+     - R9
+   * - ``half_width``
+     - W of exactly half the tile entries, four column tiles and three row
+       tiles, row format. Its record gives the cycles with overlapped x
+       loads.
+     - Accuracy
+     - R9
    * - ``ring``
      - Three jobs of mixed precision per format with a three-slot completion
        ring, so that ``CRING_WR`` wraps, and mixed ``FENCE`` and ``IRQ``
