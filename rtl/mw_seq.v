@@ -7,8 +7,8 @@ module mw_seq #(
     // Taken for a uniform build interface
     /* verilator lint_off UNUSEDPARAM */
     parameter RD_PORTS     = 8,
-    parameter TILE_ENTRIES = 16384
     /* verilator lint_on UNUSEDPARAM */
+    parameter TILE_ENTRIES = 16384
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -65,6 +65,8 @@ module mw_seq #(
     output wire [   `MW_XADDR_W-1:0] m_xload_count,
     output wire [   `MW_XADDR_W-1:0] m_xload_base,
     input  wire                      s_xload_done,
+    output wire [   `MW_XADDR_W-1:0] m_xext_lo,
+    output wire [   `MW_XADDR_W-1:0] m_xext_hi,
     output wire                      m_dtile_valid,
     input  wire                      m_dtile_ready,
     output wire [      LANES*32-1:0] m_dtile_nnz,
@@ -89,7 +91,10 @@ module mw_seq #(
     input  wire                      s_dec_err_valid,
     input  wire [               3:0] s_dec_err_lane,
     input  wire [         LANES-1:0] s_lane_err,
-    input  wire                      s_ecc_err_valid,
+    input  wire                      s_xecc_err_valid,
+    input  wire [   `MW_XADDR_W-1:0] s_xecc_err_entry,
+    input  wire                      s_yecc_err_valid,
+    input  wire [   `MW_XADDR_W-1:0] s_yecc_err_entry,
     input  wire                      s_rd_beat,
     input  wire                      s_wr_beat,
     output wire                      job_prec,
@@ -114,6 +119,7 @@ module mw_seq #(
   localparam DTW = `MW_DETAIL_W;
   localparam TW = `MW_TILE_NUM_W;
   localparam DIMW = `MW_DIM_W;
+  localparam XW = `MW_XADDR_W;
   localparam FIRE_W = $clog2(LANES + 1);
 
   localparam [2:0] S_IDLE = 3'd0;
@@ -241,8 +247,13 @@ module mw_seq #(
       err_now_status = `MW_ST_COLUMN_RANGE;
       err_now_unit   = {4'd0, lane_err_index};
       err_now_detail = {{(DTW - TW) {1'b0}}, lane_err_tile};
-    end else if (s_ecc_err_valid) begin
+    end else if (s_xecc_err_valid) begin
       err_now_status = `MW_ST_ECC_ERROR;
+      err_now_detail = {{(DTW - XW) {1'b0}}, s_xecc_err_entry};
+    end else if (s_yecc_err_valid) begin
+      err_now_status                   = `MW_ST_ECC_ERROR;
+      err_now_detail                   = {{(DTW - XW) {1'b0}}, s_yecc_err_entry};
+      err_now_detail[`MW_ECC_DETAIL_Y] = 1'b1;
     end else if (timed_out) begin
       err_now_status = `MW_ST_TIMEOUT;
     end else begin
@@ -366,7 +377,8 @@ module mw_seq #(
   );
 
   mw_seq_walk #(
-      .LANES(LANES)
+      .LANES       (LANES),
+      .TILE_ENTRIES(TILE_ENTRIES)
   ) u_walk (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -388,6 +400,8 @@ module mw_seq #(
       .m_xload_count    (m_xload_count),
       .m_xload_base     (m_xload_base),
       .s_xload_done     (s_xload_done),
+      .m_xext_lo        (m_xext_lo),
+      .m_xext_hi        (m_xext_hi),
       .m_dtile_valid    (m_dtile_valid),
       .m_dtile_ready    (m_dtile_ready),
       .m_dtile_nnz      (m_dtile_nnz),

@@ -192,6 +192,11 @@ module mw_spmv_top #(
   wire [          XA_W-1:0] xload_count;
   wire [          XA_W-1:0] xload_base;
   wire                      xload_done;
+  // Extents for bank sleep, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          XA_W-1:0] xext_lo;
+  wire [          XA_W-1:0] xext_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [      RD_PORTS-1:0] xld_valid;
   wire [      RD_PORTS-1:0] xld_ready;
   wire [   RD_PORTS*DW-1:0] xld_data;
@@ -297,7 +302,10 @@ module mw_spmv_top #(
   wire [            AW-1:0] rd_err_addr;
   wire                      dec_err_valid;
   wire [               3:0] dec_err_lane;
-  wire                      ecc_err;
+  wire                      xecc_err;
+  wire [          XA_W-1:0] xecc_err_entry;
+  wire                      yecc_err;
+  wire [          XA_W-1:0] yecc_err_entry;
   wire                      fetch_idle;
   wire                      decode_idle;
   wire [         LANES-1:0] lane_idle;
@@ -380,6 +388,11 @@ module mw_spmv_top #(
       .s_wr_idle      (wr_idle)
   );
 
+  // Tie off the ECC reports that the buffers do not drive yet
+  assign xecc_err       = 1'b0;
+  assign xecc_err_entry = {XA_W{1'b0}};
+  assign yecc_err_entry = {XA_W{1'b0}};
+
   // Job sequencer
   mw_seq #(
       .LANES       (LANES),
@@ -441,6 +454,8 @@ module mw_spmv_top #(
       .m_xload_count    (xload_count),
       .m_xload_base     (xload_base),
       .s_xload_done     (xload_done),
+      .m_xext_lo        (xext_lo),
+      .m_xext_hi        (xext_hi),
       .m_dtile_valid    (dtile_valid),
       .m_dtile_ready    (dtile_ready),
       .m_dtile_nnz      (dtile_nnz),
@@ -465,7 +480,10 @@ module mw_spmv_top #(
       .s_dec_err_valid  (dec_err_valid),
       .s_dec_err_lane   (dec_err_lane),
       .s_lane_err       (lane_err),
-      .s_ecc_err_valid  (ecc_err),
+      .s_xecc_err_valid (xecc_err),
+      .s_xecc_err_entry (xecc_err_entry),
+      .s_yecc_err_valid (yecc_err),
+      .s_yecc_err_entry (yecc_err_entry),
       .job_prec         (job_prec),
       .job_fmt          (job_fmt),
       .job_alpha        (job_alpha),
@@ -771,7 +789,7 @@ module mw_spmv_top #(
       .m_wbd_data      (wbd_data),
       .m_wbd_strb      (wbd_strb),
       .m_wbd_last      (wbd_last),
-      .m_ecc_err       (ecc_err),
+      .m_ecc_err       (yecc_err),
       .job_prec        (job_prec),
       .job_alpha       (job_alpha),
       .job_beta        (job_beta),
