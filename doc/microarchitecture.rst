@@ -264,7 +264,8 @@ mw_decode
               m_rmark_valid, m_rmark_ready, m_rmark_upto[14:0],
               m_rmark_set[LANES], m_rmark_row[LANES*15], m_rmark_final
    combiner order (block format): m_order_valid, m_order_ready,
-              m_order_lane[3:0]
+              m_order_mask[LANES], m_order_start[LANES],
+              m_order_row[LANES*15], m_order_tile_end
    error: m_err_valid, m_err_lane[3:0]
    job_fmt, abort, idle
 
@@ -383,6 +384,7 @@ row-interleaved format.
                                row start; the others continue the row of the
                                segment before them in global order
    m_order_row[LANES*15]       row of each segment, relative to the row tile
+                               (lanes outside the mask carry no meaning)
    m_order_tile_end            the tile has no further segments (mask is 0)
 
 Segments of one entry are in lane order, and entries are in step order, so
@@ -393,6 +395,16 @@ The decoder closes it when the lane's next item arrives or when a step shows
 that the block's row has ended (a later row start or empty run in global
 order, or the end of the tile), whichever comes first, so every segment of
 a row is closed by the step that ends the row.
+
+The decoder queues up to four entries and offers one per cycle, so 16 tied
+lanes take 64 steps in 64 cycles when ``m_order_ready`` stays high. An entry
+is offered ``log2(LANES) + 4`` cycles after its step takes its structure
+entries (8 in the large build, 6 in the small one), one cycle before the
+lane jobs of the same step. A step whose structure window runs short is
+replayed over several cycles, and its segments still leave as one entry.
+The close rule acts when the step that ends the row reaches the decoder's
+output stage, including a step that halts there on a full queue, and a
+full block that a later lane of its own step ends is sent closed.
 
 ``mw_comb`` sits between the accumulators and the y buffer with one update
 port per lane on each side (fields as in the update token). In the

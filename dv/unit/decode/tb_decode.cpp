@@ -582,6 +582,7 @@ class Bench {
   uint64_t last_pop = 0;
   uint64_t pop_cycles = 0;
   uint64_t first_order = 0;
+  uint64_t first_job = 0;
 
  private:
   struct Expected {
@@ -682,6 +683,7 @@ class Bench {
       Job want = expect_job_[l].front().job;
       expect_job_[l].pop_front();
       last_activity_ = cycle_;
+      if (!first_job) first_job = cycle_;
       if (halt_rec_ >= 0 && (want.deal_rec >= halt_rec_ || want.close_rec > halt_rec_)) {
         fail("lane " + std::to_string(l) + " sent a job past the halted record " + std::to_string(halt_rec_));
       }
@@ -932,8 +934,9 @@ bool run_tied(uint64_t seed, bool fmt) {
   std::printf("    %d lanes tied, %s format: %d steps in %llu cycles\n", kLanes,
               fmt == kFmtBlock ? "block" : "row", steps, static_cast<unsigned long long>(span));
   if (fmt == kFmtBlock) {
-    std::printf("    first order entry offered %llu cycles after the first step\n",
-                static_cast<unsigned long long>(bench.first_order - bench.first_pop));
+    std::printf("    first order entry offered %llu cycles and first lane job %llu cycles after the first step\n",
+                static_cast<unsigned long long>(bench.first_order - bench.first_pop),
+                static_cast<unsigned long long>(bench.first_job - bench.first_pop));
   }
   return ok && span == static_cast<uint64_t>(steps);
 }
