@@ -193,11 +193,10 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
   std::vector<int> rec_of(dealt.size(), 0);
   std::vector<int> leave_rec(kLanes, 0);
   std::vector<std::size_t> pos(kLanes, 0);
-  tile.order.clear();
+  std::vector<int> step_end_rec;
   int rec = 0;
   tile.gated.clear();
   for (uint64_t time : times) {
-    Order step;
     for (int l = 0; l < kLanes; ++l) {
       const auto& list = lane_list[l];
       std::size_t end = pos[l];
@@ -227,8 +226,7 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
       if (!nonzero) leave_rec[l] = rec;
       pos[l] = end;
     }
-    step.rec = rec;
-    tile.order.push_back(step);
+    step_end_rec.push_back(rec);
     ++rec;
   }
   tile.records = rec;
@@ -286,13 +284,13 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
 
   // Combiner order: one entry per step that starts a segment, then the tile end. Entries are
   // dealt in time order, so each step is a run of them.
-  std::vector<Order> steps;
-  steps.swap(tile.order);
+  tile.order.clear();
   if (tile.fmt == kFmtBlock) {
     std::vector<std::size_t> job_pos(kLanes, 0);
     std::size_t i = 0;
     for (std::size_t t = 0; t < times.size(); ++t) {
-      Order entry = steps[t];
+      Order entry;
+      entry.rec = step_end_rec[t];
       for (; i < dealt.size() && dealt[i].time == times[t]; ++i) {
         const Dealt& d = dealt[i];
         if (!d.e.block) continue;
@@ -489,8 +487,9 @@ class Bench {
       if (!expect_job_[l].empty() && expect_job_[l].front().job.close_rec <= deal_limit_) {
         const Job& job = expect_job_[l].front().job;
         char text[160];
-        std::snprintf(text, sizeof text, "lane %d job of row %d (end=%d) settled by record %d but not sent, input stops after %d", l,
-                      job.row, job.tile_end, job.close_rec, deal_limit_);
+        std::snprintf(text, sizeof text,
+                      "lane %d job of row %d (end=%d) settled by record %d but not sent, input stops after %d",
+                      l, job.row, job.tile_end, job.close_rec, deal_limit_);
         fail(text);
       }
     }
@@ -541,6 +540,7 @@ class Bench {
     expect_order_.clear();
     rec_base_ = 0;
     halt_rec_ = -1;
+    deal_limit_ = -1;
     mark_upto_ = 0;
     mark_reported_.clear();
     error_seen_ = false;
