@@ -89,11 +89,32 @@ as extra.
      - The job may also end with ``OK``, because the error of the job before
        it can halt the ring before this one starts, and the job then runs
        after the resume
+   * - ``ecc``
+     - SECDED injection: ``entry`` for ``ECC_ENTRY``, ``inject`` for
+       ``ECC_INJECT``, ``corrected`` as [low, high] for ``ECC_STATUS[15:0]``
+       and ``uncorrectable``
+   * - ``expect_detail``
+     - Record detail that a record with ``expect_status`` must carry
+   * - ``write_detail``
+     - A ``WRITE_ERROR`` record must carry the address of the job's first
+       y burst whose response was an error
+   * - ``slow_reads``
+     - List of ``{"addr": a, "bytes": b, "extra": c}``. A read burst that
+       starts in the region gets c more cycles of latency.
 
 The testbench programs the rings, writes ``ENABLE``, rings the doorbell with
 the number of jobs and reads the completions. After a record with a status
 other than ``OK`` it writes ``CTRL.RESUME``, so that the rest of the jobs run.
 Cases tagged ``resume`` depend on this.
+
+A job with ``ecc`` runs alone. The testbench posts it once every earlier
+record has been read, after writing ``ECC_ENTRY`` and then ``ECC_INJECT``,
+and posts the next job only after its record. In a case with any such job,
+every record is followed by a read of ``ECC_STATUS``, which must count
+between the job's ``corrected`` bounds (0 for a job without ``ecc``) and
+have bit 16 set exactly for an uncorrectable injection. ``ECC_INJECT``
+must read 0 in bits 3:0 after an injected job, and ``ECC_STATUS`` is then
+cleared by writing ones.
 
 The matrix file holds, for job ``i``, the arrays ``j<i>_data``,
 ``j<i>_indices``, ``j<i>_indptr`` and ``j<i>_shape`` of the CSR matrix and
@@ -143,7 +164,9 @@ Case definitions
 A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
 name is unique across the files. A case gives ``build``, ``seed``, optional
 ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
-``resume``, ``block``) and a list of ``jobs``. The seed of job ``i`` is
+``resume``, ``block``), an optional ``reset_reads`` (the read bursts a
+``reset`` run waits for before it asserts ``rst_n``, 4 by default) and a
+list of ``jobs``. The seed of job ``i`` is
 ``(seed, i)``, so editing one job leaves the others unchanged.
 
 Every case uses one stream format. The block-interleaved jobs of a scenario
@@ -187,6 +210,13 @@ block-interleaved jobs keeps its name and carries the tag as well.
        ``y``), ``lane`` and ``element`` (a number, ``middle`` or ``last``)
    * - ``expect_status``, ``or_discarded``
      - Override the expected status
+   * - ``ecc``
+     - SECDED injection, below
+   * - ``write_detail``
+     - Check the record detail of a write error
+   * - ``slow_lane``
+     - ``lane`` and ``extra``: every read burst of that lane's value stream
+       gets ``extra`` more cycles of latency (4,000 by default)
 
 .. list-table::
    :header-rows: 1
@@ -210,6 +240,13 @@ block-interleaved jobs keeps its name and carries the tag as well.
      - One row of 50,000 nonzeros over N = 65,536 columns, other rows of 8
        to 48 in column tile r mod the tile count, W = half the tile entries,
        H = tile entries
+   * - ``combiner_specials``
+     - One row per named kind, each of ``blocks`` blocks of eight, with
+       every special at the start of its own block, so that the segments of
+       a row on different lanes carry NaN, infinities of either sign, signed
+       zeros, subnormal sums or overflowing sums into the combiner. Columns
+       0 to 63 of x are +0, 64 to 127 are −0, 128 to 191 are tiny, 192 to
+       194 are NaN, +inf and −inf.
 
 Planted errors are made only in ways the specification defines, one per job,
 and placed in the last tile of the job unless ``tile`` says otherwise, so that
@@ -246,6 +283,43 @@ no later tile reads a shifted stream.
        ``y_high``, ``y_end``, ``lane_table_align``, ``lane_table_high``
      - ``DESC_INVALID``
 
+The ``ecc`` key injects one SECDED error through ``ECC_ENTRY`` and
+``ECC_INJECT`` before the job is posted. It needs a job of one row tile,
+because an x load or a y entry in a later row tile would be a second write
+of the entry. The packer picks the entry from the dealt streams and prints it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``buffer``
+     - ``x`` or ``y``
+   * - ``double``
+     - Flip ``bit0`` and ``bit1`` (uncorrectable) instead of ``bit0`` alone
+   * - ``bit0``, ``bit1``
+     - Bit positions 0 to 71 of the stored word
+   * - ``pick``
+     - x: ``one_read`` (a column that exactly one nonzero reads, on
+       ``lane`` if given) or ``read`` (the column read most often). y:
+       ``two_tiles`` (a row with nonzeros in two or more column tiles and at
+       most eight in each) or ``one_tile`` (a row of one to eight nonzeros in
+       a job of one column tile), taking the ``index``-th such row.
+   * - ``load``
+     - x only: the x load whose write the error rides on. Load 1 is
+       allowed only when the job uses the buffer halves, and its entry is
+       then half the tile entries plus the column within the tile.
+
+A single-bit error must leave y bit-identical and count once per corrected
+read. Exactly one nonzero reads a ``one_read`` column, and a ``y`` row with
+at most eight nonzeros per tile is one segment, so the flipped y word is read
+once, by the read-modify-write of the second tile sum or by the writeback.
+Those jobs expect a count of exactly 1. A ``read`` column is read by several
+lanes, and requests of one replica in one cycle may share a bank read, so
+its count is only bounded by 1 and the number of nonzeros. A double-bit
+error expects ``ECC_ERROR``, a count of 0 and the detail entry, plus
+2\ :sup:`16` for y.
+
 Reference model
 ---------------
 
@@ -256,9 +330,9 @@ lane table, walks the tiles, replays the dealing rule from the tile table
 counts and the structure streams, forms every product, applies the summation
 order, writes y into ``mem`` and returns an ``MwJobResult`` with the status and
 the number of products. It reports ``DESC_INVALID``, ``COLUMN_RANGE`` and
-``LENGTH_MISMATCH`` from the data. ``READ_ERROR``, ``WRITE_ERROR`` and
-``PRIOR_WRITE_ERROR`` come from injection, which only the testbench knows, so
-the model returns ``OK`` for those jobs. When a job fails, y is undefined and
+``LENGTH_MISMATCH`` from the data. ``READ_ERROR``, ``WRITE_ERROR``,
+``ECC_ERROR`` and ``PRIOR_WRITE_ERROR`` come from injection, which only the
+testbench knows, so the model returns ``OK`` for those jobs. When a job fails, y is undefined and
 the model leaves it partly written.
 
 Arithmetic uses ``double`` and ``float`` with round to nearest even and no
@@ -476,6 +550,62 @@ to the design review.
        again in full with an APB access in the first cycle after reset
      - Reset
      - S4
+   * - ``wide_row_among_short``
+     - Block format only. Rows spanning every column, every lane and three
+       or more column tiles, between runs of zero-length and one-nonzero
+       rows written as single entries or mixed empty runs
+     - Corner case
+     -
+   * - ``combiner_specials``
+     - Block format only. NaN, +inf and −inf, inf − inf, signed zero and
+       subnormal segment sums, and sums that overflow, each in a segment of
+       its own on a different lane of one row, in both precisions
+     - Corner case
+     -
+   * - ``long_rows_error``
+     - Block format only. Rows of 40 to 200 nonzeros over three column
+       tiles. SLVERR on a value-stream read in mid-job, an index equal to
+       W in the middle tile and a lane count one high in the last tile, each
+       after an OK job and followed by one
+     - Corner case, no stray write
+     - R1
+   * - ``reset_long_rows``
+     - Block format only. Rows of 60 to 250 nonzeros, reset once 60 read
+       bursts have issued and again once y writes are in flight
+     - Reset
+     - S4
+   * - ``lagging_lane``
+     - Block format only. A row over every column, then 600 (small) or 900
+       (large) rows of 9 to 40 nonzeros, with 6,000 more cycles of latency on
+       one lane's value reads, so that its segments of the wide row finish
+       long after later rows on the other lanes
+     - Corner case
+     -
+   * - ``secded_x``
+     - Single-bit x errors on a column one nonzero reads (count 1) and on
+       one several lanes read, double-bit errors on a column read only by
+       lane 0 and one read only by the last lane, each followed by a good
+       job after ``RESUME``, in both precisions
+     - SECDED
+     - R7
+   * - ``secded_y``
+     - Single-bit and double-bit y errors on a row with nonzeros in two
+       column tiles (read by the read-modify-write) and on a row of a job of
+       one column tile (read by the writeback), in both precisions
+     - SECDED
+     - R7
+   * - ``secded_x_halves``
+     - Single-bit and double-bit x errors riding on the second x load of a
+       job that uses the buffer halves, so the entry is half the tile
+       entries plus the column
+     - SECDED, x buffer entries
+     - R7, R9
+   * - ``bresp_detail``
+     - SLVERR on a middle and on the last y burst, and on two bursts of one
+       job, with the record detail equal to the address of the first
+       failing burst. Every job after the first has ``FENCE``.
+     - Error status
+     - R6
    * - ``throughput_row``
      - Row-interleaved throughput matrix, binary64, α and β nonzero
      - 85% of peak
@@ -571,6 +701,10 @@ named on the same line.
    * - ``throughput``
      - The throughput cases of both builds, without the known issues
      - 1 on any failure
+
+The CI suite of each build also runs ``registers`` and ``ecc registers``,
+which check the reset values, fields and byte strobes of the register map
+without a case.
 
 You can set ``TB_JOBS`` to the number of runs in parallel (4 by default) and
 ``BUILD`` to your own build folder::

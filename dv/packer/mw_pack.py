@@ -20,6 +20,7 @@ ST_READ_ERROR = 0x02
 ST_WRITE_ERROR = 0x03
 ST_COLUMN_RANGE = 0x04
 ST_LENGTH_MISMATCH = 0x05
+ST_ECC_ERROR = 0x06
 
 DESC_BYTES = 128
 LANE_ENTRY_BYTES = 32
@@ -285,6 +286,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed):
     lane_indices = [[] for _ in range(lanes)]
     lane_values = [[] for _ in range(lanes)]
     tile_table = np.zeros((tile_count, lanes), dtype=np.uint64)
+    column_readers = []
     tile = 0
     for row_tile in range(row_tiles):
         row_start = row_tile * h
@@ -296,6 +298,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed):
             if tile == plant_tile and plant["kind"] != "tile_nnz":
                 entries = plant_entries(entries, plant, width, w, fmt, dtype)
             dealt = deal(entries, lanes)
+            readers = {}
             for lane in range(lanes):
                 nonzeros = 0
                 for word, indices, values in dealt[lane]:
@@ -304,7 +307,10 @@ def pack_job(job, job_index, image, allocator, build, rng_seed):
                         lane_indices[lane].append(indices)
                         lane_values[lane].append(values)
                         nonzeros += len(indices)
+                        for column in indices.tolist():
+                            readers.setdefault(column, []).append(lane)
                 tile_table[tile, lane] = nonzeros | (len(dealt[lane]) << 32)
+            column_readers.append(readers)
             if tile == plant_tile and plant["kind"] == "tile_nnz":
                 lane = plant.get("lane", 0)
                 delta = plant.get("delta", 1)
@@ -382,11 +388,91 @@ def pack_job(job, job_index, image, allocator, build, rng_seed):
              "nnz": int(matrix.nnz), "tiles": tile_count}
     if job.get("or_discarded"):
         setup["or_discarded"] = True
+    if job.get("write_detail"):
+        setup["write_detail"] = True
+    if "ecc" in job:
+        ecc = resolve_ecc(job["ecc"], matrix, h, w, tile_limit, column_readers)
+        setup["ecc"] = ecc
+        if ecc["uncorrectable"] and "expect_status" not in job:
+            setup["expect_status"] = ST_ECC_ERROR
+            setup["expect_detail"] = ecc["detail"]
+    if "slow_lane" in job:
+        slow = job["slow_lane"]
+        lane = slow["lane"]
+        base = stream_addr[lane]["value"]
+        setup["slow_reads"] = [{"addr": base, "bytes": stream_addr[lane]["index"] - base,
+                                "extra": slow.get("extra", 4000)}]
     arrays = {"data": matrix.data, "indices": matrix.indices, "indptr": matrix.indptr,
               "shape": np.array(matrix.shape), "x": np.asarray(x, dtype=dtype),
               "y0": np.asarray(y0, dtype=dtype), "alpha": np.array(alpha, dtype=dtype),
               "beta": np.array(beta, dtype=dtype)}
     return descriptor, setup, arrays
+
+
+# SECDED injection
+
+ECC_INJECT_BIT = {("x", False): 0, ("x", True): 1, ("y", False): 2, ("y", True): 3}
+
+
+def resolve_ecc(spec, matrix, h, w, tile_limit, column_readers):
+    """Pick the buffer entry to corrupt and predict what the engine must report."""
+    m, n = matrix.shape
+    if m > h:
+        raise ValueError("SECDED injection needs a job of one row tile")
+    buffer = spec["buffer"]
+    double = bool(spec.get("double", False))
+    bit0 = spec.get("bit0", 3)
+    bit1 = spec.get("bit1", bit0 + 1 if bit0 < 71 else 0)
+    column_tiles = (n + w - 1) // w
+    pick = spec.get("pick")
+
+    if buffer == "x":
+        # Load k is column tile k, placed in a buffer half when the job has halves
+        load = spec.get("load", 0)
+        halves = column_tiles > 1 and w <= tile_limit // 2
+        base = (load % 2) * (tile_limit // 2) if halves else 0
+        if not halves and load != 0:
+            raise ValueError("without buffer halves only the first x load is the next write of an entry")
+        if halves and load > 1:
+            raise ValueError("an earlier load of the same half writes the entry first")
+        readers = column_readers[load]
+        if pick == "one_read":
+            wanted = spec.get("lane")
+            choices = sorted(column for column, lanes in readers.items()
+                             if len(lanes) == 1 and (wanted is None or lanes[0] == wanted))
+        else:
+            choices = sorted(readers, key=lambda column: (-len(set(readers[column])), column))
+        if not choices:
+            raise ValueError(f"no x column of load {load} fits pick {pick}")
+        column = choices[0]
+        entry = base + column
+        reads = len(readers[column])
+        described = f"column {load * w + column}, read {reads} times by lanes {sorted(set(readers[column]))}"
+    else:
+        counts = []
+        for row in range(m):
+            columns = matrix.indices[matrix.indptr[row]:matrix.indptr[row + 1]]
+            counts.append(np.bincount(columns // w, minlength=column_tiles))
+        if pick == "two_tiles":
+            choices = [row for row in range(m) if (counts[row] > 0).sum() >= 2 and counts[row].max() <= 8]
+        else:
+            if column_tiles != 1:
+                raise ValueError("pick one_tile needs a job of one column tile")
+            choices = [row for row in range(m) if 1 <= counts[row].sum() <= 8]
+        if not choices:
+            raise ValueError(f"no y row fits pick {pick}")
+        entry = choices[spec.get("index", 0)]
+        reads = 1
+        described = f"row {entry}, nonzeros per column tile {counts[entry].tolist()}"
+
+    # Every corrupted read counts once, except that requests of one replica in one cycle share a read
+    corrected = [0, 0] if double else [1, reads]
+    inject = (1 << ECC_INJECT_BIT[(buffer, double)]) | (bit0 << 8) | ((bit1 if double else 0) << 16)
+    detail = entry | ((1 << 16) if buffer == "y" else 0)
+    print(f"[pack]   {'double' if double else 'single'}-bit {buffer} error in entry {entry} ({described})",
+          flush=True)
+    return {"buffer": buffer, "entry": entry, "inject": inject, "corrected": corrected,
+            "uncorrectable": double, "detail": detail}
 
 
 def corrupt_descriptor(fields, plant, lane_table, lane_table_addr, image, job_index):

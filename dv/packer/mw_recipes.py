@@ -255,6 +255,84 @@ def build_specials(rng, recipe, prec):
     return matrix, x
 
 
+# Special values meeting in the cross-lane combiner
+
+def build_combiner_specials(rng, recipe, prec):
+    """Rows of several blocks with each special at the start of its own block.
+
+    Columns 0-63 of x are +0, 64-127 are -0, 128-191 are tiny, 192 is NaN,
+    193 +inf, 194 -inf and 195-199 are 1. Stream order is left unsorted so
+    that a special stays where it was put.
+    """
+    dtype = FLOAT_TYPES[prec]
+    info = np.finfo(dtype)
+    big = dtype(info.max) * dtype(0.75)
+    n = recipe.get("n", 512)
+    blocks = recipe.get("blocks", 4)
+    length = 8 * blocks
+    tiny_x = dtype(2.0 ** (-540 if prec == "b64" else -70))
+    tiny_a = 2.0 ** (-530 if prec == "b64" else -75)
+    near_normal_a = 2.0 ** (-482 if prec == "b64" else -56)
+    x = rng.uniform(0.5, 1.0, size=n).astype(dtype)
+    x[0:64] = dtype(0.0)
+    x[64:128] = dtype(-0.0)
+    x[128:192] = tiny_x
+    x[192:195] = np.array([np.nan, np.inf, -np.inf]).astype(dtype)
+    x[195:200] = dtype(1.0)
+    nan_column, inf_column, ninf_column, one_column = 192, 193, 194, 195
+
+    def columns_in(low, high, count):
+        return rng.choice(np.arange(low, high), size=count, replace=False)
+
+    def ordinary_row(count=length, low=-1.0):
+        return columns_in(256, n, count), rng.uniform(low, 1.0, size=count)
+
+    # Put (column, value) pairs at the first position of the given blocks
+    def with_specials(specials, low=-1.0):
+        columns, values = ordinary_row(length - len(specials), low)
+        columns, values = list(columns), list(values)
+        for block, column, value in sorted(specials):
+            columns.insert(8 * block, column)
+            values.insert(8 * block, value)
+        return columns, values
+
+    # Products of one sign per block: a positive value times +0 or -0
+    def zero_row(signs):
+        negative = list(columns_in(64, 128, 8 * signs.count(-1)))
+        positive = list(columns_in(0, 64, 8 * signs.count(1)))
+        columns = []
+        for sign in signs:
+            source = negative if sign < 0 else positive
+            columns.extend(source[:8])
+            del source[:8]
+        return columns, rng.uniform(0.5, 1.0, size=len(columns))
+
+    kinds = {
+        "nan_segment": lambda: with_specials([(1, nan_column, 0.5)]),
+        "inf_segment": lambda: with_specials([(2, inf_column, 2.0)]),
+        "inf_minus_inf_segments": lambda: with_specials([(0, inf_column, 1.0), (2, ninf_column, 1.0)]),
+        "ninf_segments": lambda: with_specials([(1, ninf_column, 1.0), (3, inf_column, -3.0)]),
+        "nan_inf_segments": lambda: with_specials([(0, nan_column, -1.0), (1, inf_column, 1.0)]),
+        "nzero_segments": lambda: zero_row([-1] * blocks),
+        "mixed_zero_segments": lambda: zero_row([-1] + [1] * (blocks - 1)),
+        "nzero_then_pzero": lambda: zero_row([1] * (blocks - 1) + [-1]),
+        "subnormal_segments": lambda: (columns_in(128, 192, length),
+                                       rng.uniform(-1.0, 1.0, size=length) * tiny_a),
+        "subnormal_to_normal": lambda: (columns_in(128, 192, length),
+                                        rng.uniform(0.5, 1.0, size=length) * near_normal_a),
+        "overflow_segments": lambda: with_specials([(0, one_column, big), (2, one_column + 1, big)], 0.25),
+        "big_cancel_segments": lambda: with_specials([(1, one_column, big / 2), (3, one_column + 1, -big / 2)]),
+        "ordinary": lambda: ordinary_row(),
+        "single": lambda: ordinary_row(1),
+        "empty": lambda: ([], []),
+    }
+    rows = []
+    for kind in recipe["rows"]:
+        columns, values = kinds[kind]()
+        rows.append((np.asarray(columns, dtype=np.int64), np.asarray(values, dtype=dtype)))
+    return csr_from_rows(rows, len(rows), n, dtype), x
+
+
 def build_matrix(rng, recipe, prec, build):
     """Return (A, x or None, shape overrides) for one job."""
     kind = recipe["recipe"]
@@ -268,5 +346,8 @@ def build_matrix(rng, recipe, prec, build):
         return matrix, None, shape
     if kind == "specials":
         matrix, x = build_specials(rng, recipe, prec)
+        return matrix, x, {}
+    if kind == "combiner_specials":
+        matrix, x = build_combiner_specials(rng, recipe, prec)
         return matrix, x, {}
     raise ValueError(f"unknown recipe {kind}")

@@ -92,6 +92,7 @@ def plan(suite, build, definitions, chosen, seed):
 
     if suite == "ci":
         runs.append(Run("registers", None, ["+mode=regs"], False))
+        runs.append(Run("ecc registers", None, ["+mode=ecc_regs"], False))
     for name in names:
         definition = definitions[name]
         tags = definition.get("tags", [])
@@ -99,8 +100,9 @@ def plan(suite, build, definitions, chosen, seed):
         if any(job.get("expect_status") == 8 for job in definition["jobs"]):
             extra.append("+bresp_hold=3000")
         if suite == "ci" and "reset" in tags:
+            depth = [f"+reset_reads={definition['reset_reads']}"] if "reset_reads" in definition else []
             runs.append(Run(f"reset {name}", name, ["+mode=reset", "+latency=random", "+bp=1",
-                                                    f"+seed={seed}"], False))
+                                                    f"+seed={seed}"] + depth, False))
             runs.append(Run(f"qchan {name}", name, ["+mode=qchan", f"+seed={seed}"], False))
             continue
         runs.append(Run(f"run {name}", name, ["+latency=random", "+bp=1", f"+seed={seed}"] + extra, True))

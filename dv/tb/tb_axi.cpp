@@ -190,6 +190,9 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       ReadBurst burst;
       burst.ar = ar;
       burst.ready_cycle = cycle + latency();
+      for (const auto &region : config_.slow_reads) {
+        if (ar.addr >= region.addr && ar.addr < region.addr + region.bytes) burst.ready_cycle += region.extra;
+      }
 
       // Hold back the chosen burst, and with it every later burst of the port
       uint64_t first_beat = ar.addr & ~static_cast<uint64_t>(kBeatBytes - 1);
@@ -301,6 +304,7 @@ void AxiMemory::match_writes(uint64_t cycle) {
     for (auto &injection : injections_) {
       if (injection.write && !injection.used && injection.addr >= aw.addr && injection.addr < end) {
         injection.used = true;
+        injection.burst_addr = aw.addr;
         response.resp = injection.resp;
         break;
       }

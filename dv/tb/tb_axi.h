@@ -80,6 +80,14 @@ struct AxiInjection {
   int job = -1;
   bool used = false;
   uint64_t fired_cycle = 0;
+  uint64_t burst_addr = 0;
+};
+
+// Read bursts that start in this region are answered late
+struct SlowRegion {
+  uint64_t addr = 0;
+  uint64_t bytes = 0;
+  unsigned extra = 0;
 };
 
 struct AxiConfig {
@@ -94,6 +102,7 @@ struct AxiConfig {
   uint64_t slow_write_base = 0;
   uint64_t slow_write_bytes = 0;
   unsigned slow_write_extra = 0;
+  std::vector<SlowRegion> slow_reads;
   uint32_t expect_attr = 0x33;
 };
 

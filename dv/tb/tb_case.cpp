@@ -43,6 +43,31 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
       job.inject.push_back(injection);
     }
 
+    // SECDED injection, record detail and slow reads
+    if (entry.has("ecc")) {
+      const JsonValue &ecc = entry.at("ecc");
+      job.ecc.present = true;
+      job.ecc.entry = static_cast<uint32_t>(ecc.at("entry").as_int());
+      job.ecc.inject = static_cast<uint32_t>(ecc.at("inject").as_int());
+      job.ecc.corrected_min = static_cast<uint32_t>(ecc.at("corrected").items.at(0).as_int());
+      job.ecc.corrected_max = static_cast<uint32_t>(ecc.at("corrected").items.at(1).as_int());
+      job.ecc.uncorrectable = ecc.at("uncorrectable").kind == JsonValue::kBool && ecc.at("uncorrectable").boolean;
+    }
+    if (entry.has("expect_detail")) {
+      job.has_detail = true;
+      job.expect_detail = static_cast<uint64_t>(entry.at("expect_detail").as_int());
+    }
+    job.write_detail = entry.at("write_detail").kind == JsonValue::kBool && entry.at("write_detail").boolean;
+    if (entry.has("slow_reads")) {
+      for (const auto &item : entry.at("slow_reads").items) {
+        SlowRegion region;
+        region.addr = static_cast<uint64_t>(item.at("addr").as_int());
+        region.bytes = static_cast<uint64_t>(item.at("bytes").as_int());
+        region.extra = static_cast<unsigned>(item.at("extra").as_int());
+        job.slow_reads.push_back(region);
+      }
+    }
+
     // Descriptor fields the monitors need
     uint32_t control = static_cast<uint32_t>(setup.image.read_le(job.desc_addr, 4));
     job.fence = (control >> 10) & 1U;
@@ -73,7 +98,7 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
       job.expected_y.resize(job.y_bytes());
       model_memory.read(job.y_addr, job.expected_y.data(), job.expected_y.size());
     }
-    if (job.inject.empty() && result.status != job.expect_status && !job.or_discarded) {
+    if (job.inject.empty() && !job.ecc.present && result.status != job.expect_status && !job.or_discarded) {
       std::printf("  note: job %zu of %s expects status %d, the model predicts %d\n", index,
                   setup.name.c_str(), job.expect_status, result.status);
     }

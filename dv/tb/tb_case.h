@@ -16,8 +16,19 @@ static const int kStatusOk = 0x00;
 static const int kStatusDescInvalid = 0x01;
 static const int kStatusReadError = 0x02;
 static const int kStatusWriteError = 0x03;
+static const int kStatusEccError = 0x06;
 static const int kStatusTimeout = 0x07;
 static const int kStatusPriorWriteError = 0x08;
+
+// SECDED injection armed before the job is posted
+struct EccInjection {
+  bool present = false;
+  uint32_t entry = 0;
+  uint32_t inject = 0;
+  uint32_t corrected_min = 0;
+  uint32_t corrected_max = 0;
+  bool uncorrectable = false;
+};
 
 struct JobInfo {
   // Setup from the case file
@@ -30,6 +41,11 @@ struct JobInfo {
   int expect_status = 0;
   bool or_discarded = false;
   std::vector<AxiInjection> inject;
+  EccInjection ecc;
+  bool has_detail = false;
+  uint64_t expect_detail = 0;
+  bool write_detail = false;
+  std::vector<SlowRegion> slow_reads;
 
   // Fields of the descriptor
   bool fence = false;
@@ -57,6 +73,13 @@ struct CaseSetup {
   uint32_t cring_size = 0;
   std::vector<JobInfo> jobs;
   SparseMemory image;
+
+  bool any_ecc() const {
+    for (const auto &job : jobs) {
+      if (job.ecc.present) return true;
+    }
+    return false;
+  }
 
   uint64_t total_nnz() const {
     uint64_t total = 0;

@@ -14,7 +14,7 @@
 namespace {
 
 const char *kUsage =
-    "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|qchan|lost|delay|rewrite]\n"
+    "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|ecc_regs|qchan|lost|delay|rewrite]\n"
     "  [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
     "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+grace=CYCLES]\n"
     "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2]\n";
@@ -89,6 +89,11 @@ AxiConfig axi_config(const Options &options, const CaseSetup *setup) {
     config.slow_write_base = setup->cring_base;
     config.slow_write_bytes = static_cast<uint64_t>(setup->cring_size) * kRecordBytes;
     config.slow_write_extra = options.record_delay;
+  }
+  if (setup != nullptr) {
+    for (const auto &job : setup->jobs) {
+      config.slow_reads.insert(config.slow_reads.end(), job.slow_reads.begin(), job.slow_reads.end());
+    }
   }
   return config;
 }
@@ -223,17 +228,49 @@ void test_reset(const Options &options, const CaseSetup &setup) {
   }
 }
 
+struct RwRegister {
+  uint32_t offset;
+  const char *name;
+  uint32_t mask;
+};
+
+// Walk patterns through one RW register, then write one byte lane at a time
+void walk_register(Sim &sim, const RwRegister &reg) {
+  const uint32_t patterns[] = {0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A};
+  bool undefined_noted = false;
+  uint32_t reset = sim.read(reg.offset);
+  for (uint32_t pattern : patterns) {
+    sim.write(reg.offset, pattern);
+    uint32_t value = sim.read(reg.offset);
+    if ((value & reg.mask) != (pattern & reg.mask))
+      sim.fail(std::string(reg.name) + " wrote " + hex(pattern) + ", read " + hex(value) + ", expected " +
+               hex(pattern & reg.mask) + " in its fields");
+
+    // The map does not define the bits outside the fields, so only report them
+    if ((value & ~reg.mask) != 0 && !undefined_noted) {
+      sim.note(std::string(reg.name) + " keeps bits outside its fields (" + hex(value & ~reg.mask) + ")");
+      undefined_noted = true;
+    }
+  }
+
+  sim.write(reg.offset, 0);
+  for (int lane = 0; lane < 4; lane++) {
+    sim.write(reg.offset, 0xFFFFFFFF, 1U << lane);
+    uint32_t expected = (0xFFFFFFFFU >> (8 * (3 - lane))) & reg.mask;
+    uint32_t value = sim.read(reg.offset) & reg.mask;
+    if (value != expected)
+      sim.fail(std::string(reg.name) + " after strobe " + std::to_string(1 << lane) + " reads " + hex(value) +
+               ", expected " + hex(expected));
+  }
+  sim.write(reg.offset, reset);
+}
+
 // Registers: reset values, RW bits, strobes, W1C, read-only and unmapped addresses
 void test_registers(const Options &options) {
   auto sim = fresh_sim(options, nullptr);
   sim->note("checking reset values");
   check_reset_values(*sim);
 
-  struct RwRegister {
-    uint32_t offset;
-    const char *name;
-    uint32_t mask;
-  };
   const RwRegister rw[] = {
       {kRegIrqEnable, "IRQ_ENABLE", 0x7},           {kRegDringBaseLo, "DRING_BASE_LO", 0xFFFFFFE0},
       {kRegDringBaseHi, "DRING_BASE_HI", 0xFFFF},   {kRegDringSize, "DRING_SIZE", 0xFFFF},
@@ -243,38 +280,8 @@ void test_registers(const Options &options) {
       {kRegAxiAttr, "AXI_ATTR", 0x00FF77FF},        {kRegTimeout, "TIMEOUT", 0xFFFFFFFF},
   };
 
-  // Walk patterns through every RW register
   sim->note("checking RW bits and byte strobes");
-  const uint32_t patterns[] = {0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A};
-  for (const auto &reg : rw) {
-    bool undefined_noted = false;
-    uint32_t reset = sim->read(reg.offset);
-    for (uint32_t pattern : patterns) {
-      sim->write(reg.offset, pattern);
-      uint32_t value = sim->read(reg.offset);
-      if ((value & reg.mask) != (pattern & reg.mask))
-        sim->fail(std::string(reg.name) + " wrote " + hex(pattern) + ", read " + hex(value) +
-                  ", expected " + hex(pattern & reg.mask) + " in its fields");
-
-      // The map does not define the bits outside the fields, so only report them
-      if ((value & ~reg.mask) != 0 && !undefined_noted) {
-        sim->note(std::string(reg.name) + " keeps bits outside its fields (" + hex(value & ~reg.mask) + ")");
-        undefined_noted = true;
-      }
-    }
-
-    // Write one byte lane at a time
-    sim->write(reg.offset, 0);
-    for (int lane = 0; lane < 4; lane++) {
-      sim->write(reg.offset, 0xFFFFFFFF, 1U << lane);
-      uint32_t expected = (0xFFFFFFFFU >> (8 * (3 - lane))) & reg.mask;
-      uint32_t value = sim->read(reg.offset) & reg.mask;
-      if (value != expected)
-        sim->fail(std::string(reg.name) + " after strobe " + std::to_string(1 << lane) + " reads " +
-                  hex(value) + ", expected " + hex(expected));
-    }
-    sim->write(reg.offset, reset);
-  }
+  for (const auto &reg : rw) walk_register(*sim, reg);
 
   // CTRL: RESUME reads 0
   sim->write(kRegCtrl, kCtrlResume | kCtrlSleepEnable);
@@ -306,7 +313,7 @@ void test_registers(const Options &options) {
   for (uint32_t offset : read_only) sim->write(offset, 0xFFFFFFFF);
 
   // Unmapped offsets fail, read zero and change nothing
-  const uint32_t unmapped[] = {0x058, 0x05C, 0x074, 0x078, 0x080, 0x100, 0x400, 0x800, 0xFFC};
+  const uint32_t unmapped[] = {0x05C, 0x074, 0x078, 0x080, 0x100, 0x400, 0x800, 0xFFC};
   for (uint32_t offset : unmapped) {
     if (sim->read(offset, true) != 0) sim->fail("unmapped offset " + hex(offset) + " reads nonzero");
     sim->write(offset, 0xFFFFFFFF, 0xF, true);
@@ -323,6 +330,20 @@ void test_registers(const Options &options) {
     if (sim->apb_last().end_cycle != sim->apb_last().start_cycle + 1) sim->fail("APB wait state");
   }
   if (sim->read(kRegTimeout) != 0x1007) sim->fail("TIMEOUT lost a back-to-back write");
+}
+
+// SECDED registers: reset values, fields, strobes and a W1C status with nothing pending
+void test_ecc_registers(const Options &options) {
+  auto sim = fresh_sim(options, nullptr);
+  sim->note("checking ECC_ENTRY, ECC_INJECT and ECC_STATUS");
+  if (sim->read(kRegEccEntry) != 0) sim->fail("ECC_ENTRY does not reset to 0");
+  if (sim->read(kRegEccInject) != 0) sim->fail("ECC_INJECT does not reset to 0");
+  if (sim->read(kRegEccStatus) != 0) sim->fail("ECC_STATUS does not reset to 0");
+  walk_register(*sim, {kRegEccEntry, "ECC_ENTRY", 0x7FFF});
+  walk_register(*sim, {kRegEccInject, "ECC_INJECT", 0x007F7F0F});
+  sim->write(kRegEccInject, 0);
+  sim->write(kRegEccStatus, 0xFFFFFFFF);
+  if (sim->read(kRegEccStatus) != 0) sim->fail("ECC_STATUS set by a write of ones");
 }
 
 // Wait for a Q-channel answer
@@ -668,6 +689,8 @@ int main(int argc, char **argv) {
 
   if (options.mode == "regs") {
     run_test("registers", [&]() { test_registers(options); });
+  } else if (options.mode == "ecc_regs") {
+    run_test("ecc registers", [&]() { test_ecc_registers(options); });
   } else {
     if (options.cases.empty()) {
       std::fprintf(stderr, "mode %s needs +case\n%s", options.mode.c_str(), kUsage);

@@ -119,6 +119,11 @@ class CaseRun {
     uint64_t before = posted_;
     while (posted_ < setup_.jobs.size() && posted_ - records_read_ < setup_.dring_size - 1) {
       const JobInfo &job = setup_.jobs[posted_];
+
+      // Run a job with a SECDED injection alone, so that its counts and the next job's are its own
+      bool alone = job.ecc.present || (posted_ > 0 && setup_.jobs[posted_ - 1].ecc.present);
+      if (alone && posted_ > records_read_) break;
+      if (job.ecc.present) arm_ecc(posted_);
       uint64_t entry = setup_.dring_base + (posted_ % setup_.dring_size) * kDescBytes;
       if (entry != job.desc_addr) {
         for (int i = 0; i < kDescBytes; i++) sim_.memory.write(entry + i, setup_.image.read(job.desc_addr + i));
@@ -265,6 +270,57 @@ class CaseRun {
     post();
   }
 
+  // Write the entry first, then the injection
+  void arm_ecc(size_t index) {
+    const EccInjection &ecc = setup_.jobs[index].ecc;
+    sim_.note("job " + std::to_string(index) + ": ECC_ENTRY " + std::to_string(ecc.entry) + ", ECC_INJECT " +
+              hex(ecc.inject));
+    sim_.write(kRegEccEntry, ecc.entry);
+    sim_.write(kRegEccInject, ecc.inject);
+  }
+
+  // Corrected count and uncorrectable flag of one job, then clear them
+  void check_ecc_status(size_t index, const std::string &name) {
+    const EccInjection &ecc = setup_.jobs[index].ecc;
+    uint32_t value = sim_.read(kRegEccStatus);
+    uint32_t corrected = value & 0xFFFF;
+    bool seen = (value >> 16) & 1U;
+    bool expect_seen = ecc.present && ecc.uncorrectable;
+    uint32_t low = ecc.present ? ecc.corrected_min : 0;
+    uint32_t high = ecc.present ? ecc.corrected_max : 0;
+    sim_.note(name + ": ECC_STATUS " + hex(value));
+    if (corrected < low || corrected > high)
+      sim_.fail(name + ": ECC_STATUS counts " + std::to_string(corrected) + " corrected reads, expected " +
+                (low == high ? std::to_string(low) : std::to_string(low) + " to " + std::to_string(high)));
+    if (seen != expect_seen)
+      sim_.fail(name + ": ECC_STATUS[16] is " + std::to_string(seen) + ", expected " + std::to_string(expect_seen));
+    if (ecc.present) {
+      uint32_t inject = sim_.read(kRegEccInject);
+      if (inject & 0xFU) sim_.fail(name + ": ECC_INJECT still reads " + hex(inject) + " after the job");
+    }
+    sim_.write(kRegEccStatus, 0x1FFFF);
+    if (sim_.read(kRegEccStatus) != 0) sim_.fail(name + ": ECC_STATUS not cleared by writing ones");
+  }
+
+  // Detail of the record: a given value, or the address of the first failing y burst
+  void check_detail(size_t index, int status, const std::string &name) {
+    const JobInfo &job = setup_.jobs[index];
+    uint64_t slot = setup_.cring_base + (index % setup_.cring_size) * kRecordBytes;
+    uint64_t detail = sim_.memory.read_le(slot + 0x08, 8);
+    if (job.has_detail && status == job.expect_status && detail != job.expect_detail)
+      sim_.fail(name + ": record detail " + hex(detail) + ", expected " + hex(job.expect_detail));
+    if (!job.write_detail || status != kStatusWriteError) return;
+    const AxiInjection *first = nullptr;
+    for (const auto &injection : sim_.axi.injections()) {
+      if (!injection.write || injection.job != static_cast<int>(index) || injection.fired_cycle == 0) continue;
+      if (first == nullptr || injection.fired_cycle < first->fired_cycle) first = &injection;
+    }
+    if (first == nullptr) sim_.fail(name + ": WRITE_ERROR with no failing write response of the job");
+    if (detail != first->burst_addr)
+      sim_.fail(name + ": record detail " + hex(detail) + ", expected the failing burst address " +
+                hex(first->burst_addr));
+  }
+
   // Check one completion record and the job it reports
   bool process_record(size_t index) {
     const JobInfo &job = setup_.jobs[index];
@@ -297,6 +353,8 @@ class CaseRun {
                 std::to_string(job.expect_status));
     statuses_[index] = status;
     record_nnz_[index] = nnz;
+    check_detail(index, status, name);
+    if (setup_.any_ecc()) check_ecc_status(index, name);
     if (status != kStatusOk) return true;
 
     if (nnz != job.nnz)

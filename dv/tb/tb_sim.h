@@ -44,6 +44,7 @@ enum RegisterOffset : uint32_t {
   kRegEccInject = 0x04C,
   kRegFatalTag = 0x050,
   kRegFatalStatus = 0x054,
+  kRegEccEntry = 0x058,
   kRegCntJobs = 0x060,
   kRegCntNnzLo = 0x064,
   kRegCntNnzHi = 0x068,
