@@ -332,8 +332,8 @@ order, writes y into ``mem`` and returns an ``MwJobResult`` with the status and
 the number of products. It reports ``DESC_INVALID``, ``COLUMN_RANGE`` and
 ``LENGTH_MISMATCH`` from the data. ``READ_ERROR``, ``WRITE_ERROR``,
 ``ECC_ERROR`` and ``PRIOR_WRITE_ERROR`` come from injection, which only the
-testbench knows, so the model returns ``OK`` for those jobs. When a job fails, y is undefined and
-the model leaves it partly written.
+testbench knows, so the model returns ``OK`` for those jobs. When a job
+fails, y is undefined and the model leaves it partly written.
 
 Arithmetic uses ``double`` and ``float`` with round to nearest even and no
 flushing. Every NaN result is replaced by the canonical quiet NaN after each
@@ -551,34 +551,37 @@ to the design review.
      - Reset
      - S4
    * - ``wide_row_among_short``
-     - Block format only. Rows spanning every column, every lane and three
-       or more column tiles, between runs of zero-length and one-nonzero
-       rows written as single entries or mixed empty runs
+     - Rows spanning every column and three or more column tiles, dealt
+       over every lane in the block format, between runs of zero-length and
+       one-nonzero rows written as single entries or mixed empty runs
      - Corner case
      -
    * - ``combiner_specials``
-     - Block format only. NaN, +inf and −inf, inf − inf, signed zero and
-       subnormal segment sums, and sums that overflow, each in a segment of
-       its own on a different lane of one row, in both precisions
+     - NaN, +inf and −inf, inf − inf, signed zero and subnormal segment
+       sums, and sums that overflow, each in a block of its own, so that in
+       the block format they meet in the combiner from different lanes of
+       one row, in both precisions
      - Corner case
      -
    * - ``long_rows_error``
-     - Block format only. Rows of 40 to 200 nonzeros over three column
-       tiles. SLVERR on a value-stream read in mid-job, an index equal to
-       W in the middle tile and a lane count one high in the last tile, each
-       after an OK job and followed by one
+     - Rows of 40 to 200 nonzeros over three column tiles, so that the
+       combiner holds partial sums when the job fails. SLVERR on a
+       value-stream read in mid-job, an index equal to W in the middle tile
+       and a lane count one high in the last tile, each after an OK job and
+       followed by one
      - Corner case, no stray write
      - R1
    * - ``reset_long_rows``
-     - Block format only. Rows of 60 to 250 nonzeros, reset once 60 read
-       bursts have issued and again once y writes are in flight
+     - Rows of 60 to 250 nonzeros, reset once 60 read bursts have issued
+       and again once y writes are in flight
      - Reset
      - S4
    * - ``lagging_lane``
-     - Block format only. A row over every column, then 600 (small) or 900
-       (large) rows of 9 to 40 nonzeros, with 6,000 more cycles of latency on
-       one lane's value reads, so that its segments of the wide row finish
-       long after later rows on the other lanes
+     - A row over every column, then 600 (small) or 900 (large) rows of 9
+       to 40 nonzeros, with 6,000 more cycles of latency on one lane's value
+       reads. The row format deals the whole wide row to that lane, and in
+       the block format the lane's segments of the wide row finish long after
+       hundreds of later rows on the other lanes.
      - Corner case
      -
    * - ``secded_x``
