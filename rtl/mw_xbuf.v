@@ -30,6 +30,15 @@ module mw_xbuf #(
     input  wire [   RD_PORTS*`MW_XADDR_W-1:0] s_xld_entry,
     input  wire [             RD_PORTS*4-1:0] s_xld_count,
     output reg                                m_xload_done,
+    // SECDED injection and results
+    input  wire [                        1:0] ecc_inject,
+    input  wire [          `MW_ECC_BIT_W-1:0] ecc_inject_bit0,
+    input  wire [          `MW_ECC_BIT_W-1:0] ecc_inject_bit1,
+    input  wire [            `MW_XADDR_W-1:0] ecc_inject_entry,
+    output reg                                m_inject_done,
+    output reg  [          `MW_ECC_CNT_W-1:0] m_ecc_corr,
+    output reg                                m_ecc_err_valid,
+    output reg  [            `MW_XADDR_W-1:0] m_ecc_err_entry,
     input  wire                               job_prec,
     input  wire                               abort,
     output wire                               idle
@@ -44,6 +53,7 @@ module mw_xbuf #(
   localparam PORT_W = (RD_PORTS > 1) ? $clog2(RD_PORTS) : 1;
   localparam BEAT_ENTRIES = 8;
   localparam SUM_W = $clog2(RD_PORTS * BEAT_ENTRIES + 1);
+  localparam ECC_BANKS = X_REPLICAS * X_BANKS;
 
   integer p;
   integer q;
@@ -85,10 +95,63 @@ module mw_xbuf #(
   reg  [            PORT_W-1:0] rank_p;
   reg  [            PORT_W-1:0] rank_q;
 
+  reg  [           X_BANKS-1:0] beat_hit         [0:RD_PORTS-1];
+  reg  [           X_BANKS-1:0] load_inject;
   wire [           X_BANKS-1:0] load_room_all;
   wire [X_REPLICAS*X_BANKS-1:0] load_room;
   wire [        X_REPLICAS-1:0] load_empty;
   wire [        X_REPLICAS-1:0] replica_busy;
+  wire [         ECC_BANKS-1:0] ecc_corrected;
+  wire [         ECC_BANKS-1:0] ecc_bad;
+  wire [   ECC_BANKS*ROW_W-1:0] ecc_row;
+
+  // Register the injection request
+  reg  [                   1:0] inject_mode_reg;
+  reg                           inject_wait_reg;
+  reg  [     `MW_ECC_BIT_W-1:0] inject_bit0_reg;
+  reg  [     `MW_ECC_BIT_W-1:0] inject_bit1_reg;
+  reg  [       `MW_XADDR_W-1:0] inject_entry_reg;
+  reg  [           X_BANKS-1:0] inject_bank;
+  wire                          inject_armed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_mode_reg  <= 2'b00;
+      inject_bit0_reg  <= {`MW_ECC_BIT_W{1'b0}};
+      inject_bit1_reg  <= {`MW_ECC_BIT_W{1'b0}};
+      inject_entry_reg <= {`MW_XADDR_W{1'b0}};
+    end else begin
+      inject_mode_reg  <= ecc_inject;
+      inject_bit0_reg  <= ecc_inject_bit0;
+      inject_bit1_reg  <= ecc_inject_bit1;
+      inject_entry_reg <= ecc_inject_entry;
+    end
+  end
+
+  // Wait after an injection until the request is seen cleared, because the
+  // registered copy lags the command processor by a cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_wait_reg <= 1'b0;
+      m_inject_done   <= 1'b0;
+    end else begin
+      m_inject_done <= (load_inject != 0);
+      if (load_inject != 0) begin
+        inject_wait_reg <= 1'b1;
+      end else if (inject_mode_reg == 2'b00) begin
+        inject_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign inject_armed = (inject_mode_reg != 2'b00) && !inject_wait_reg &&
+      (inject_entry_reg[`MW_XADDR_W-1:ENTRY_W] == 0);
+
+  always @* begin
+    for (i = 0; i < X_BANKS; i = i + 1) begin
+      inject_bank[i] = inject_armed && (inject_entry_reg[BANK_W-1:0] == i[BANK_W-1:0]);
+    end
+  end
 
   always @* begin
     for (p = 0; p < RD_PORTS; p = p + 1) begin
@@ -96,11 +159,14 @@ module mw_xbuf #(
       beat_mask[p]  = {X_BANKS{1'b0}};
       beat_row[p]   = {X_BANKS * ROW_W{1'b0}};
       beat_value[p] = {X_BANKS * `MW_FP_W{1'b0}};
+      beat_hit[p]   = {X_BANKS{1'b0}};
       for (i = 0; i < X_BANKS; i = i + 1) begin
         offset = i[BANK_W-1:0] - beat_start[p][BANK_W-1:0];
         beat_mask[p][i] = ({{(4 - BANK_W + 1) {1'b0}}, offset} < {1'b0, s_xld_count[p*4+:4]});
         beat_row[p][i*ROW_W+:ROW_W] = beat_start[p][ENTRY_W-1:BANK_W] +
             {{(ROW_W - 1) {1'b0}}, (i[BANK_W-1:0] < beat_start[p][BANK_W-1:0])};
+        beat_hit[p][i] = inject_bank[i] && beat_mask[p][i] &&
+            (beat_row[p][i*ROW_W+:ROW_W] == inject_entry_reg[ENTRY_W-1:BANK_W]);
         if (job_prec == `MW_PREC_B32) begin
           beat_value[p][i*`MW_FP_W+:`MW_FP_W] = {
             32'h0, s_xld_data[p*`MW_AXI_DATA_W+offset[2:0]*32+:32]
@@ -135,15 +201,17 @@ module mw_xbuf #(
   // Merge accepted beats per bank
   always @* begin
     load_push = {X_BANKS{1'b0}};
-    load_row  = {X_BANKS * ROW_W{1'b0}};
+    load_inject = {X_BANKS{1'b0}};
+    load_row = {X_BANKS * ROW_W{1'b0}};
     load_data = {X_BANKS * `MW_FP_W{1'b0}};
-    beat_sum  = {SUM_W{1'b0}};
+    beat_sum = {SUM_W{1'b0}};
     for (p = 0; p < RD_PORTS; p = p + 1) begin
       if (s_xld_valid[p] && beat_accept[p] && load_active_reg && run) begin
         beat_sum = beat_sum + {{(SUM_W - 4) {1'b0}}, s_xld_count[p*4+:4]};
       end
       if (s_xld_valid[p] && s_xld_ready[p] && !abort) begin
-        load_push = load_push | beat_mask[p];
+        load_push   = load_push | beat_mask[p];
+        load_inject = load_inject | beat_hit[p];
         for (i = 0; i < X_BANKS; i = i + 1) begin
           if (beat_mask[p][i]) begin
             load_row[i*ROW_W+:ROW_W] = load_row[i*ROW_W+:ROW_W] | beat_row[p][i*ROW_W+:ROW_W];
@@ -213,25 +281,70 @@ module mw_xbuf #(
           .BANKS  (X_BANKS),
           .ENTRY_W(ENTRY_W)
       ) u_replica (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .run         (run),
-          .abort       (abort),
-          .s_xreq_valid(s_xreq_valid[FIRST+:REPLICA_LANES]),
-          .s_xreq_ready(s_xreq_ready[FIRST+:REPLICA_LANES]),
-          .s_xreq_addr (s_xreq_addr[FIRST*`MW_XADDR_W+:REPLICA_LANES*`MW_XADDR_W]),
-          .m_xrsp_valid(m_xrsp_valid[FIRST+:REPLICA_LANES]),
-          .m_xrsp_ready(m_xrsp_ready[FIRST+:REPLICA_LANES]),
-          .m_xrsp_data (m_xrsp_data[FIRST*`MW_FP_W+:REPLICA_LANES*`MW_FP_W]),
-          .load_push   (load_push),
-          .load_row    (load_row),
-          .load_data   (load_data),
-          .load_room   (load_room[rep*X_BANKS+:X_BANKS]),
-          .load_empty  (load_empty[rep]),
-          .busy        (replica_busy[rep])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .run          (run),
+          .abort        (abort),
+          .s_xreq_valid (s_xreq_valid[FIRST+:REPLICA_LANES]),
+          .s_xreq_ready (s_xreq_ready[FIRST+:REPLICA_LANES]),
+          .s_xreq_addr  (s_xreq_addr[FIRST*`MW_XADDR_W+:REPLICA_LANES*`MW_XADDR_W]),
+          .m_xrsp_valid (m_xrsp_valid[FIRST+:REPLICA_LANES]),
+          .m_xrsp_ready (m_xrsp_ready[FIRST+:REPLICA_LANES]),
+          .m_xrsp_data  (m_xrsp_data[FIRST*`MW_FP_W+:REPLICA_LANES*`MW_FP_W]),
+          .load_push    (load_push),
+          .load_row     (load_row),
+          .load_data    (load_data),
+          .load_inject  (load_inject),
+          .inject_double(inject_mode_reg[`MW_INJ_X_DOUBLE]),
+          .inject_bit0  (inject_bit0_reg),
+          .inject_bit1  (inject_bit1_reg),
+          .load_room    (load_room[rep*X_BANKS+:X_BANKS]),
+          .load_empty   (load_empty[rep]),
+          .ecc_corrected(ecc_corrected[rep*X_BANKS+:X_BANKS]),
+          .ecc_bad      (ecc_bad[rep*X_BANKS+:X_BANKS]),
+          .ecc_row      (ecc_row[rep*X_BANKS*ROW_W+:X_BANKS*ROW_W]),
+          .busy         (replica_busy[rep])
       );
     end
   endgenerate
+
+  // Count corrected reads and report the first uncorrectable one
+  reg [`MW_ECC_CNT_W-1:0] corrected_sum;
+  reg [      ENTRY_W-1:0] bad_entry;
+  reg                     reported_reg;
+
+  always @* begin
+    corrected_sum = {`MW_ECC_CNT_W{1'b0}};
+    bad_entry     = {ENTRY_W{1'b0}};
+    for (i = ECC_BANKS - 1; i >= 0; i = i - 1) begin
+      corrected_sum = corrected_sum + {{(`MW_ECC_CNT_W - 1) {1'b0}}, ecc_corrected[i]};
+      if (ecc_bad[i]) begin
+        bad_entry = {ecc_row[i*ROW_W+:ROW_W], i[BANK_W-1:0]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_ecc_corr      <= {`MW_ECC_CNT_W{1'b0}};
+      m_ecc_err_valid <= 1'b0;
+      reported_reg    <= 1'b0;
+    end else begin
+      m_ecc_corr      <= corrected_sum;
+      m_ecc_err_valid <= (ecc_bad != 0) && !reported_reg && !abort;
+      if (abort) begin
+        reported_reg <= 1'b0;
+      end else if (ecc_bad != 0) begin
+        reported_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((ecc_bad != 0) && !reported_reg) begin
+      m_ecc_err_entry <= {{(`MW_XADDR_W - ENTRY_W) {1'b0}}, bad_entry};
+    end
+  end
 
   assign idle = !load_active_reg && (beat_sum_reg == 0) && (&load_empty) && (replica_busy == 0);
 

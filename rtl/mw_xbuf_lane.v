@@ -32,6 +32,7 @@ module mw_xbuf_lane #(
     input  wire [               1:0] grant,
     // registered bank outputs
     input  wire [BANKS*`MW_FP_W-1:0] bank_data,
+    input  wire [         BANKS-1:0] bank_bad,
     output wire                      busy
 );
 
@@ -39,7 +40,7 @@ module mw_xbuf_lane #(
   localparam QINDEX_W = $clog2(QUEUE_DEPTH);
   localparam SLOT_W = $clog2(ROB_DEPTH);
   localparam RCOUNT_W = $clog2(ROB_DEPTH + 1);
-  localparam STAGES = 3;
+  localparam STAGES = 4;
 
   integer                 k;
   integer                 c;
@@ -69,7 +70,7 @@ module mw_xbuf_lane #(
   wire                    pop;
   wire    [          1:0] taken;
   wire    [          1:0] taken_count;
-  wire                    pipe_busy;
+  reg                     pipe_busy;
 
   assign s_xreq_ready = run && (abort || ((queue_count_reg < QUEUE_DEPTH) &&
                                           (rob_count_reg < ROB_DEPTH)));
@@ -172,8 +173,9 @@ module mw_xbuf_lane #(
       rob_tail_reg  <= {SLOT_W{1'b0}};
       rob_count_reg <= {RCOUNT_W{1'b0}};
     end else begin
+      // Hold back an uncorrectable word, the job is being aborted
       for (c = 0; c < 2; c = c + 1) begin
-        if (pipe_valid_reg[STAGES-1][c]) begin
+        if (pipe_valid_reg[STAGES-1][c] && !bank_bad[pipe_bank_reg[STAGES-1][c*BANK_W+:BANK_W]]) begin
           rob_valid_reg[pipe_slot_reg[STAGES-1][c*SLOT_W+:SLOT_W]] <= 1'b1;
         end
       end
@@ -191,10 +193,14 @@ module mw_xbuf_lane #(
 
   // Return in request order
   assign m_xrsp_valid = run && rob_valid_reg[rob_head_reg];
-  assign m_xrsp_data = rob_data_reg[rob_head_reg];
+  assign m_xrsp_data  = rob_data_reg[rob_head_reg];
 
-  assign pipe_busy = (pipe_valid_reg[0] != 2'b00) || (pipe_valid_reg[1] != 2'b00) ||
-      (pipe_valid_reg[2] != 2'b00);
+  always @* begin
+    pipe_busy = 1'b0;
+    for (t = 0; t < STAGES; t = t + 1) begin
+      pipe_busy = pipe_busy || (pipe_valid_reg[t] != 2'b00);
+    end
+  end
   assign busy = (queue_count_reg != 0) || (rob_count_reg != 0) || pipe_busy;
 
 endmodule

@@ -25,8 +25,16 @@ module mw_xbuf_replica #(
     input  wire [            BANKS-1:0] load_push,
     input  wire [      BANKS*ROW_W-1:0] load_row,
     input  wire [   BANKS*`MW_FP_W-1:0] load_data,
+    input  wire [            BANKS-1:0] load_inject,
+    input  wire                         inject_double,
+    input  wire [    `MW_ECC_BIT_W-1:0] inject_bit0,
+    input  wire [    `MW_ECC_BIT_W-1:0] inject_bit1,
     output wire [            BANKS-1:0] load_room,
     output wire                         load_empty,
+    // SECDED results of the bank reads, one cycle before the lanes take them
+    output wire [            BANKS-1:0] ecc_corrected,
+    output wire [            BANKS-1:0] ecc_bad,
+    output wire [      BANKS*ROW_W-1:0] ecc_row,
     output wire                         busy
 );
 
@@ -35,20 +43,23 @@ module mw_xbuf_replica #(
   localparam ROWS = 1 << ROW_W;
   localparam SLICES = (ROWS > SLICE_ROWS) ? ROWS / SLICE_ROWS : 1;
   localparam SLICE_DEPTH = (ROWS > SLICE_ROWS) ? SLICE_ROWS : ROWS;
-  localparam WIDTH = 72;
-  localparam CHECK_W = WIDTH - `MW_FP_W;
-  localparam LOAD_W = ROW_W + `MW_FP_W;
+  localparam WIDTH = `MW_ECC_W;
+  localparam FLIP_W = 2 + 2 * `MW_ECC_BIT_W;
+  localparam LOAD_W = ROW_W + FLIP_W + `MW_FP_W;
   localparam FIFO_DEPTH = 2;
   localparam FCOUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam [FCOUNT_W-1:0] FIFO_FULL = FIFO_DEPTH;
 
   integer                       r;
+  integer                       position;
 
   wire    [       REQUESTS-1:0] cand_valid;
   wire    [REQUESTS*BANK_W-1:0] cand_bank;
   wire    [ REQUESTS*ROW_W-1:0] cand_row;
   wire    [       REQUESTS-1:0] grant;
   wire    [ BANKS*`MW_FP_W-1:0] bank_data;
+  wire    [          BANKS-1:0] bank_bad;
+  wire    [       REQUESTS-1:0] winner;
   wire    [          LANES-1:0] lane_busy;
   wire    [          BANKS-1:0] bank_grant_any;
   wire    [          BANKS-1:0] bank_write_busy;
@@ -78,6 +89,7 @@ module mw_xbuf_replica #(
           .cand_row    (cand_row[2*l*ROW_W+:2*ROW_W]),
           .grant       (grant[2*l+:2]),
           .bank_data   (bank_data),
+          .bank_bad    (bank_bad),
           .busy        (lane_busy[l])
       );
     end
@@ -89,31 +101,44 @@ module mw_xbuf_replica #(
   genvar b;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      reg  [REQUESTS-1:0] request_vec;
-      reg  [REQUESTS-1:0] grant_vec;
-      reg  [REQUESTS-1:0] above_mask;
-      reg  [   REQ_W-1:0] pointer_reg;
-      reg  [   REQ_W-1:0] grant_index;
-      reg  [   ROW_W-1:0] grant_row;
-      reg                 cmd_en_reg;
-      reg                 cmd_we_reg;
-      reg  [   ROW_W-1:0] cmd_row_reg;
-      reg  [   WIDTH-1:0] cmd_wdata_reg;
-      wire [REQUESTS-1:0] masked;
-      wire [REQUESTS-1:0] first_masked;
-      wire [REQUESTS-1:0] first_any;
-      wire [  LOAD_W-1:0] fifo_data;
-      wire [FCOUNT_W-1:0] fifo_count;
-      wire                fifo_pop;
+      reg  [       REQUESTS-1:0] request_vec;
+      reg  [       REQUESTS-1:0] grant_vec;
+      reg  [       REQUESTS-1:0] above_mask;
+      reg  [          REQ_W-1:0] pointer_reg;
+      reg  [          REQ_W-1:0] grant_index;
+      reg  [          ROW_W-1:0] grant_row;
+      reg                        cmd_en_reg;
+      reg                        cmd_we_reg;
+      reg  [          ROW_W-1:0] cmd_row_reg;
+      reg  [          WIDTH-1:0] cmd_wdata_reg;
+      reg  [                1:0] read_valid_reg;
+      reg  [        2*ROW_W-1:0] read_row_reg;
+      reg  [       `MW_FP_W-1:0] check_data_reg;
+      reg                        check_corrected_reg;
+      reg                        check_bad_reg;
+      reg  [          ROW_W-1:0] check_row_reg;
+      reg  [          WIDTH-1:0] flip;
+      wire [       REQUESTS-1:0] masked;
+      wire [       REQUESTS-1:0] first_masked;
+      wire [       REQUESTS-1:0] first_any;
+      wire [         LOAD_W-1:0] fifo_data;
+      wire [       FCOUNT_W-1:0] fifo_count;
+      wire                       fifo_pop;
       // The load room comes from the count, so the FIFO's ready is unused
       /* verilator lint_off UNUSEDSIGNAL */
-      wire                fifo_ready;
+      wire                       fifo_ready;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [  SLICES-1:0] slice_sleep;
-      // Check bits stay zero until SECDED is added
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [   WIDTH-1:0] rdata;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [         SLICES-1:0] slice_sleep;
+      wire [          WIDTH-1:0] rdata;
+      wire [       `MW_FP_W-1:0] write_value;
+      wire [`MW_ECC_CHECK_W-1:0] write_check;
+      wire                       write_inject;
+      wire                       write_double;
+      wire [  `MW_ECC_BIT_W-1:0] write_bit0;
+      wire [  `MW_ECC_BIT_W-1:0] write_bit1;
+      wire [       `MW_FP_W-1:0] read_value;
+      wire                       read_corrected;
+      wire                       read_bad;
 
       // Collect requests for this bank
       always @* begin
@@ -156,16 +181,23 @@ module mw_xbuf_replica #(
           .WIDTH(LOAD_W),
           .DEPTH(FIFO_DEPTH)
       ) u_load_fifo (
-          .clk    (clk),
-          .rst_n  (rst_n),
+          .clk(clk),
+          .rst_n(rst_n),
           .s_valid(load_push[b] && !abort),
           .s_ready(fifo_ready),
-          .s_data ({load_row[b*ROW_W+:ROW_W], load_data[b*`MW_FP_W+:`MW_FP_W]}),
+          .s_data({
+            load_row[b*ROW_W+:ROW_W],
+            load_inject[b],
+            inject_double,
+            inject_bit1,
+            inject_bit0,
+            load_data[b*`MW_FP_W+:`MW_FP_W]
+          }),
           .m_valid(fifo_valid[b]),
           .m_ready(fifo_pop),
-          .m_data (fifo_data),
-          .count  (fifo_count),
-          .flush  (abort)
+          .m_data(fifo_data),
+          .count(fifo_count),
+          .flush(abort)
       );
 
       assign fifo_pop = fifo_valid[b] && !bank_grant_any[b] && !abort;
@@ -173,6 +205,23 @@ module mw_xbuf_replica #(
       // flush out of the load acceptance path
       assign load_room[b] = (fifo_count != FIFO_FULL);
       assign fifo_empty[b] = (fifo_count == 0);
+
+      // Encode the load word and flip the injected bits
+      assign {write_inject, write_double, write_bit1, write_bit0, write_value} =
+          fifo_data[LOAD_W-ROW_W-1:0];
+
+      mw_ecc_enc u_enc (
+          .data (write_value),
+          .check(write_check)
+      );
+
+      always @* begin
+        for (position = 0; position < WIDTH; position = position + 1) begin
+          flip[position] = write_inject &&
+              ((position[`MW_ECC_BIT_W-1:0] == write_bit0) ||
+               (write_double && (position[`MW_ECC_BIT_W-1:0] == write_bit1)));
+        end
+      end
 
       // Register the bank command
       always @(posedge clk) begin
@@ -189,8 +238,8 @@ module mw_xbuf_replica #(
         if (bank_grant_any[b]) begin
           cmd_row_reg <= grant_row;
         end else if (fifo_pop) begin
-          cmd_row_reg   <= fifo_data[LOAD_W-1:`MW_FP_W];
-          cmd_wdata_reg <= {{CHECK_W{1'b0}}, fifo_data[`MW_FP_W-1:0]};
+          cmd_row_reg   <= fifo_data[LOAD_W-1:LOAD_W-ROW_W];
+          cmd_wdata_reg <= {write_check, write_value} ^ flip;
         end
       end
 
@@ -214,11 +263,59 @@ module mw_xbuf_replica #(
           .rdata(rdata)
       );
 
-      assign bank_data[b*`MW_FP_W+:`MW_FP_W] = rdata[`MW_FP_W-1:0];
+      // Follow each read to the registered bank output
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_valid_reg <= 2'b00;
+        end else begin
+          read_valid_reg <= {read_valid_reg[0], cmd_en_reg && !cmd_we_reg};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (cmd_en_reg && !cmd_we_reg) begin
+          read_row_reg[ROW_W-1:0] <= cmd_row_reg;
+        end
+        if (read_valid_reg[0]) begin
+          read_row_reg[2*ROW_W-1:ROW_W] <= read_row_reg[ROW_W-1:0];
+        end
+      end
+
+      // Check the word in a stage of its own, ahead of the lane crossbar
+      mw_ecc_dec u_dec (
+          .data         (rdata[`MW_FP_W-1:0]),
+          .check        (rdata[WIDTH-1:`MW_FP_W]),
+          .data_out     (read_value),
+          .corrected    (read_corrected),
+          .uncorrectable(read_bad)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          check_corrected_reg <= 1'b0;
+          check_bad_reg       <= 1'b0;
+        end else begin
+          check_corrected_reg <= read_valid_reg[1] && read_corrected;
+          check_bad_reg       <= read_valid_reg[1] && read_bad;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (read_valid_reg[1]) begin
+          check_data_reg <= read_value;
+          check_row_reg  <= read_row_reg[2*ROW_W-1:ROW_W];
+        end
+      end
+
+      assign bank_data[b*`MW_FP_W+:`MW_FP_W] = check_data_reg;
+      assign bank_bad[b] = check_bad_reg;
+      assign ecc_corrected[b] = check_corrected_reg;
+      assign ecc_bad[b] = check_bad_reg;
+      assign ecc_row[b*ROW_W+:ROW_W] = check_row_reg;
     end
   endgenerate
 
-  // Gather grants per request
+  // Find the winner of each request's bank
   genvar q;
   generate
     for (q = 0; q < REQUESTS; q = q + 1) begin : g_grant
@@ -227,7 +324,22 @@ module mw_xbuf_replica #(
       for (bb = 0; bb < BANKS; bb = bb + 1) begin : g_col
         assign column[bb] = grant_matrix[bb*REQUESTS+q];
       end
-      assign grant[q] = |column;
+      assign winner[q] = |column;
+    end
+  endgenerate
+
+  // Serve every request for a winner's entry with the same read
+  generate
+    for (q = 0; q < REQUESTS; q = q + 1) begin : g_merge
+      reg [REQUESTS-1:0] same_entry;
+      always @* begin
+        for (r = 0; r < REQUESTS; r = r + 1) begin
+          same_entry[r] = cand_valid[r] &&
+              (cand_bank[r*BANK_W+:BANK_W] == cand_bank[q*BANK_W+:BANK_W]) &&
+              (cand_row[r*ROW_W+:ROW_W] == cand_row[q*ROW_W+:ROW_W]);
+        end
+      end
+      assign grant[q] = cand_valid[q] && ((same_entry & winner) != 0);
     end
   endgenerate
 

@@ -24,6 +24,11 @@ module mw_xbuf_chk #(
     input logic [          RD_PORTS*4-1:0] s_xld_count,
     input logic                            m_xload_done,
     input logic                            load_active_reg,
+    input logic [                     1:0] inject_mode_reg,
+    input logic                            m_inject_done,
+    input logic [       `MW_ECC_CNT_W-1:0] m_ecc_corr,
+    input logic                            m_ecc_err_valid,
+    input logic [         `MW_XADDR_W-1:0] m_ecc_err_entry,
     input logic                            job_prec,
     input logic                            abort,
     input logic                            idle
@@ -77,6 +82,28 @@ module mw_xbuf_chk #(
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> m_xrsp_valid == 0)
   else $error("mw_xbuf_chk %m: idle with a return pending");
+
+  // Injection applied once per request, SECDED results in range
+  localparam int ECC_BANKS = ((LANES + 7) / 8) * ((TILE_ENTRIES > `MW_SMALL_TILE) ? 16 : 8);
+
+  a_inject_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_inject_done |=> !m_inject_done)
+  else $error("mw_xbuf_chk %m: injection done longer than one cycle");
+  a_inject_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) m_inject_done |-> $past(
+      inject_mode_reg != 0
+  ))
+  else $error("mw_xbuf_chk %m: injection with none requested");
+  a_corr_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(m_ecc_corr) <= ECC_BANKS)
+  else $error("mw_xbuf_chk %m: %0d corrected words in one cycle", m_ecc_corr);
+  a_err_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ecc_err_valid |=> !m_ecc_err_valid)
+  else $error("mw_xbuf_chk %m: uncorrectable report longer than one cycle");
+  a_err_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ecc_err_valid |-> int'(m_ecc_err_entry) < TILE_ENTRIES)
+  else $error("mw_xbuf_chk %m: uncorrectable entry %0d out of the tile", m_ecc_err_entry);
 
   genvar l;
   generate
@@ -143,7 +170,9 @@ module mw_xbuf_lane_chk #(
     parameter int QUEUE_DEPTH = 8,
     parameter int ROB_DEPTH = 16,
     parameter int SLOT_W = 4,
-    parameter int BANK_W = 4
+    parameter int BANK_W = 4,
+    parameter int ROW_W = 10,
+    parameter int BANKS = 16
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -151,11 +180,14 @@ module mw_xbuf_lane_chk #(
     input logic [                      1:0] cand_valid,
     input logic [                      1:0] grant,
     input logic [             2*BANK_W-1:0] cand_bank,
+    input logic [              2*ROW_W-1:0] cand_row,
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count_reg,
     input logic [  $clog2(ROB_DEPTH+1)-1:0] rob_count_reg,
     input logic [            ROB_DEPTH-1:0] rob_valid_reg,
     input logic [                      1:0] last_valid,
-    input logic [             2*SLOT_W-1:0] last_slot
+    input logic [             2*SLOT_W-1:0] last_slot,
+    input logic [             2*BANK_W-1:0] last_bank,
+    input logic [                BANKS-1:0] bank_bad
 );
 
   // Queue and reorder buffer within bounds
@@ -167,14 +199,15 @@ module mw_xbuf_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(rob_count_reg) <= ROB_DEPTH)
   else $error("mw_xbuf_lane_chk %m: reorder count %0d", rob_count_reg);
 
-  // Grants only to presented requests, two only on two banks
+  // Grants only to presented requests, two on one bank only for one entry
   a_grant_presented :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~cand_valid) == 0)
   else $error("mw_xbuf_lane_chk %m: grant without a request");
   a_two_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant == 2'b11 |-> cand_bank[BANK_W-1:0] != cand_bank[2*BANK_W-1:BANK_W])
-  else $error("mw_xbuf_lane_chk %m: two grants on one bank");
+      grant == 2'b11 |-> cand_bank[BANK_W-1:0] != cand_bank[2*BANK_W-1:BANK_W] ||
+      cand_row[ROW_W-1:0] == cand_row[2*ROW_W-1:ROW_W])
+  else $error("mw_xbuf_lane_chk %m: two grants on one bank for two entries");
 
   // Returned data lands in free slots
   genvar c;
@@ -184,12 +217,60 @@ module mw_xbuf_lane_chk #(
       assert property (@(posedge clk) disable iff (!rst_n || abort)
           last_valid[c] |-> !rob_valid_reg[last_slot[c*SLOT_W+:SLOT_W]])
       else $error("mw_xbuf_lane_chk %m: reorder slot written twice");
+
+      // An uncorrectable word never becomes a return
+      a_bad_held :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          last_valid[c] && bank_bad[last_bank[c*BANK_W+:BANK_W]] |=>
+          !rob_valid_reg[$past(
+          last_slot[c*SLOT_W+:SLOT_W]
+      )])
+      else $error("mw_xbuf_lane_chk %m: uncorrectable word returned");
     end
   endgenerate
   a_slots_differ :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       last_valid == 2'b11 |-> last_slot[SLOT_W-1:0] != last_slot[2*SLOT_W-1:SLOT_W])
   else $error("mw_xbuf_lane_chk %m: two returns to one slot");
+
+endmodule
+
+module mw_xbuf_replica_chk #(
+    parameter int REQUESTS = 16,
+    parameter int BANK_W = 4,
+    parameter int ROW_W = 10
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [       REQUESTS-1:0] cand_valid,
+    input logic [REQUESTS*BANK_W-1:0] cand_bank,
+    input logic [ REQUESTS*ROW_W-1:0] cand_row,
+    input logic [       REQUESTS-1:0] grant
+);
+
+  // Grants on one bank in one cycle share one entry
+  genvar r;
+  genvar s;
+  generate
+    for (r = 0; r < REQUESTS; r = r + 1) begin : g_first
+      for (s = r + 1; s < REQUESTS; s = s + 1) begin : g_second
+        a_one_read :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            grant[r] && grant[s] &&
+            cand_bank[r*BANK_W+:BANK_W] == cand_bank[s*BANK_W+:BANK_W] |->
+            cand_row[r*ROW_W+:ROW_W] == cand_row[s*ROW_W+:ROW_W])
+        else $error("mw_xbuf_replica_chk %m: requests %0d and %0d share a read", r, s);
+
+        // A request for a granted entry is served with it
+        a_merged :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            grant[r] && cand_valid[s] &&
+            cand_bank[r*BANK_W+:BANK_W] == cand_bank[s*BANK_W+:BANK_W] &&
+            cand_row[r*ROW_W+:ROW_W] == cand_row[s*ROW_W+:ROW_W] |-> grant[s])
+        else $error("mw_xbuf_replica_chk %m: request %0d not merged with %0d", s, r);
+      end
+    end
+  endgenerate
 
 endmodule
 
@@ -215,6 +296,11 @@ bind mw_xbuf mw_xbuf_chk #(
     .s_xld_count    (s_xld_count),
     .m_xload_done   (m_xload_done),
     .load_active_reg(load_active_reg),
+    .inject_mode_reg(inject_mode_reg),
+    .m_inject_done  (m_inject_done),
+    .m_ecc_corr     (m_ecc_corr),
+    .m_ecc_err_valid(m_ecc_err_valid),
+    .m_ecc_err_entry(m_ecc_err_entry),
     .job_prec       (job_prec),
     .abort          (abort),
     .idle           (idle)
@@ -224,7 +310,9 @@ bind mw_xbuf_lane mw_xbuf_lane_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .ROB_DEPTH  (ROB_DEPTH),
     .SLOT_W     ($clog2(ROB_DEPTH)),
-    .BANK_W     (BANK_W)
+    .BANK_W     (BANK_W),
+    .ROW_W      (ROW_W),
+    .BANKS      (BANKS)
 ) u_mw_xbuf_lane_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -232,9 +320,25 @@ bind mw_xbuf_lane mw_xbuf_lane_chk #(
     .cand_valid     (cand_valid),
     .grant          (grant),
     .cand_bank      (cand_bank),
+    .cand_row       (cand_row),
     .queue_count_reg(queue_count_reg),
     .rob_count_reg  (rob_count_reg),
     .rob_valid_reg  (rob_valid_reg),
-    .last_valid     (pipe_valid_reg[2]),
-    .last_slot      (pipe_slot_reg[2])
+    .last_valid     (pipe_valid_reg[STAGES-1]),
+    .last_slot      (pipe_slot_reg[STAGES-1]),
+    .last_bank      (pipe_bank_reg[STAGES-1]),
+    .bank_bad       (bank_bad)
+);
+
+bind mw_xbuf_replica mw_xbuf_replica_chk #(
+    .REQUESTS(REQUESTS),
+    .BANK_W  (BANK_W),
+    .ROW_W   (ROW_W)
+) u_mw_xbuf_replica_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cand_valid(cand_valid),
+    .cand_bank (cand_bank),
+    .cand_row  (cand_row),
+    .grant     (grant)
 );

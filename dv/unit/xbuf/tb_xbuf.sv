@@ -58,11 +58,8 @@ module tb_xbuf;
   // Stop when every configuration has finished
   initial begin
     wait (&finished);
-    if (failed != 0) begin
-      $display("FAIL: x buffer unit test");
-      $finish;
-    end
-    $display("PASS: x buffer unit test");
+    if (failed != 0) $display("FAIL: x buffer unit test");
+    else $display("PASS: x buffer unit test");
     $finish;
   end
 

@@ -19,6 +19,14 @@ module tb_xbuf_harness #(
   localparam int DW = `MW_AXI_DATA_W;
   localparam int FP_W = `MW_FP_W;
   localparam int MIN_RATE_PERMILLE = 970;
+  localparam int X_REPLICAS = (LANES + 7) / 8;
+  localparam int REPLICA_LANES = LANES / X_REPLICAS;
+  localparam int BIT_W = `MW_ECC_BIT_W;
+
+  // Address patterns of the lanes
+  localparam int UNIFORM = 0;
+  localparam int HOT = 1;
+  localparam int DENSE = 2;
 
   typedef struct packed {
     logic [DW-1:0]   data;
@@ -46,50 +54,76 @@ module tb_xbuf_harness #(
   logic                     job_prec;
   logic                     abort;
   logic                     idle;
+  logic [              1:0] ecc_inject;
+  logic [        BIT_W-1:0] ecc_inject_bit0;
+  logic [        BIT_W-1:0] ecc_inject_bit1;
+  logic [         XA_W-1:0] ecc_inject_entry;
+  logic                     inject_done;
+  logic [`MW_ECC_CNT_W-1:0] ecc_corr;
+  logic                     ecc_err_valid;
+  logic [         XA_W-1:0] ecc_err_entry;
 
   mw_xbuf #(
       .LANES       (LANES),
       .RD_PORTS    (RD_PORTS),
       .TILE_ENTRIES(TILE_ENTRIES)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_xreq_valid (xreq_valid),
-      .s_xreq_ready (xreq_ready),
-      .s_xreq_addr  (xreq_addr),
-      .m_xrsp_valid (xrsp_valid),
-      .m_xrsp_ready (xrsp_ready),
-      .m_xrsp_data  (xrsp_data),
-      .s_xload_fire (xload_fire),
-      .s_xload_count(xload_count),
-      .s_xload_base (xload_base),
-      .s_xld_valid  (xld_valid),
-      .s_xld_ready  (xld_ready),
-      .s_xld_data   (xld_data),
-      .s_xld_entry  (xld_entry),
-      .s_xld_count  (xld_count),
-      .m_xload_done (xload_done),
-      .job_prec     (job_prec),
-      .abort        (abort),
-      .idle         (idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_xreq_valid    (xreq_valid),
+      .s_xreq_ready    (xreq_ready),
+      .s_xreq_addr     (xreq_addr),
+      .m_xrsp_valid    (xrsp_valid),
+      .m_xrsp_ready    (xrsp_ready),
+      .m_xrsp_data     (xrsp_data),
+      .s_xload_fire    (xload_fire),
+      .s_xload_count   (xload_count),
+      .s_xload_base    (xload_base),
+      .s_xld_valid     (xld_valid),
+      .s_xld_ready     (xld_ready),
+      .s_xld_data      (xld_data),
+      .s_xld_entry     (xld_entry),
+      .s_xld_count     (xld_count),
+      .m_xload_done    (xload_done),
+      .ecc_inject      (ecc_inject),
+      .ecc_inject_bit0 (ecc_inject_bit0),
+      .ecc_inject_bit1 (ecc_inject_bit1),
+      .ecc_inject_entry(ecc_inject_entry),
+      .m_inject_done   (inject_done),
+      .m_ecc_corr      (ecc_corr),
+      .m_ecc_err_valid (ecc_err_valid),
+      .m_ecc_err_entry (ecc_err_entry),
+      .job_prec        (job_prec),
+      .abort           (abort),
+      .idle            (idle)
   );
 
   // Test state
-  logic   [FP_W-1:0] tile         [TILE_ENTRIES];
-  logic   [FP_W-1:0] expect_q     [       LANES] [$];
-  int                expect_addr_q[       LANES] [$];
-  beat_t             beat_q       [    RD_PORTS] [$];
-  longint            accepted     [       LANES];
-  longint            returned     [       LANES];
-  int                errors;
-  int                done_pulses;
-  int                req_percent;
-  int                rsp_percent;
-  int                beat_percent;
-  int                addr_low;
-  int                addr_span;
-  bit                lanes_on;
-  longint            cycle;
+  logic   [ FP_W-1:0] tile            [TILE_ENTRIES];
+  logic   [ FP_W-1:0] expect_q        [       LANES] [$];
+  int                 expect_addr_q   [       LANES] [$];
+  beat_t              beat_q          [    RD_PORTS] [$];
+  longint             accepted        [       LANES];
+  longint             returned        [       LANES];
+  int                 errors;
+  int                 done_pulses;
+  int                 req_percent;
+  int                 rsp_percent;
+  int                 beat_percent;
+  int                 addr_low;
+  int                 addr_span;
+  bit                 lanes_on;
+  longint             cycle;
+  int                 pattern;
+  int                 hot_entry;
+  bit                 ecc_expected;
+  longint             corrected_total;
+  int                 inject_pulses;
+  int                 err_pulses;
+  int                 err_entry_seen;
+  logic   [LANES-1:0] direct_req;
+  int                 direct_addr;
+  bit                 hold_lane       [       LANES];
 
   task automatic fail(input string msg);
     errors++;
@@ -123,6 +157,7 @@ module tb_xbuf_harness #(
         expect_addr_q[l].delete();
       end else if (rst_n && xrsp_valid[l] && xrsp_ready[l]) begin
         returned[l]++;
+        if (hold_lane[l]) fail($sformatf("lane %0d: return after an uncorrectable read", l));
         if (expect_q[l].size() == 0) begin
           fail($sformatf("lane %0d: return with no request outstanding", l));
         end else begin
@@ -141,10 +176,39 @@ module tb_xbuf_harness #(
         end
       end
       if (!xreq_valid[l] || (rst_n && xreq_ready[l])) begin
-        xreq_valid[l] <= lanes_on && (($urandom % 100) < req_percent);
-        xreq_addr[l*XA_W+:XA_W] <= XA_W'(addr_low + ($urandom % addr_span));
+        if (direct_req[l]) begin
+          xreq_valid[l] <= 1'b1;
+          xreq_addr[l*XA_W+:XA_W] <= XA_W'(direct_addr);
+          direct_req[l] <= 1'b0;
+        end else begin
+          xreq_valid[l] <= lanes_on && (($urandom % 100) < req_percent);
+          if (pattern == HOT || (pattern == DENSE && ($urandom % 2) == 0)) begin
+            xreq_addr[l*XA_W+:XA_W] <= XA_W'(hot_entry);
+          end else begin
+            xreq_addr[l*XA_W+:XA_W] <= XA_W'(addr_low + ($urandom % addr_span));
+          end
+        end
       end
       xrsp_ready[l] <= ($urandom % 100) < rsp_percent;
+    end
+  end
+
+  // SECDED: count corrections, take reports, clear the injection when applied
+  always @(posedge clk) begin
+    if (rst_n) begin
+      corrected_total <= corrected_total + longint'(ecc_corr);
+      if (inject_done) begin
+        inject_pulses <= inject_pulses + 1;
+        ecc_inject <= 2'b00;
+      end
+      if (ecc_err_valid) begin
+        err_pulses <= err_pulses + 1;
+        err_entry_seen <= int'(ecc_err_entry);
+      end
+      if (!ecc_expected && (ecc_corr != 0 || ecc_err_valid))
+        fail($sformatf(
+             "SECDED report with no injection (%0d corrected, error %0b)", ecc_corr, ecc_err_valid
+             ));
     end
   end
 
@@ -251,12 +315,157 @@ module tb_xbuf_harness #(
     addr_span   <= span;
     req_percent <= req;
     rsp_percent <= rsp;
+    pattern     <= UNIFORM;
     lanes_on    <= 1'b1;
   endtask
 
-  initial begin
+  // Every lane requests every cycle; report the lowest lane's rate
+  task automatic measure_rate(input string label, input int kind, input int hot);
     longint start_count[LANES];
     int min_permille;
+    $display("[%s] rate, %s: every lane requests every cycle for %0d cycles", NAME, label,
+             RATE_CYCLES);
+    traffic(0, TILE_ENTRIES, 100, 100);
+    pattern   <= kind;
+    hot_entry <= hot;
+    run(200);
+    for (int l = 0; l < LANES; l++) start_count[l] = accepted[l];
+    run(RATE_CYCLES);
+    min_permille = 1000;
+    for (int l = 0; l < LANES; l++) begin
+      int permille;
+      permille = int'((accepted[l] - start_count[l]) * 1000 / RATE_CYCLES);
+      if (permille < min_permille) min_permille = permille;
+    end
+    $display("[%s] lowest lane rate, %s: %0d.%03d requests per cycle (need 0.%0d)", NAME, label,
+             min_permille / 1000, min_permille % 1000, MIN_RATE_PERMILLE);
+    if (min_permille < MIN_RATE_PERMILLE) fail($sformatf("grant rate below target, %s", label));
+    drain();
+  endtask
+
+  // One request from one lane while the others are quiet
+  task automatic single_read(input int lane, input int entry);
+    longint base_count;
+    int waited;
+    base_count  = returned[lane];
+    direct_addr = entry;
+    direct_req[lane] <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (returned[lane] == base_count && waited < 100);
+    if (returned[lane] == base_count)
+      fail($sformatf("lane %0d: no return for entry %0d", lane, entry));
+  endtask
+
+  // Arm an injection and load the beat that holds the entry
+  task automatic inject(input int entry, input bit double, input int bit0, input int bit1);
+    int start;
+    start = inject_pulses;
+    ecc_inject_entry <= XA_W'(entry);
+    ecc_inject_bit0  <= BIT_W'(bit0);
+    ecc_inject_bit1  <= BIT_W'(bit1);
+    ecc_inject       <= double ? 2'b10 : 2'b01;
+    run(3);
+
+    // A load that misses the entry leaves the injection armed
+    load(entry ^ 64, 8, `MW_PREC_B64);
+    wait_load(1000);
+    if (inject_pulses != start) fail("injection applied to another entry");
+    load(entry, 4, `MW_PREC_B64);
+    wait_load(1000);
+    run(4);
+    if (inject_pulses != start + 1)
+      fail($sformatf("%0d injection pulses for one request", inject_pulses - start));
+    if (ecc_inject != 0) fail("injection not applied");
+  endtask
+
+  // Corrected single flips, then uncorrectable double flips in every replica
+  task automatic ecc_checks();
+    int entry;
+    int bit0;
+    int bit1;
+    longint base_count;
+    ecc_expected = 1'b1;
+    for (int trial = 0; trial < 3; trial++) begin
+      entry = ($urandom % (TILE_ENTRIES / 4)) * 4;
+      bit0  = (trial == 0) ? 70 : int'($urandom % `MW_ECC_W);
+      $display("[%s] SECDED: single flip of bit %0d in entry %0d", NAME, bit0, entry);
+      inject(entry, 1'b0, bit0, 0);
+
+      // Every lane reads it once, one corrected word each
+      for (int l = 0; l < LANES; l++) begin
+        base_count = corrected_total;
+        single_read(l, entry);
+        run(3);
+        if (corrected_total != base_count + 1)
+          fail($sformatf("lane %0d: %0d corrections for one read", l, corrected_total - base_count
+               ));
+      end
+
+      // Then every lane reads it at once, merged per replica
+      base_count = corrected_total;
+      traffic(0, TILE_ENTRIES, 100, 100);
+      pattern   <= DENSE;
+      hot_entry <= entry;
+      run(500);
+      drain();
+      $display("[%s] SECDED: %0d corrected words under traffic", NAME,
+               corrected_total - base_count);
+      if (corrected_total == base_count) fail("no corrections under traffic");
+      if (err_pulses != 0) fail("uncorrectable report for a single flip");
+
+      // Rewrite the entry cleanly
+      load(entry, 4, `MW_PREC_B64);
+      wait_load(1000);
+      run(4);
+    end
+
+    entry = ($urandom % (TILE_ENTRIES / 4)) * 4;
+    bit0  = int'($urandom % `MW_ECC_W);
+    bit1  = (bit0 + 1 + int'($urandom % (`MW_ECC_W - 1))) % `MW_ECC_W;
+    $display("[%s] SECDED: double flip of bits %0d and %0d in entry %0d", NAME, bit0, bit1, entry);
+    inject(entry, 1'b1, bit0, bit1);
+    for (int rep = 0; rep < X_REPLICAS; rep++) begin
+      int lane;
+      int start;
+      lane = rep * REPLICA_LANES + int'($urandom % REPLICA_LANES);
+      start = err_pulses;
+      hold_lane[lane] = 1'b1;
+      direct_addr = entry;
+      direct_req[lane] <= 1'b1;
+      run(30);
+      if (err_pulses != start + 1)
+        fail($sformatf("replica %0d: %0d uncorrectable reports", rep, err_pulses - start));
+      else if (err_entry_seen != entry)
+        fail($sformatf("replica %0d: reported entry %0d", rep, err_entry_seen));
+      else
+        $display(
+            "[%s] SECDED: replica %0d lane %0d reported entry %0d, return held",
+            NAME,
+            rep,
+            lane,
+            err_entry_seen
+        );
+
+      // The sequencer aborts the job
+      abort <= 1'b1;
+      run(3);
+      abort <= 1'b0;
+      hold_lane[lane] = 1'b0;
+      run(3);
+      if (!idle) fail("not idle after the abort");
+    end
+
+    // Rewrite the entry cleanly
+    load(entry, 4, `MW_PREC_B64);
+    wait_load(1000);
+    run(4);
+    ecc_expected = 1'b0;
+  endtask
+
+  initial begin
     void'($urandom(SEED));
     finished = 1'b0;
     failed = 1'b0;
@@ -282,9 +491,23 @@ module tb_xbuf_harness #(
     xld_count = '0;
     job_prec = `MW_PREC_B64;
     abort = 1'b0;
+    pattern = UNIFORM;
+    hot_entry = 0;
+    ecc_expected = 1'b0;
+    corrected_total = 0;
+    inject_pulses = 0;
+    err_pulses = 0;
+    err_entry_seen = 0;
+    direct_req = '0;
+    direct_addr = 0;
+    ecc_inject = 2'b00;
+    ecc_inject_bit0 = '0;
+    ecc_inject_bit1 = '0;
+    ecc_inject_entry = '0;
     for (int l = 0; l < LANES; l++) begin
-      accepted[l] = 0;
-      returned[l] = 0;
+      accepted[l]  = 0;
+      returned[l]  = 0;
+      hold_lane[l] = 1'b0;
     end
 
     // Load the whole tile in the first cycle after reset
@@ -294,23 +517,14 @@ module tb_xbuf_harness #(
     load(0, TILE_ENTRIES, `MW_PREC_B64);
     wait_load(TILE_ENTRIES);
 
-    // Measure the grant rate on uniform random columns
-    $display("[%s] rate: every lane requests every cycle for %0d cycles", NAME, RATE_CYCLES);
-    traffic(0, TILE_ENTRIES, 100, 100);
-    run(200);
-    for (int l = 0; l < LANES; l++) start_count[l] = accepted[l];
-    run(RATE_CYCLES);
-    min_permille = 1000;
-    for (int l = 0; l < LANES; l++) begin
-      int permille;
-      permille = int'((accepted[l] - start_count[l]) * 1000 / RATE_CYCLES);
-      $display("[%s] lane %0d rate %0d.%03d requests per cycle", NAME, l, permille / 1000,
-               permille % 1000);
-      if (permille < min_permille) min_permille = permille;
-    end
-    $display("[%s] lowest lane rate %0d.%03d (need 0.%0d)", NAME, min_permille / 1000,
-             min_permille % 1000, MIN_RATE_PERMILLE);
-    if (min_permille < MIN_RATE_PERMILLE) fail("grant rate below target");
+    // Measure the grant rates
+    measure_rate("uniform random columns", UNIFORM, 0);
+    measure_rate("hot column, every lane on entry 0", HOT, 0);
+    measure_rate("dense column, half the requests on one entry", DENSE,
+                 int'($urandom % TILE_ENTRIES));
+
+    // SECDED injection
+    ecc_checks();
 
     // Random request and return stalls
     $display("[%s] backpressure on requests and returns", NAME);
