@@ -98,6 +98,8 @@ module mw_spmv_top #(
   localparam integer WIN_W = `MW_STR_WIN_W;
   localparam integer STR_W = `MW_STR_W;
   localparam integer LJOB_W = `MW_LJOB_W;
+  localparam integer ECC_CNT_W = `MW_ECC_CNT_W;
+  localparam integer ECC_BIT_W = `MW_ECC_BIT_W;
 
   // Settings from the registers
   wire [              31:0] axi_attr;
@@ -293,6 +295,10 @@ module mw_spmv_top #(
   wire [         LANES-1:0] lane_idle;
   wire [         LANES-1:0] racc_idle;
   wire                      xbuf_idle;
+  wire                      xbuf_ecc_inject_done;
+  wire [     ECC_CNT_W-1:0] xbuf_ecc_corr;
+  wire                      xbuf_ecc_err_valid;
+  wire [          XA_W-1:0] xbuf_ecc_err_entry;
   wire                      ybuf_idle;
   wire                      wr_idle;
 
@@ -665,26 +671,35 @@ module mw_spmv_top #(
       .RD_PORTS    (RD_PORTS),
       .TILE_ENTRIES(TILE_ENTRIES)
   ) u_xbuf (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_xreq_valid (xreq_valid),
-      .s_xreq_ready (xreq_ready),
-      .s_xreq_addr  (xreq_addr),
-      .m_xrsp_valid (xrsp_valid),
-      .m_xrsp_ready (xrsp_ready),
-      .m_xrsp_data  (xrsp_data),
-      .s_xload_fire (xload_valid & xload_ready),
-      .s_xload_count(xload_count),
-      .s_xload_base (xload_base),
-      .s_xld_valid  (xld_valid),
-      .s_xld_ready  (xld_ready),
-      .s_xld_data   (xld_data),
-      .s_xld_entry  (xld_entry),
-      .s_xld_count  (xld_count),
-      .m_xload_done (xload_done),
-      .job_prec     (job_prec),
-      .abort        (abort),
-      .idle         (xbuf_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_xreq_valid    (xreq_valid),
+      .s_xreq_ready    (xreq_ready),
+      .s_xreq_addr     (xreq_addr),
+      .m_xrsp_valid    (xrsp_valid),
+      .m_xrsp_ready    (xrsp_ready),
+      .m_xrsp_data     (xrsp_data),
+      .s_xload_fire    (xload_valid & xload_ready),
+      .s_xload_count   (xload_count),
+      .s_xload_base    (xload_base),
+      .s_xld_valid     (xld_valid),
+      .s_xld_ready     (xld_ready),
+      .s_xld_data      (xld_data),
+      .s_xld_entry     (xld_entry),
+      .s_xld_count     (xld_count),
+      .m_xload_done    (xload_done),
+      // Tie off SECDED until the command processor is connected
+      .ecc_inject      (2'b00),
+      .ecc_inject_bit0 ({ECC_BIT_W{1'b0}}),
+      .ecc_inject_bit1 ({ECC_BIT_W{1'b0}}),
+      .ecc_inject_entry({XA_W{1'b0}}),
+      .m_inject_done   (xbuf_ecc_inject_done),
+      .m_ecc_corr      (xbuf_ecc_corr),
+      .m_ecc_err_valid (xbuf_ecc_err_valid),
+      .m_ecc_err_entry (xbuf_ecc_err_entry),
+      .job_prec        (job_prec),
+      .abort           (abort),
+      .idle            (xbuf_idle)
   );
 
   // y buffer and writeback

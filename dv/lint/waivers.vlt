@@ -8,3 +8,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mw_spmv_top.v" -match "*'order_*"
 
 // Bank sleep is not in the RTL yet, so CTRL.SLEEP_EN drives nothing.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mw_spmv_top.v" -match "*'sleep_en'*"
+
+// The command processor does not take the x buffer's SECDED results yet, so
+// they end at the top level and the injection inputs are tied off.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mw_spmv_top.v" -match "*'xbuf_ecc_*"
