@@ -45,6 +45,7 @@ module mw_xbuf_lane #(
   integer                 k;
   integer                 c;
   integer                 t;
+  integer                 candidate;
 
   // Unserved queue, oldest first
   reg     [  ENTRY_W-1:0] queue_addr_reg   [0:QUEUE_DEPTH-1];
@@ -71,6 +72,7 @@ module mw_xbuf_lane #(
   wire    [          1:0] taken;
   wire    [          1:0] taken_count;
   reg                     pipe_busy;
+  reg     [          1:0] landed_bad;
 
   assign s_xreq_ready = run && (abort || ((queue_count_reg < QUEUE_DEPTH) &&
                                           (rob_count_reg < ROB_DEPTH)));
@@ -156,6 +158,13 @@ module mw_xbuf_lane #(
     end
   end
 
+  // Hold back an uncorrectable word until the job is aborted
+  always @* begin
+    for (candidate = 0; candidate < 2; candidate = candidate + 1) begin
+      landed_bad[candidate] = bank_bad[pipe_bank_reg[STAGES-1][candidate*BANK_W+:BANK_W]];
+    end
+  end
+
   // Write returned data into the reorder buffer
   always @(posedge clk) begin
     for (c = 0; c < 2; c = c + 1) begin
@@ -173,9 +182,8 @@ module mw_xbuf_lane #(
       rob_tail_reg  <= {SLOT_W{1'b0}};
       rob_count_reg <= {RCOUNT_W{1'b0}};
     end else begin
-      // Hold back an uncorrectable word, the job is being aborted
       for (c = 0; c < 2; c = c + 1) begin
-        if (pipe_valid_reg[STAGES-1][c] && !bank_bad[pipe_bank_reg[STAGES-1][c*BANK_W+:BANK_W]]) begin
+        if (pipe_valid_reg[STAGES-1][c] && !landed_bad[c]) begin
           rob_valid_reg[pipe_slot_reg[STAGES-1][c*SLOT_W+:SLOT_W]] <= 1'b1;
         end
       end

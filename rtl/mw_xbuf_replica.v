@@ -121,6 +121,7 @@ module mw_xbuf_replica #(
       wire [       REQUESTS-1:0] masked;
       wire [       REQUESTS-1:0] first_masked;
       wire [       REQUESTS-1:0] first_any;
+      wire [         LOAD_W-1:0] load_word;
       wire [         LOAD_W-1:0] fifo_data;
       wire [       FCOUNT_W-1:0] fifo_count;
       wire                       fifo_pop;
@@ -177,27 +178,29 @@ module mw_xbuf_replica #(
       end
 
       // Queue load writes until the bank is free
+      assign load_word = {
+        load_row[b*ROW_W+:ROW_W],
+        load_inject[b],
+        inject_double,
+        inject_bit1,
+        inject_bit0,
+        load_data[b*`MW_FP_W+:`MW_FP_W]
+      };
+
       mw_fifo #(
           .WIDTH(LOAD_W),
           .DEPTH(FIFO_DEPTH)
       ) u_load_fifo (
-          .clk(clk),
-          .rst_n(rst_n),
+          .clk    (clk),
+          .rst_n  (rst_n),
           .s_valid(load_push[b] && !abort),
           .s_ready(fifo_ready),
-          .s_data({
-            load_row[b*ROW_W+:ROW_W],
-            load_inject[b],
-            inject_double,
-            inject_bit1,
-            inject_bit0,
-            load_data[b*`MW_FP_W+:`MW_FP_W]
-          }),
+          .s_data (load_word),
           .m_valid(fifo_valid[b]),
           .m_ready(fifo_pop),
-          .m_data(fifo_data),
-          .count(fifo_count),
-          .flush(abort)
+          .m_data (fifo_data),
+          .count  (fifo_count),
+          .flush  (abort)
       );
 
       assign fifo_pop = fifo_valid[b] && !bank_grant_any[b] && !abort;

@@ -193,6 +193,14 @@ module tb_xbuf_harness #(
     end
   end
 
+  // Count the reads of bank 0 in replica 0, the bank of the hot entry
+  longint bank_reads;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.g_replica[0].u_replica.g_bank[0].cmd_en_reg &&
+        !u_dut.g_replica[0].u_replica.g_bank[0].cmd_we_reg)
+      bank_reads <= bank_reads + 1;
+  end
+
   // SECDED: count corrections, take reports, clear the injection when applied
   always @(posedge clk) begin
     if (rst_n) begin
@@ -322,6 +330,7 @@ module tb_xbuf_harness #(
   // Every lane requests every cycle; report the lowest lane's rate
   task automatic measure_rate(input string label, input int kind, input int hot);
     longint start_count[LANES];
+    longint start_reads;
     int min_permille;
     $display("[%s] rate, %s: every lane requests every cycle for %0d cycles", NAME, label,
              RATE_CYCLES);
@@ -330,7 +339,19 @@ module tb_xbuf_harness #(
     hot_entry <= hot;
     run(200);
     for (int l = 0; l < LANES; l++) start_count[l] = accepted[l];
+    start_reads = bank_reads;
     run(RATE_CYCLES);
+
+    // Without merging every request would take a read of its own
+    if (kind == HOT) begin
+      longint served;
+      served = 0;
+      for (int l = 0; l < REPLICA_LANES; l++) served += accepted[l] - start_count[l];
+      $display("[%s] hot column: replica 0 served %0d requests with %0d reads of the bank", NAME,
+               served, bank_reads - start_reads);
+      if ((bank_reads - start_reads) * (REPLICA_LANES / 2) > served)
+        fail("hot column reads not merged");
+    end
     min_permille = 1000;
     for (int l = 0; l < LANES; l++) begin
       int permille;
@@ -495,6 +516,7 @@ module tb_xbuf_harness #(
     hot_entry = 0;
     ecc_expected = 1'b0;
     corrected_total = 0;
+    bank_reads = 0;
     inject_pulses = 0;
     err_pulses = 0;
     err_entry_seen = 0;
