@@ -309,10 +309,66 @@ mw_xbuf
    x requests and returns, per lane (as in mw_lane, flattened)
    x load request (from mw_seq), x load beats (from mw_fetch)
    s_xload_done (to mw_seq)
+   SECDED (see SECDED below): ecc_inject, ecc_inject_bit0, ecc_inject_bit1,
+              ecc_inject_entry, m_inject_done, m_ecc_corr,
+              m_ecc_err_valid, m_ecc_err_entry
    job_prec, abort, idle
 
 ``m_xld_entry`` is the buffer entry of the beat's first entry, with the load's
 base already added. The x buffer takes load beats only while a load runs.
+
+Each replica serves eight lanes (``mw_xbuf_replica``) and has ``X_BANKS``
+single-port banks of 72-bit words. Entry ``e`` is in bank ``e mod X_BANKS``.
+Every lane keeps eight unserved requests and offers the two oldest to the
+banks, so it can take two grants in a cycle (``mw_xbuf_lane``). A bank grants
+one entry per cycle, rotating its priority over the requests, and every other
+request of the replica for the same entry in that cycle is granted with it.
+The read data goes to each of those requests, so a column that every lane
+reads costs one bank read per cycle and does not serialize the lanes. A
+16-slot reorder buffer per lane returns the data in request order.
+
+A load write waits in a two-word FIFO per bank and is written in a cycle with
+no read of that bank. The FIFO's output is encoded with ``mw_ecc_enc`` and
+written to every replica.
+
+A read granted in cycle 0 can be returned in cycle 5, one cycle later than
+without the check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - 0
+     - Bank grant, requests for the same entry merged
+   * - 1
+     - Bank command register, RAM access
+   * - 2
+     - RAM output
+   * - 3
+     - Registered bank output, checked by ``mw_ecc_dec``
+   * - 4
+     - Checked word and flags registered per bank, crossbar to the reorder
+       buffer
+   * - 5
+     - Return offered to the lane; ``m_ecc_corr`` and ``m_ecc_err_valid``
+
+The check has a stage of its own so that the decoder and the crossbar are not
+in one path. The lookahead and the reorder buffer were not changed for the
+extra cycle, and ``make test-xbuf`` measures the lane rate with it.
+
+An injection request (``ecc_inject`` non-zero) is registered and applies to
+the next load write of ``ecc_inject_entry`` whose beat is accepted. The flip
+positions travel with the word through the load FIFO, so the request can be
+cleared as soon as ``m_inject_done`` pulses. After a pulse the x buffer
+ignores the request until it sees it cleared, because its registered copy
+lags the command processor by a cycle.
+
+``m_ecc_corr`` is the number of corrected words among the bank reads of one
+cycle over both replicas, so a merged read counts once.
+``m_ecc_err_valid`` pulses for the first uncorrectable read after ``abort``
+was last high, with the entry in ``m_ecc_err_entry``. The word is not written
+into the reorder buffer, so the lane waits until the sequencer aborts the job.
 
 mw_ybuf
 ~~~~~~~
