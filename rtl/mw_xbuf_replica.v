@@ -31,7 +31,7 @@ module mw_xbuf_replica #(
     input  wire [    `MW_ECC_BIT_W-1:0] inject_bit1,
     output wire [            BANKS-1:0] load_room,
     output wire                         load_empty,
-    // SECDED results of the bank reads, one cycle before the lanes take them
+    // SECDED flags of the checked bank words
     output wire [            BANKS-1:0] ecc_corrected,
     output wire [            BANKS-1:0] ecc_bad,
     output wire [      BANKS*ROW_W-1:0] ecc_row,
