@@ -69,7 +69,7 @@ The first table gives the cell and macro counts, WNS and TNS of every unit,
 and the slack of its worst register path and of its worst path through a
 port. Every unit that finished meets 2,500 ps. ``mw_xbuf`` first failed by
 9.8 ps on a path from the ``abort`` input and met timing after the change
-described below. Its figures are from the third run, which added SECDED and
+described below. Its figures are from the run on the RTL with SECDED and
 same-entry merging. The second run, without them, had 291,914 cells, 993.2 ps
 of register slack and 271.9 ps of port slack. Synthesis of ``mw_ybuf`` had
 not finished after 55 minutes, when ABC was still mapping ``u_flags``
@@ -129,12 +129,12 @@ not finished after 55 minutes, when ABC was still mapping ``u_flags``
      - 1,062.7
      - 632.2
    * - ``mw_xbuf``
-     - 354,909
+     - 354,557
      - 384
      - 0
      - 0
-     - 940.5
-     - 230.9
+     - 931.1
+     - 276.4
    * - ``mw_fetch``
      - 492,007
      - 344
@@ -255,13 +255,13 @@ left unnamed is given by the module that contains it.
      - ``g_replica[0].u_replica/g_bank[7].u_load_fifo.count[1]``
      - ``beat_sum_reg[5]``
      - 29
-     - 940.5
+     - 931.1
    * - ``mw_xbuf``
      - input
-     - ``abort``
-     - ``g_replica[1].u_replica/g_lane[6].u_lane/queue_addr_reg[0][46]``
-     - 30
-     - 230.9
+     - ``s_xld_count[20]``
+     - ``beat_sum_reg[5]``
+     - 28
+     - 276.4
    * - ``mw_fetch``
      - clk
      - Unnamed flop in ``g_port[3].u_yold``
@@ -306,15 +306,17 @@ fields into ``beat_sum_reg``. The load room now comes from the FIFO count and
 the beat count from the acceptance terms alone, which removed ``abort`` from
 that path.
 
-With SECDED and merging, the worst port path of ``mw_xbuf`` starts at
-``abort``, which withdraws every lane's candidates, and runs through the bank
-arbiters and the same-entry merge into the lane queues. The check of a bank
-read has a register stage of its own. In the same netlist the worst path into
-that stage (``check_data_reg``) has 1,768.4 ps of slack and the crossbar from
-it into the reorder buffers (``rob_data_reg``) has 1,880.5 ps. The load path
-through the encoder into ``cmd_wdata_reg`` has 796.9 ps, from ``abort``. These
-three figures were read from the netlist with OpenSTA and the same libraries
-and constraints, outside the target.
+With SECDED and merging, the worst port path of ``mw_xbuf`` is again the
+beat count. The path from ``abort``, which withdraws every lane's candidates,
+through the bank arbiters and the same-entry merge into the lane queues has
+350.1 ps. An earlier run on the same logic, with two selects written in another
+form, gave 230.9 ps on that path, so you should expect it to move by about
+100 ps between runs. The check of a bank read has a register stage of its own. In the same
+netlist the worst path into that stage (``check_data_reg``) has 1,751.5 ps of
+slack, the crossbar from it into the reorder buffers (``rob_data_reg``) has
+1,878.6 ps, and the load path through the encoder into ``cmd_wdata_reg`` has
+899.1 ps, from ``abort``. These four figures were read from the netlist with
+OpenSTA and the same libraries and constraints, outside the target.
 
 Two more port paths have little slack. In ``mw_decode`` the pop of a structure
 FIFO depends through 20 cells of ``g_front[8].u_window`` and the pop logic on
