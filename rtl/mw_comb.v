@@ -7,7 +7,7 @@ module mw_comb #(
     parameter CONTEXTS     = (LANES > 4) ? 48 : 16,
     parameter VALUE_DEPTH  = 8,
     parameter TICKET_DEPTH = (LANES > 4) ? 32 : 16,
-    parameter WINDOW       = 4,
+    parameter WINDOW       = (LANES > 4) ? 4 : 8,
     parameter ORDER_DEPTH  = 2
 ) (
     input  wire                       clk,
@@ -266,6 +266,9 @@ module mw_comb #(
   reg [       ROW_W-1:0] ctx_row_reg    [0:CONTEXTS-1];
   reg [        FP_W-1:0] ctx_acc_reg    [0:CONTEXTS-1];
 
+  // A sum that lands this cycle can be read by a merge picked now
+  reg [    CONTEXTS-1:0] sum_ready;
+
   // Oldest window entry of each lane that its row expects next
   reg [       LANES-1:0] s2_lane_reg;
   reg [       LANES-1:0] merge_want;
@@ -287,7 +290,7 @@ module mw_comb #(
       for (j = WINDOW - 1; j >= 0; j = j - 1) begin
         entry_ctx = win_ctx[(i*WINDOW+j)*CTX_W+:CTX_W];
         entry_pos = win_pos[(i*WINDOW+j)*CNT_W+:CNT_W];
-        entry_fit = win_valid[i*WINDOW+j] & ctx_alloc_reg[entry_ctx] & ~ctx_busy_reg[entry_ctx] &
+        entry_fit = win_valid[i*WINDOW+j] & ctx_alloc_reg[entry_ctx] & sum_ready[entry_ctx] &
             (ctx_next_reg[entry_ctx] == entry_pos);
         if (entry_fit) begin
           lane_found = 1'b1;
@@ -483,6 +486,18 @@ module mw_comb #(
       assign add_done_ctx[a*CTX_W+:CTX_W] = tag_ctx_reg[(ADD_LAT-1)*CTX_W+:CTX_W];
     end
   endgenerate
+
+  always @(*) begin
+    sum_ready = ~ctx_busy_reg;
+    for (i = 0; i < ADDERS; i = i + 1) begin
+      if (s2_load_reg[i]) begin
+        sum_ready[s2_load_ctx_reg[i*CTX_W+:CTX_W]] = 1'b1;
+      end
+      if (add_done[i]) begin
+        sum_ready[add_done_ctx[i*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
 
   // Finished rows of the output tile
   reg  [      CONTEXTS-1:0] ctx_done;

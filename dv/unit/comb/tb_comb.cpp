@@ -30,6 +30,7 @@ constexpr int kRowW = 15;
 constexpr int kBlock = 8;
 constexpr uint64_t kNan64 = 0x7FF8000000000000ULL;
 constexpr uint64_t kNan32 = 0x7FC00000ULL;
+constexpr uint64_t kLatency = 30;
 
 // Bit access on narrow and wide Verilator signals
 template <typename T>
@@ -99,6 +100,7 @@ uint64_t add_bits(bool b32, uint64_t a, uint64_t b) {
 }
 
 struct Order {
+  uint64_t ready = 0;
   unsigned mask = 0;
   unsigned start = 0;
   unsigned row[kLanes] = {};
@@ -109,6 +111,7 @@ struct Value {
   uint64_t data;
   unsigned row;
   bool tile_end;
+  uint64_t ready;
 };
 
 struct Segment {
@@ -116,6 +119,8 @@ struct Segment {
   unsigned row;
   bool start;
   uint64_t value;
+  uint64_t first_time;
+  uint64_t end_time;
 };
 
 struct Tile {
@@ -127,11 +132,12 @@ struct Profile {
   const char *name;
   int tiles;
   int rows;
-  int shape;  // 0 mixed, 1 three segments per row, 2 long rows, 3 single blocks
+  int shape;  // 0 mixed, 1 three segments per row, 2 long rows, 3 single blocks, 4 target
   unsigned order_gap;
   unsigned value_gap;
   unsigned stall;
   bool abort_midway;
+  bool paced;  // values and entries arrive when 16 products per cycle would make them
 };
 
 class Bench {
@@ -199,11 +205,12 @@ class Bench {
                 profile.name, b32 ? "b32" : "b64", profile.tiles, orders_.size(),
                 total_segments_, total_rows_);
     const uint64_t start = cycle_;
+    value_offered_ = 0;
     const unsigned abort_after = profile.abort_midway ? total_rows_ / 2 : ~0u;
     unsigned rows_seen = 0;
     while (current_tile_ < tiles_.size()) {
       if (cycle_ - start > 400000) return fail("timeout");
-      drive(profile);
+      drive(profile, cycle_ - start);
       step();
       for (int port = 0; port < kLanes; ++port) {
         if (!out_fire_[port]) continue;
@@ -220,10 +227,20 @@ class Bench {
                 double(total_segments_) / cycles,
                 double(total_segments_ - total_rows_) / cycles, double(total_rows_) / cycles);
     last_merge_rate_ = double(total_segments_ - total_rows_) / cycles;
+    if (profile.paced) {
+      std::printf("comb: paced arrival: %llu cycles against %llu for the lanes alone (%.1f%%), "
+                  "%.2f stalled value cycles per segment\n",
+                  static_cast<unsigned long long>(cycles),
+                  static_cast<unsigned long long>(ideal_cycles_), 100.0 * ideal_cycles_ / cycles,
+                  double(value_offered_ - total_segments_ - kLanes * tiles_.size()) /
+                      total_segments_);
+      last_paced_ = double(ideal_cycles_) / cycles;
+    }
     return errors_ == 0;
   }
 
   double last_merge_rate() const { return last_merge_rate_; }
+  double last_paced() const { return last_paced_; }
 
  private:
   bool fail(const char *what) {
@@ -270,6 +287,7 @@ class Bench {
   }
 
   unsigned row_length(const Profile &profile, int index, int long_row) {
+    if (index == long_row && profile.shape == 4) return profile.rows * 28 / 3;
     if (index == long_row) return kLanes * kBlock * (2 + rng_() % 3) + rng_() % kBlock;
     switch (profile.shape) {
       case 1:
@@ -278,6 +296,8 @@ class Bench {
         return (rng_() % 3 == 0) ? kLanes * kBlock + rng_() % (kLanes * kBlock) : rng_() % 20;
       case 3:
         return (rng_() % 8 == 0) ? 0 : 1 + rng_() % kBlock;
+      case 4:
+        return 8 + rng_() % 41;
       default:
         break;
     }
@@ -293,7 +313,8 @@ class Bench {
     std::vector<int> lane_row(kLanes, -1);
     std::vector<Segment> segments;
     std::vector<std::vector<size_t>> lane_segments(kLanes);
-    const int long_row = (profile.shape == 0 || profile.shape == 1) ? int(rng_() % profile.rows) : -1;
+    const bool has_long = profile.shape == 0 || profile.shape == 1 || profile.shape == 4;
+    const int long_row = has_long ? int(rng_() % profile.rows) : -1;
     for (int row = 0; row < profile.rows; ++row) {
       unsigned left = row_length(profile, row, long_row);
       bool first = true;
@@ -304,12 +325,14 @@ class Bench {
         for (int other = 1; other < kLanes; ++other) {
           if (finish[other] < finish[lane]) lane = other;
         }
+        const uint64_t begin = finish[lane];
         finish[lane] += length;
         if (lane_row[lane] != row) {
           lane_row[lane] = row;
           lane_segments[lane].push_back(segments.size());
-          segments.push_back({lane, unsigned(row), first, random_value(b32)});
+          segments.push_back({lane, unsigned(row), first, random_value(b32), begin, 0});
         }
+        segments[lane_segments[lane].back()].end_time = finish[lane];
         first = false;
       }
     }
@@ -332,29 +355,35 @@ class Bench {
     // Cut the global order into entries with lanes rising inside each
     Order entry;
     int last_lane = -1;
+    const bool random_cuts = profile.shape != 1 && profile.shape != 4;
     for (const Segment &segment : segments) {
-      const bool cut = segment.lane <= last_lane || (profile.shape != 1 && rng_() % 4 == 0);
+      const bool cut = segment.lane <= last_lane || (random_cuts && rng_() % 4 == 0);
       if (entry.mask != 0 && cut) {
         orders_.push_back(entry);
         entry = Order();
       }
+      entry.ready = std::max(entry.ready, time_base_ + segment.first_time);
       entry.mask |= 1u << segment.lane;
       if (segment.start) entry.start |= 1u << segment.lane;
       entry.row[segment.lane] = segment.row;
       last_lane = segment.lane;
     }
     if (entry.mask != 0) orders_.push_back(entry);
+    const uint64_t span = *std::max_element(finish.begin(), finish.end());
     Order end;
     end.tile_end = true;
+    end.ready = time_base_ + span;
     orders_.push_back(end);
 
     // Each lane sends its segment sums in its own order, then a tile end
     for (int lane = 0; lane < kLanes; ++lane) {
       for (size_t index : lane_segments[lane]) {
-        values_[lane].push_back({segments[index].value, segments[index].row, false});
+        values_[lane].push_back({segments[index].value, segments[index].row, false,
+                                 time_base_ + segments[index].end_time + kLatency});
       }
-      values_[lane].push_back({rng_(), 0, true});
+      values_[lane].push_back({rng_(), 0, true, time_base_ + finish[lane] + kLatency});
     }
+    time_base_ += span;
   }
 
   void generate(const Profile &profile, bool b32) {
@@ -366,7 +395,9 @@ class Bench {
     current_tile_ = 0;
     received_.clear();
     ended_ = 0;
+    time_base_ = 0;
     for (int tile = 0; tile < profile.tiles; ++tile) deal_tile(profile, b32);
+    ideal_cycles_ = time_base_ + kLatency;
   }
 
   void quiet() {
@@ -405,8 +436,9 @@ class Bench {
     dut_->s_order_valid = 0;
   }
 
-  void drive(const Profile &profile) {
-    if (!order_holding_ && !orders_.empty() && rng_() % 100 >= profile.order_gap) {
+  void drive(const Profile &profile, uint64_t now) {
+    if (!order_holding_ && !orders_.empty() && rng_() % 100 >= profile.order_gap &&
+        (!profile.paced || orders_.front().ready <= now)) {
       order_holding_ = true;
     }
     if (order_holding_) {
@@ -423,9 +455,11 @@ class Bench {
     }
     for (int lane = 0; lane < kLanes; ++lane) {
       if (!value_holding_[lane] && !values_[lane].empty() &&
-          rng_() % 100 >= profile.value_gap) {
+          rng_() % 100 >= profile.value_gap &&
+          (!profile.paced || values_[lane].front().ready <= now)) {
         value_holding_[lane] = true;
       }
+      if (value_holding_[lane]) ++value_offered_;
       if (value_holding_[lane]) {
         const Value &value = values_[lane].front();
         put(dut_->s_upd_valid, lane, 1, 1);
@@ -551,6 +585,10 @@ class Bench {
   unsigned out_row_[kLanes] = {};
   bool out_any_valid_ = false;
   double last_merge_rate_ = 0.0;
+  double last_paced_ = 0.0;
+  uint64_t time_base_ = 0;
+  uint64_t ideal_cycles_ = 0;
+  uint64_t value_offered_ = 0;
 };
 
 }  // namespace
@@ -561,15 +599,16 @@ int main(int argc, char **argv) {
   std::printf("comb: %d lanes, seed %u\n", kLanes, seed);
 
   static const Profile profiles[] = {
-      {"mixed", 6, 120, 0, 0, 0, 0, false},
-      {"mixed-gaps-backpressure", 6, 120, 0, 30, 40, 40, false},
-      {"long-rows", 4, 60, 2, 10, 20, 20, false},
-      {"single-blocks", 4, 300, 3, 0, 10, 10, false},
-      {"heavy-backpressure", 3, 80, 0, 0, 0, 85, false},
-      {"abort", 4, 120, 0, 10, 10, 10, true},
-      {"after-abort", 2, 80, 0, 10, 10, 10, false},
+      {"mixed", 6, 120, 0, 0, 0, 0, false, false},
+      {"mixed-gaps-backpressure", 6, 120, 0, 30, 40, 40, false, false},
+      {"long-rows", 4, 60, 2, 10, 20, 20, false, false},
+      {"single-blocks", 4, 300, 3, 0, 10, 10, false, false},
+      {"heavy-backpressure", 3, 80, 0, 0, 0, 85, false, false},
+      {"abort", 4, 120, 0, 10, 10, 10, true, false},
+      {"after-abort", 2, 80, 0, 10, 10, 10, false, false},
   };
-  static const Profile rate = {"merge-rate", 2, 3000, 1, 0, 0, 0, false};
+  static const Profile rate = {"merge-rate", 2, 3000, 1, 0, 0, 0, false, false};
+  static const Profile target = {"target-paced", 3, 400, 4, 0, 0, 0, false, true};
   const double rate_need = kLanes > 4 ? 2.0 : 1.0;
 
   Bench bench(seed);
@@ -590,6 +629,7 @@ int main(int argc, char **argv) {
   } else {
     ok = false;
   }
+  ok = ok && bench.run(target, false);
   ok = ok && bench.errors() == 0;
   std::printf("comb: %s\n", ok ? "PASS" : "FAIL");
   return ok ? 0 : 1;
