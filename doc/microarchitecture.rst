@@ -301,6 +301,249 @@ parameters ``CONTEXTS`` (12), ``POOL_DEPTH`` (24) and ``ROB_DEPTH`` (32) size
 the open segments, the partial sums and the reorder buffer that keeps updates
 and tile-end tokens in stream order.
 
+mw_comb
+~~~~~~~
+
+.. code-block:: none
+
+   updates from the accumulators, per lane:
+              s_upd_valid[LANES], s_upd_ready[LANES], s_upd_data[LANES*64],
+              s_upd_row[LANES*15], s_upd_tile_end[LANES]
+   combiner order (from mw_decode):
+              s_order_valid, s_order_ready, s_order_mask[LANES],
+              s_order_start[LANES], s_order_row[LANES*15], s_order_tile_end
+   updates to the y buffer, per lane:
+              m_upd_valid[LANES], m_upd_ready[LANES], m_upd_data[LANES*64],
+              m_upd_row[LANES*15], m_upd_tile_end[LANES]
+   job_fmt, job_prec, abort, idle
+
+In the row-interleaved format every update port is connected straight through,
+valid, data, row and tile end forward and ready back, with no register. The
+rest of this section covers the block-interleaved format.
+
+The combiner folds the segment sums of each row in the order given by the
+combiner order port and sends one update per row on output ports 0 to
+``UPD_RATE`` − 1, in any row order. When every row of a tile has been sent and
+every lane's tile-end token of that tile has been taken, it offers a tile-end
+token on all ``LANES`` output ports at once, and no row of the next tile is
+sent until all of those tokens have been accepted. The fold uses ``mw_fp_add``
+in the job precision, so a row's update is bit-identical to
+((s0 ⊕ s1) ⊕ s2) ⊕ … whatever the latency and backpressure. A row with one
+segment is sent as that segment's sum, unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Meaning
+   * - ``CONTEXTS``
+     - 48
+     - 16
+     - Row contexts, one per row between its first order entry and its update
+   * - ``VALUE_DEPTH``
+     - 8
+     - 8
+     - Value FIFO entries per lane (segment sums and tile-end tokens)
+   * - ``TICKET_DEPTH``
+     - 32
+     - 16
+     - Ticket FIFO entries per lane
+   * - ``WINDOW``
+     - 4
+     - 8
+     - Lane window entries, segment sums paired with their tickets
+   * - ``ORDER_DEPTH``
+     - 2
+     - 2
+     - Order entries queued ahead of the head entry
+
+The defaults follow ``LANES``, so the top level sets ``LANES`` only. Two
+localparams follow from it: ``UPD_RATE`` (2 or 1) and ``ADDERS``, the number
+of ``mw_fp_add`` instances, which equals ``UPD_RATE``.
+
+Operation
+^^^^^^^^^
+
+An order entry waits in a small queue and is then loaded into the head
+register together with values computed from its masks: for each segment, the
+ordinal of the start at or below it in lane order and its position counted
+from that start, and for the entry the number of starts and the segments
+before the first start and after the last. The expander places the head
+entry's segments lowest lane first. A start takes a new row context from a
+free list, and a continuation joins the row of the start before it in the
+entry or, with none, the open row (the row allocated last). Up to two starts
+are placed per cycle, with every continuation between them, so an entry with
+more starts takes several cycles. Each placed segment pushes a ticket, its
+context and its position in the row, into its lane's ticket FIFO. A start or a
+tile-end entry closes the open row, which fixes its segment count. Every
+context records the tile's parity.
+
+Each lane pairs the head of its value FIFO with the head of its ticket FIFO
+and moves both into its window. A window entry is ready when its context
+expects its position next and the context's sum is free or lands in this
+cycle. Every cycle the oldest ready entry of each lane is found, and up to
+``ADDERS`` merges (position 1 or more) and ``ADDERS`` loads (position 0) are
+picked over the lanes in rotating order. A pick advances the context's next
+position and marks its sum busy. In the next cycle the entry is read and
+removed, and either its value is written as the row's sum (a load) or the sum
+and the value enter an adder, whose result is written back after
+``MW_FP_ADD_LAT`` cycles. A lane picked in one cycle is not picked in the next,
+because its window is being changed. Successive merges of one row therefore
+start ``MW_FP_ADD_LAT`` + 1 cycles apart, and other rows use the adders in
+between.
+
+A context is finished when it is closed, its next position equals its
+segment count and its sum is not busy. Up to ``UPD_RATE`` finished contexts of
+the tile being output are copied into the output registers of ports with
+room, lowest and highest context first, and returned to the free list. The
+end tokens are launched when the expander has passed that tile's tile-end
+entry, no context of the tile is left, every lane's value FIFO head is a
+tile-end token and every output register is empty. The tokens are popped from
+the value FIFOs in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context field
+     - Width
+     - Meaning
+   * - ``alloc``
+     - 1
+     - The context holds a row
+   * - ``closed``
+     - 1
+     - The segment count is final
+   * - ``busy``
+     - 1
+     - The sum is being loaded or is in an adder
+   * - ``parity``
+     - 1
+     - Tile of the row, counted modulo 2
+   * - ``row``
+     - 15
+     - Row relative to the row tile
+   * - ``count``
+     - ⌈log2(LANES + 1)⌉
+     - Segments of the row
+   * - ``next``
+     - ⌈log2(LANES + 1)⌉
+     - Position of the segment to fold next
+   * - ``sum``
+     - 64
+     - Left-to-right sum of the segments folded so far
+
+A row has at most one segment per lane in a tile, because a lane's blocks of
+one row are consecutive in its own order, so positions and counts never
+exceed ``LANES``.
+
+Rates and storage
+^^^^^^^^^^^^^^^^^
+
+Per cycle the combiner takes one order entry with up to two new rows and all
+of their continuations, pairs one segment per lane, issues ``ADDERS`` merges
+and ``ADDERS`` loads and sends ``UPD_RATE`` rows.
+
+The combiner holds at most ``CONTEXTS`` rows, ``VALUE_DEPTH`` + ``WINDOW``
+segment sums and tile-end tokens per lane, ``TICKET_DEPTH`` + ``WINDOW``
+tickets per lane and ``ORDER_DEPTH`` + 1 order entries, and it spans at most
+two tiles: the tile being output and the tile being expanded. The expander
+does not take a third tile's entries until the older tile's end tokens have
+gone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Held at most
+     - Large
+     - Small
+   * - Rows (contexts)
+     - 48
+     - 16
+   * - Segment sums and tile-end tokens
+     - 192 (12 per lane)
+     - 64 (16 per lane)
+   * - Tickets
+     - 576 (36 per lane)
+     - 96 (24 per lane)
+   * - Order entries
+     - 3
+     - 3
+
+When a lane's value FIFO is full, its ``s_upd_ready`` is low and the
+accumulator holds its update in its reorder buffer. When the expander cannot
+place the head entry, because no context is free for a start, a ticket FIFO
+in the entry's next group of segments is full or a third tile would begin,
+the head entry stays, the queue fills and ``s_order_ready`` falls, so the
+decoder halts its replay step.
+
+Deadlock freedom
+^^^^^^^^^^^^^^^^
+
+Take R, the first row in global order of the tile being output that has not
+been sent. Every earlier row has been sent, so in every lane each segment
+before R's segment has left the combiner, and R's segment is the next one
+that lane pairs. Its value FIFO holds nothing older, so there is room for the
+value, and the accumulator delivers it because the decoder dealt every entry
+of R by the step that ended the row. A full window cannot keep it out,
+because entries enter the window in lane order.
+
+If R is closed, all of its tickets have been pushed, so R folds position by
+position and is sent without any help from the expander. If R is still open,
+it is the newest row, and it is then the only context in use because any
+later row would have closed it. Every ticket FIFO then holds at most R's one
+ticket, so none of them is full and a context is free, and the expander can
+go on until a start or the tile end closes R. The tile's end tokens follow
+once its last row has gone, because each lane's token is the next item in
+that lane.
+
+The expander therefore waits only on conditions that the oldest row clears,
+which needs ``CONTEXTS`` and ``TICKET_DEPTH`` to be at least 2. The checker
+asserts that no ticket is pushed into a full FIFO, that a context is taken
+only from the free list, that the free count and the allocated contexts
+always add up to ``CONTEXTS``, and that every consumed segment sum carries
+the row of its context.
+
+Abort and idle
+^^^^^^^^^^^^^^
+
+While ``abort`` is high the combiner takes and drops every update and order
+entry, offers nothing, and clears its FIFOs, windows, contexts, free list and
+adder tags. ``idle`` is high when no order entry, ticket, segment sum, context,
+tile or output is held.
+
+Verification
+^^^^^^^^^^^^
+
+``make test-comb`` builds the combiner with ``mw_comb_chk`` bound for 16 and 4
+lanes and runs the seeds of ``dv/tests/cases/comb_seeds.txt``. The testbench
+deals random tiles by the dealing rule, with rows of 0 to 100 nonzeros, empty
+rows, single-block rows and rows spanning every lane, gives every segment a
+random sum in the job precision (NaN with payloads, infinities, signed zeros,
+subnormals and values near overflow included), cuts the global order into
+entries with lanes rising inside each, and feeds the lanes with random gaps
+against random output backpressure. Every row is checked bit for bit against
+a left-to-right fold on the host, and every tile's rows must arrive before
+its end tokens. It also checks the row-format pass-through, an abort in mid
+tile followed by a clean job, the merge rate on rows of three segments with
+everything ready, and the time taken when every segment sum arrives at the
+time the lanes would produce it on a matrix where one row holds a quarter of
+the nonzeros and the others have 8 to 48.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement (seed 1)
+     - Large
+     - Small
+   * - Merges per cycle, three-segment rows, 10% to 90% of the rows
+     - 1.91 (peak 2)
+     - 0.93 (peak 1)
+   * - Paced arrival, cycles against the lanes' own time
+     - 2,859 against 2,818 (98.6%)
+     - 11,306 against 11,280 (99.8%)
+
 mw_xbuf
 ~~~~~~~
 

@@ -125,6 +125,7 @@ struct Segment {
 
 struct Tile {
   std::map<unsigned, uint64_t> expected;
+  std::map<unsigned, unsigned> merges;
   unsigned segments = 0;
 };
 
@@ -206,6 +207,8 @@ class Bench {
                 total_segments_, total_rows_);
     const uint64_t start = cycle_;
     value_offered_ = 0;
+    rows_out_ = 0;
+    merges_out_ = 0;
     const unsigned abort_after = profile.abort_midway ? total_rows_ / 2 : ~0u;
     unsigned rows_seen = 0;
     while (current_tile_ < tiles_.size()) {
@@ -226,7 +229,8 @@ class Bench {
                 total_rows_, static_cast<unsigned long long>(cycles),
                 double(total_segments_) / cycles,
                 double(total_segments_ - total_rows_) / cycles, double(total_rows_) / cycles);
-    last_merge_rate_ = double(total_segments_ - total_rows_) / cycles;
+    last_merge_rate_ = double(window_end_.second - window_start_.second) /
+                       double(window_end_.first - window_start_.first);
     if (profile.paced) {
       std::printf("comb: paced arrival: %llu cycles against %llu for the lanes alone (%.1f%%), "
                   "%.2f stalled value cycles per segment\n",
@@ -344,8 +348,10 @@ class Bench {
       auto found = tile.expected.find(segment.row);
       if (found == tile.expected.end()) {
         tile.expected[segment.row] = segment.value;
+        tile.merges[segment.row] = 0;
       } else {
         found->second = add_bits(b32, found->second, segment.value);
+        ++tile.merges[segment.row];
       }
     }
     total_segments_ += segments.size();
@@ -526,6 +532,14 @@ class Bench {
     }
     if (received_.count(out_row_[port])) return fail("row sent twice");
     received_.insert({out_row_[port], true});
+    merges_out_ += tile.merges[out_row_[port]];
+    ++rows_out_;
+    if (rows_out_ == total_rows_ / 10) {
+      window_start_ = {cycle_, merges_out_};
+    }
+    if (rows_out_ == total_rows_ * 9 / 10) {
+      window_end_ = {cycle_, merges_out_};
+    }
     if (found->second != out_data_[port]) {
       std::printf("comb: tile %zu row %u got %016llx, want %016llx\n", current_tile_,
                   out_row_[port], static_cast<unsigned long long>(out_data_[port]),
@@ -589,6 +603,10 @@ class Bench {
   uint64_t time_base_ = 0;
   uint64_t ideal_cycles_ = 0;
   uint64_t value_offered_ = 0;
+  unsigned rows_out_ = 0;
+  uint64_t merges_out_ = 0;
+  std::pair<uint64_t, uint64_t> window_start_;
+  std::pair<uint64_t, uint64_t> window_end_;
 };
 
 }  // namespace
@@ -624,7 +642,8 @@ int main(int argc, char **argv) {
   }
   if (ok && bench.run(rate, false)) {
     const double merges = bench.last_merge_rate();
-    std::printf("comb: merge rate %.2f per cycle on three-segment rows (need %.2f at steady state)\n",
+    std::printf("comb: merge rate %.2f per cycle from the 10%% to the 90%% row on three-segment "
+                "rows (peak %.2f)\n",
                 merges, rate_need);
   } else {
     ok = false;

@@ -90,6 +90,7 @@ Verilator 5.052 with assertions on and random initial state.
 |---|---|---|
 | Adder, multiplier, softfloat vectors in both precisions | `make test-fp-add`, `make test-fp-mul` | Pass, about 81,000 vectors each, bit exact |
 | Row accumulator, random segment mixes | `make test-racc` | Pass, bit exact, no input stall without backpressure |
+| Cross-lane combiner, random block tiles in both precisions and builds | `make test-comb` | Pass, bit exact; 1.91 merges per cycle in the large build (peak 2) and 0.93 in the small build (peak 1) on three-segment rows; 98.6% and 99.8% of the lanes' own time when segment sums arrive as the lanes make them |
 | Structure decoder, both formats | `make test-decode` | Pass; 16 tied lanes take 64 steps in 64 cycles |
 | Stream fetch, 200-cycle latency | `make test-fetch` | Pass; 1.00 values per cycle per lane (need 0.97) |
 | x buffer grant rate, uniform random columns | `make test-xbuf` | Pass; lowest lane 0.999 requests per cycle (need 0.97) |
@@ -111,7 +112,7 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-| Block-interleaved jobs give wrong y or hang | The cross-lane combiner (`mw_comb`) is not in the RTL; every block-format test is a listed known issue |
+| Block-interleaved jobs give wrong y or hang | The cross-lane combiner (`mw_comb`) passes its unit test but is not yet connected in `mw_spmv_top`; every block-format test is a listed known issue |
 | Decoder sends one combiner-order entry per cycle | With 16 tied lanes in the block format 64 steps took 857 cycles in `make test-decode`; the order port must carry a lane mask per step when the combiner is built |
 | SECDED, same-address merging, ping-pong x halves, bank sleep | Not in the RTL; `ECC_STATUS` reads 0 and `ECC_INJECT` has no effect; `CTRL.SLEEP_EN` drives nothing; review rows R7 (double-bit part) and R9 are not run |
 | Power manager beyond the Q-channel | No unit clock gates or idle enables yet, so the power targets are not measured |
