@@ -44,10 +44,6 @@ module mw_comb #(
   localparam CTX_W = $clog2(CONTEXTS);
   localparam CTX_CNT_W = $clog2(CONTEXTS + 1);
   localparam CNT_W = $clog2(LANES + 1);
-  localparam VALUE_W = FP_W + ROW_W + 1;
-  localparam TICKET_W = CTX_W + CNT_W;
-  localparam VALUE_CNT_W = $clog2(VALUE_DEPTH + 1);
-  localparam TICKET_CNT_W = $clog2(TICKET_DEPTH + 1);
   localparam SLOT_W = $clog2(WINDOW);
 
   genvar l;
@@ -59,83 +55,14 @@ module mw_comb #(
 
   assign block = (job_fmt == `MW_FMT_BLOCK);
 
-  // Segment sums and tile ends from the accumulators
-  wire [      LANES-1:0] value_room;
-  wire [      LANES-1:0] value_valid;
-  wire [      LANES-1:0] value_pop;
-  wire [      LANES-1:0] value_held;
-  wire [      LANES-1:0] value_tile_end;
-  wire [ LANES*FP_W-1:0] value_data;
-  wire [LANES*ROW_W-1:0] value_row;
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_value
-      wire [    VALUE_W-1:0] head;
-      wire [VALUE_CNT_W-1:0] count;
-
-      mw_fifo #(
-          .WIDTH(VALUE_W),
-          .DEPTH(VALUE_DEPTH)
-      ) u_value (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(block & s_upd_valid[l] & ~abort),
-          .s_ready(value_room[l]),
-          .s_data ({s_upd_tile_end[l], s_upd_row[l*ROW_W+:ROW_W], s_upd_data[l*FP_W+:FP_W]}),
-          .m_valid(value_valid[l]),
-          .m_ready(value_pop[l]),
-          .m_data (head),
-          .count  (count),
-          .flush  (abort)
-      );
-
-      assign value_data[l*FP_W+:FP_W] = head[FP_W-1:0];
-      assign value_row[l*ROW_W+:ROW_W] = head[FP_W+:ROW_W];
-      assign value_tile_end[l] = head[VALUE_W-1];
-      assign value_held[l] = (count != {VALUE_CNT_W{1'b0}});
-    end
-  endgenerate
-
-  // Tickets: the context and row position of every expanded segment
-  wire [      LANES-1:0] ticket_room;
-  wire [      LANES-1:0] ticket_push;
-  wire [LANES*CTX_W-1:0] ticket_push_ctx;
-  wire [LANES*CNT_W-1:0] ticket_push_pos;
-  wire [      LANES-1:0] ticket_valid;
-  wire [      LANES-1:0] ticket_pop;
-  wire [      LANES-1:0] ticket_held;
-  wire [LANES*CTX_W-1:0] ticket_ctx;
-  wire [LANES*CNT_W-1:0] ticket_pos;
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_ticket
-      wire [    TICKET_W-1:0] head;
-      wire [TICKET_CNT_W-1:0] count;
-
-      mw_fifo #(
-          .WIDTH(TICKET_W),
-          .DEPTH(TICKET_DEPTH)
-      ) u_ticket (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(ticket_push[l]),
-          .s_ready(ticket_room[l]),
-          .s_data ({ticket_push_ctx[l*CTX_W+:CTX_W], ticket_push_pos[l*CNT_W+:CNT_W]}),
-          .m_valid(ticket_valid[l]),
-          .m_ready(ticket_pop[l]),
-          .m_data (head),
-          .count  (count),
-          .flush  (abort)
-      );
-
-      assign ticket_ctx[l*CTX_W+:CTX_W] = head[CNT_W+:CTX_W];
-      assign ticket_pos[l*CNT_W+:CNT_W] = head[CNT_W-1:0];
-      assign ticket_held[l] = (count != {TICKET_CNT_W{1'b0}});
-    end
-  endgenerate
-
-  // Lane windows of paired segments waiting for their turn
-  wire [             LANES-1:0] pair;
+  // Lane inputs: segment sums, tickets and the window where they meet
+  wire [             LANES-1:0] value_room;
+  wire [             LANES-1:0] tile_end_head;
+  wire [             LANES-1:0] lane_held;
+  wire [             LANES-1:0] ticket_room;
+  wire [             LANES-1:0] ticket_push;
+  wire [       LANES*CTX_W-1:0] ticket_push_ctx;
+  wire [       LANES*CNT_W-1:0] ticket_push_pos;
   wire [             LANES-1:0] remove;
   reg  [      LANES*SLOT_W-1:0] remove_slot;
   wire [      LANES*WINDOW-1:0] win_valid;
@@ -145,30 +72,36 @@ module mw_comb #(
   wire [ LANES*WINDOW*FP_W-1:0] win_data;
 
   generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_window
-      mw_comb_window #(
-          .WINDOW(WINDOW),
-          .CTX_W (CTX_W),
-          .CNT_W (CNT_W)
-      ) u_window (
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      mw_comb_lane #(
+          .VALUE_DEPTH (VALUE_DEPTH),
+          .TICKET_DEPTH(TICKET_DEPTH),
+          .WINDOW      (WINDOW),
+          .CTX_W       (CTX_W),
+          .CNT_W       (CNT_W)
+      ) u_lane (
           .clk           (clk),
           .rst_n         (rst_n),
           .flush         (abort),
-          .value_valid   (value_valid[l]),
-          .value_tile_end(value_tile_end[l]),
-          .value_data    (value_data[l*FP_W+:FP_W]),
-          .value_row     (value_row[l*ROW_W+:ROW_W]),
-          .ticket_valid  (ticket_valid[l]),
-          .ticket_ctx    (ticket_ctx[l*CTX_W+:CTX_W]),
-          .ticket_pos    (ticket_pos[l*CNT_W+:CNT_W]),
-          .pair          (pair[l]),
+          .s_upd_valid   (block & s_upd_valid[l] & ~abort),
+          .s_upd_ready   (value_room[l]),
+          .s_upd_data    (s_upd_data[l*FP_W+:FP_W]),
+          .s_upd_row     (s_upd_row[l*ROW_W+:ROW_W]),
+          .s_upd_tile_end(s_upd_tile_end[l]),
+          .ticket_push   (ticket_push[l]),
+          .ticket_room   (ticket_room[l]),
+          .ticket_ctx    (ticket_push_ctx[l*CTX_W+:CTX_W]),
+          .ticket_pos    (ticket_push_pos[l*CNT_W+:CNT_W]),
+          .tile_end_head (tile_end_head[l]),
+          .tile_end_pop  (token_launch),
           .remove        (remove[l]),
           .remove_slot   (remove_slot[l*SLOT_W+:SLOT_W]),
           .entry_valid   (win_valid[l*WINDOW+:WINDOW]),
           .entry_ctx     (win_ctx[l*WINDOW*CTX_W+:WINDOW*CTX_W]),
           .entry_pos     (win_pos[l*WINDOW*CNT_W+:WINDOW*CNT_W]),
           .entry_row     (win_row[l*WINDOW*ROW_W+:WINDOW*ROW_W]),
-          .entry_data    (win_data[l*WINDOW*FP_W+:WINDOW*FP_W])
+          .entry_data    (win_data[l*WINDOW*FP_W+:WINDOW*FP_W]),
+          .held          (lane_held[l])
       );
     end
   endgenerate
@@ -411,9 +344,7 @@ module mw_comb #(
     s2_load_slot_reg  <= load_pick_slot;
   end
 
-  assign ticket_pop = pair;
-  assign value_pop  = pair | {LANES{token_launch}};
-  assign remove     = s2_lane_reg;
+  assign remove = s2_lane_reg;
 
   // Slot of the entry that each lane gives up
   always @(*) begin
@@ -569,7 +500,7 @@ module mw_comb #(
   end
 
   assign token_launch = block & ~abort & (ahead_reg != 2'd0) & ~tile_open &
-      (&(value_valid & value_tile_end)) & ~|out_valid_reg;
+      (&tile_end_head) & ~|out_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -713,7 +644,7 @@ module mw_comb #(
     end
   end
 
-  assign idle = ~|value_held & ~|ticket_held & ~|win_valid & order_empty & ~|ctx_alloc_reg & ~|out_valid_reg &
+  assign idle = ~|lane_held & order_empty & ~|ctx_alloc_reg & ~|out_valid_reg &
       (ahead_reg == 2'd0) & ~|s2_merge_reg & ~|s2_load_reg;
 
 endmodule

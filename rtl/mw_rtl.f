@@ -2,10 +2,10 @@
 rtl/mw_clk_gate.v
 rtl/mw_comb.v
 rtl/mw_comb_free.v
+rtl/mw_comb_lane.v
 rtl/mw_comb_order.v
 rtl/mw_comb_pick.v
 rtl/mw_comb_scan.v
-rtl/mw_comb_window.v
 rtl/mw_cmd.v
 rtl/mw_cmd_dsc.v
 rtl/mw_cmd_regs.v
