@@ -70,6 +70,7 @@ module mw_comb #(
   wire [LANES*WINDOW*CNT_W-1:0] win_pos;
   wire [LANES*WINDOW*ROW_W-1:0] win_row;
   wire [ LANES*WINDOW*FP_W-1:0] win_data;
+  wire                          token_launch;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
@@ -134,7 +135,6 @@ module mw_comb #(
   reg              expand_parity_reg;
   reg              out_parity_reg;
   wire             tile_end_seen;
-  wire             token_launch;
 
   // Order expander
   wire             new_first;
