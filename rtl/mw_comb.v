@@ -197,7 +197,7 @@ module mw_comb #(
   reg [       CNT_W-1:0] ctx_count_reg  [0:CONTEXTS-1];
   reg [       CNT_W-1:0] ctx_next_reg   [0:CONTEXTS-1];
   reg [       ROW_W-1:0] ctx_row_reg    [0:CONTEXTS-1];
-  reg [        FP_W-1:0] ctx_acc_reg    [0:CONTEXTS-1];
+  reg [        FP_W-1:0] ctx_sum_reg    [0:CONTEXTS-1];
 
   // A sum that lands this cycle can be read by a merge picked now
   reg [    CONTEXTS-1:0] sum_ready;
@@ -311,7 +311,7 @@ module mw_comb #(
     end
   end
 
-  // Second stage: read the operands and pop the lane heads
+  // Second stage: read the operands and remove the window entries
   reg [       ADDERS-1:0] s2_merge_reg;
   reg [       ADDERS-1:0] s2_load_reg;
   reg [ADDERS*LANE_W-1:0] s2_merge_lane_reg;
@@ -395,7 +395,7 @@ module mw_comb #(
           .rst_n    (rst_n),
           .in_valid (s2_merge_reg[a]),
           .prec     (job_prec),
-          .a        (ctx_acc_reg[merge_ctx_sel]),
+          .a        (ctx_sum_reg[merge_ctx_sel]),
           .b        (win_data[merge_entry*FP_W+:FP_W]),
           .out_valid(out_valid),
           .out_data (add_result[a*FP_W+:FP_W])
@@ -541,7 +541,7 @@ module mw_comb #(
   always @(posedge clk) begin
     for (i = 0; i < UPD_RATE; i = i + 1) begin
       if (send[i]) begin
-        out_data_reg[i*FP_W+:FP_W]  <= ctx_acc_reg[send_ctx[i*CTX_W+:CTX_W]];
+        out_data_reg[i*FP_W+:FP_W]  <= ctx_sum_reg[send_ctx[i*CTX_W+:CTX_W]];
         out_row_reg[i*ROW_W+:ROW_W] <= ctx_row_reg[send_ctx[i*CTX_W+:CTX_W]];
       end
     end
@@ -636,10 +636,10 @@ module mw_comb #(
     end
     for (i = 0; i < ADDERS; i = i + 1) begin
       if (s2_load_reg[i]) begin
-        ctx_acc_reg[s2_load_ctx_reg[i*CTX_W+:CTX_W]] <= load_value[i*FP_W+:FP_W];
+        ctx_sum_reg[s2_load_ctx_reg[i*CTX_W+:CTX_W]] <= load_value[i*FP_W+:FP_W];
       end
       if (add_done[i]) begin
-        ctx_acc_reg[add_done_ctx[i*CTX_W+:CTX_W]] <= add_result[i*FP_W+:FP_W];
+        ctx_sum_reg[add_done_ctx[i*CTX_W+:CTX_W]] <= add_result[i*FP_W+:FP_W];
       end
     end
   end
