@@ -299,6 +299,21 @@ module mw_comb #(
     end
   endgenerate
 
+  // Contexts that take a segment this cycle, at most one segment each
+  reg [CONTEXTS-1:0] advance;
+
+  always @(*) begin
+    advance = {CONTEXTS{1'b0}};
+    for (i = 0; i < ADDERS; i = i + 1) begin
+      if (merge_pick[i]) begin
+        advance[merge_pick_ctx[i*CTX_W+:CTX_W]] = 1'b1;
+      end
+      if (load_pick[i]) begin
+        advance[load_pick_ctx[i*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
+
   always @(*) begin
     picked_lanes = {LANES{1'b0}};
     for (i = 0; i < ADDERS; i = i + 1) begin
@@ -581,16 +596,11 @@ module mw_comb #(
         end
       end
 
-      // Claim the sum for every picked segment
-      for (i = 0; i < ADDERS; i = i + 1) begin
-        if (merge_pick[i]) begin
-          ctx_busy_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] <= 1'b1;
-          ctx_next_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] <=
-              ctx_next_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] + 1'b1;
-        end
-        if (load_pick[i]) begin
-          ctx_busy_reg[load_pick_ctx[i*CTX_W+:CTX_W]] <= 1'b1;
-          ctx_next_reg[load_pick_ctx[i*CTX_W+:CTX_W]] <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+      // Claim the sum of every picked row and advance its position
+      for (i = 0; i < CONTEXTS; i = i + 1) begin
+        if (advance[i]) begin
+          ctx_busy_reg[i] <= 1'b1;
+          ctx_next_reg[i] <= ctx_next_reg[i] + 1'b1;
         end
       end
 
