@@ -317,9 +317,10 @@ mw_comb
               m_upd_row[LANES*15], m_upd_tile_end[LANES]
    job_fmt, job_prec, abort, idle
 
-In the row-interleaved format every update port is connected straight through,
-valid, data, row and tile end forward and ready back, with no register. The
-rest of this section covers the block-interleaved format.
+In the row-interleaved format each update port is connected straight
+through, with valid, data, row and tile end passing forward and ready passing
+back without a register. The rest of this section covers the
+block-interleaved format.
 
 The combiner folds the segment sums of each row in the order given by the
 combiner order port and sends one update per row on output ports 0 to
