@@ -69,7 +69,10 @@ The first table gives the cell and macro counts, WNS and TNS of every unit,
 and the slack of its worst register path and of its worst path through a
 port. Every unit that finished meets 2,500 ps. ``mw_xbuf`` first failed by
 9.8 ps on a path from the ``abort`` input; the RTL was changed and the figures
-below are from the second run. Synthesis of ``mw_ybuf`` had
+below are from the second run. ``mw_comb`` first failed by 19.5 ps on a path
+from a picked context through its position register and incrementer; each
+context now advances its own position, and the figures below are from the
+second run. Synthesis of ``mw_ybuf`` had
 not finished after 55 minutes, when ABC was still mapping ``u_flags``
 (``mw_ybuf_flags``). That module keeps ``written_reg`` and ``pending_reg`` as
 16,384-bit vectors of flops that are read and written at a row index.
@@ -154,6 +157,13 @@ not finished after 55 minutes, when ABC was still mapping ``u_flags``
      - 0
      - 1,286.3
      - 566.4
+   * - ``mw_comb``
+     - 278,486
+     - 0
+     - 0
+     - 0
+     - 333.6
+     - 50.8
    * - ``mw_ybuf``
      - Not finished
      - –
@@ -296,6 +306,18 @@ left unnamed is given by the module that contains it.
      - ``s_apb_prdata[0]``
      - 9
      - 566.4
+   * - ``mw_comb``
+     - clk
+     - ``ctx_next_reg[7][4]``
+     - ``ctx_next_reg[5][3]``
+     - 44
+     - 333.6
+   * - ``mw_comb``
+     - input
+     - ``abort``
+     - ``u_free/id_reg[38][2]``
+     - 37
+     - 50.8
 
 In the first run of ``mw_xbuf`` the worst path started at ``abort``, which
 flushed every load FIFO and so cleared its ``s_ready``, and ran through the
@@ -304,7 +326,14 @@ fields into ``beat_sum_reg``. The load room now comes from the FIFO count and
 the beat count from the acceptance terms alone, which removed ``abort`` from
 that path.
 
-Two more port paths have little slack. In ``mw_decode`` the pop of a structure
+In the first run of ``mw_comb`` the worst path started at a context of the
+second stage, ran through the readiness of the window entries and the merge
+pick, and then through a multiplexer over every context's position register
+and an incrementer. Each context now increments its own position when it is
+picked, which removed that multiplexer.
+
+Three more port paths have little slack. In ``mw_comb`` the ``abort`` input
+resets the free list's context numbers through 37 cells (50.8 ps). In ``mw_decode`` the pop of a structure
 FIFO depends through 20 cells of ``g_front[8].u_window`` and the pop logic on
 the head data of the FIFO (116.0 ps). In ``mw_fetch`` the credit counters of
 the value streams take 16 cells from ``s_credit_valid`` (258.3 ps). At the top
