@@ -520,7 +520,7 @@ Verification
 ``make test-comb`` builds the combiner with ``mw_comb_chk`` bound for 16 and 4
 lanes and runs the seeds of ``dv/tests/cases/comb_seeds.txt``. The testbench
 deals random tiles by the dealing rule, with rows of 0 to 100 nonzeros, empty
-rows, single-block rows and rows spanning every lane, gives every segment a
+rows, single-block rows, rows spanning every lane and tiles with no segment, gives every segment a
 random sum in the job precision (NaN with payloads, infinities, signed zeros,
 subnormals and values near overflow included), cuts the global order into
 entries with lanes rising inside each, and feeds the lanes with random gaps
@@ -540,10 +540,10 @@ the nonzeros and the others have 8 to 48.
      - Small
    * - Merges per cycle, three-segment rows, 10% to 90% of the rows
      - 1.91 (peak 2)
-     - 0.93 (peak 1)
+     - 0.94 (peak 1)
    * - Paced arrival, cycles against the lanes' own time
-     - 2,859 against 2,818 (98.6%)
-     - 11,306 against 11,280 (99.8%)
+     - 2,850 against 2,810 (98.6%)
+     - 11,264 against 11,243 (99.8%)
 
 mw_xbuf
 ~~~~~~~

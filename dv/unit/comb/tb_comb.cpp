@@ -133,7 +133,7 @@ struct Profile {
   const char *name;
   int tiles;
   int rows;
-  int shape;  // 0 mixed, 1 three segments per row, 2 long rows, 3 single blocks, 4 target
+  int shape;  // 0 mixed, 1 three segments per row, 2 long rows, 3 single blocks, 4 target, 5 empty
   unsigned order_gap;
   unsigned value_gap;
   unsigned stall;
@@ -302,6 +302,8 @@ class Bench {
         return (rng_() % 8 == 0) ? 0 : 1 + rng_() % kBlock;
       case 4:
         return 8 + rng_() % 41;
+      case 5:
+        return 0;
       default:
         break;
     }
@@ -621,6 +623,7 @@ int main(int argc, char **argv) {
       {"mixed-gaps-backpressure", 6, 120, 0, 30, 40, 40, false, false},
       {"long-rows", 4, 60, 2, 10, 20, 20, false, false},
       {"single-blocks", 4, 300, 3, 0, 10, 10, false, false},
+      {"empty-tiles", 3, 20, 5, 20, 20, 20, false, false},
       {"heavy-backpressure", 3, 80, 0, 0, 0, 85, false, false},
       {"abort", 4, 120, 0, 10, 10, 10, true, false},
       {"after-abort", 2, 80, 0, 10, 10, 10, false, false},

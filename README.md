@@ -90,7 +90,7 @@ Verilator 5.052 with assertions on and random initial state.
 |---|---|---|
 | Adder, multiplier, softfloat vectors in both precisions | `make test-fp-add`, `make test-fp-mul` | Pass, about 81,000 vectors each, bit exact |
 | Row accumulator, random segment mixes | `make test-racc` | Pass, bit exact, no input stall without backpressure |
-| Cross-lane combiner, random block tiles in both precisions and builds | `make test-comb` | Pass, bit exact; 1.91 merges per cycle in the large build (peak 2) and 0.93 in the small build (peak 1) on three-segment rows; 98.6% and 99.8% of the lanes' own time when segment sums arrive as the lanes make them |
+| Cross-lane combiner, random block tiles in both precisions and builds | `make test-comb` | Pass, bit exact; 1.91 merges per cycle in the large build (peak 2) and 0.94 in the small build (peak 1) on three-segment rows; 98.6% and 99.8% of the lanes' own time when segment sums arrive as the lanes make them |
 | Structure decoder, both formats | `make test-decode` | Pass; 16 tied lanes take 64 steps in 64 cycles |
 | Stream fetch, 200-cycle latency | `make test-fetch` | Pass; 1.00 values per cycle per lane (need 0.97) |
 | x buffer grant rate, uniform random columns | `make test-xbuf` | Pass; lowest lane 0.999 requests per cycle (need 0.97) |
