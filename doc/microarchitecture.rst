@@ -520,17 +520,17 @@ Verification
 ``make test-comb`` builds the combiner with ``mw_comb_chk`` bound for 16 and 4
 lanes and runs the seeds of ``dv/tests/cases/comb_seeds.txt``. The testbench
 deals random tiles by the dealing rule, with rows of 0 to 100 nonzeros, empty
-rows, single-block rows, rows spanning every lane and tiles with no segment, gives every segment a
-random sum in the job precision (NaN with payloads, infinities, signed zeros,
-subnormals and values near overflow included), cuts the global order into
-entries with lanes rising inside each, and feeds the lanes with random gaps
-against random output backpressure. Every row is checked bit for bit against
-a left-to-right fold on the host, and every tile's rows must arrive before
-its end tokens. It also checks the row-format pass-through, an abort in mid
-tile followed by a clean job, the merge rate on rows of three segments with
-everything ready, and the time taken when every segment sum arrives at the
-time the lanes would produce it on a matrix where one row holds a quarter of
-the nonzeros and the others have 8 to 48.
+rows, single-block rows, rows spanning every lane and tiles with no segment,
+gives every segment a random sum in the job precision (NaN with payloads,
+infinities, signed zeros, subnormals and values near overflow included), cuts
+the global order into entries with lanes rising inside each, and feeds the
+lanes with random gaps against random output backpressure. Every row is checked
+bit for bit against a left-to-right fold on the host, and every tile's rows
+must arrive before its end tokens. It also checks the row-format pass-through,
+an abort in mid tile followed by a clean job, the merge rate on rows of three
+segments with everything ready, and the time taken when every segment sum
+arrives at the time the lanes would produce it on a matrix where one row holds
+a quarter of the nonzeros and the others have 8 to 48.
 
 .. list-table::
    :header-rows: 1
