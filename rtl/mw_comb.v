@@ -7,7 +7,7 @@ module mw_comb #(
     parameter CONTEXTS     = (LANES > 4) ? 48 : 16,
     parameter VALUE_DEPTH  = 8,
     parameter TICKET_DEPTH = (LANES > 4) ? 32 : 16,
-    parameter WINDOW       = 4,
+    parameter WINDOW       = (LANES > 4) ? 4 : 8,
     parameter ORDER_DEPTH  = 2
 ) (
     input  wire                       clk,
@@ -44,10 +44,6 @@ module mw_comb #(
   localparam CTX_W = $clog2(CONTEXTS);
   localparam CTX_CNT_W = $clog2(CONTEXTS + 1);
   localparam CNT_W = $clog2(LANES + 1);
-  localparam VALUE_W = FP_W + ROW_W + 1;
-  localparam TICKET_W = CTX_W + CNT_W;
-  localparam VALUE_CNT_W = $clog2(VALUE_DEPTH + 1);
-  localparam TICKET_CNT_W = $clog2(TICKET_DEPTH + 1);
   localparam SLOT_W = $clog2(WINDOW);
 
   genvar l;
@@ -59,83 +55,14 @@ module mw_comb #(
 
   assign block = (job_fmt == `MW_FMT_BLOCK);
 
-  // Segment sums and tile ends from the accumulators
-  wire [      LANES-1:0] value_room;
-  wire [      LANES-1:0] value_valid;
-  wire [      LANES-1:0] value_pop;
-  wire [      LANES-1:0] value_held;
-  wire [      LANES-1:0] value_tile_end;
-  wire [ LANES*FP_W-1:0] value_data;
-  wire [LANES*ROW_W-1:0] value_row;
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_value
-      wire [    VALUE_W-1:0] head;
-      wire [VALUE_CNT_W-1:0] count;
-
-      mw_fifo #(
-          .WIDTH(VALUE_W),
-          .DEPTH(VALUE_DEPTH)
-      ) u_value (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(block & s_upd_valid[l] & ~abort),
-          .s_ready(value_room[l]),
-          .s_data ({s_upd_tile_end[l], s_upd_row[l*ROW_W+:ROW_W], s_upd_data[l*FP_W+:FP_W]}),
-          .m_valid(value_valid[l]),
-          .m_ready(value_pop[l]),
-          .m_data (head),
-          .count  (count),
-          .flush  (abort)
-      );
-
-      assign value_data[l*FP_W+:FP_W] = head[FP_W-1:0];
-      assign value_row[l*ROW_W+:ROW_W] = head[FP_W+:ROW_W];
-      assign value_tile_end[l] = head[VALUE_W-1];
-      assign value_held[l] = (count != {VALUE_CNT_W{1'b0}});
-    end
-  endgenerate
-
-  // Tickets: the context and row position of every expanded segment
-  wire [      LANES-1:0] ticket_room;
-  wire [      LANES-1:0] ticket_push;
-  wire [LANES*CTX_W-1:0] ticket_push_ctx;
-  wire [LANES*CNT_W-1:0] ticket_push_pos;
-  wire [      LANES-1:0] ticket_valid;
-  wire [      LANES-1:0] ticket_pop;
-  wire [      LANES-1:0] ticket_held;
-  wire [LANES*CTX_W-1:0] ticket_ctx;
-  wire [LANES*CNT_W-1:0] ticket_pos;
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_ticket
-      wire [    TICKET_W-1:0] head;
-      wire [TICKET_CNT_W-1:0] count;
-
-      mw_fifo #(
-          .WIDTH(TICKET_W),
-          .DEPTH(TICKET_DEPTH)
-      ) u_ticket (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(ticket_push[l]),
-          .s_ready(ticket_room[l]),
-          .s_data ({ticket_push_ctx[l*CTX_W+:CTX_W], ticket_push_pos[l*CNT_W+:CNT_W]}),
-          .m_valid(ticket_valid[l]),
-          .m_ready(ticket_pop[l]),
-          .m_data (head),
-          .count  (count),
-          .flush  (abort)
-      );
-
-      assign ticket_ctx[l*CTX_W+:CTX_W] = head[CNT_W+:CTX_W];
-      assign ticket_pos[l*CNT_W+:CNT_W] = head[CNT_W-1:0];
-      assign ticket_held[l] = (count != {TICKET_CNT_W{1'b0}});
-    end
-  endgenerate
-
-  // Lane windows of paired segments waiting for their turn
-  wire [             LANES-1:0] pair;
+  // Lane inputs: segment sums, tickets and the window where they meet
+  wire [             LANES-1:0] value_room;
+  wire [             LANES-1:0] tile_end_head;
+  wire [             LANES-1:0] lane_held;
+  wire [             LANES-1:0] ticket_room;
+  wire [             LANES-1:0] ticket_push;
+  wire [       LANES*CTX_W-1:0] ticket_push_ctx;
+  wire [       LANES*CNT_W-1:0] ticket_push_pos;
   wire [             LANES-1:0] remove;
   reg  [      LANES*SLOT_W-1:0] remove_slot;
   wire [      LANES*WINDOW-1:0] win_valid;
@@ -143,32 +70,39 @@ module mw_comb #(
   wire [LANES*WINDOW*CNT_W-1:0] win_pos;
   wire [LANES*WINDOW*ROW_W-1:0] win_row;
   wire [ LANES*WINDOW*FP_W-1:0] win_data;
+  wire                          token_launch;
 
   generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_window
-      mw_comb_window #(
-          .WINDOW(WINDOW),
-          .CTX_W (CTX_W),
-          .CNT_W (CNT_W)
-      ) u_window (
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      mw_comb_lane #(
+          .VALUE_DEPTH (VALUE_DEPTH),
+          .TICKET_DEPTH(TICKET_DEPTH),
+          .WINDOW      (WINDOW),
+          .CTX_W       (CTX_W),
+          .CNT_W       (CNT_W)
+      ) u_lane (
           .clk           (clk),
           .rst_n         (rst_n),
           .flush         (abort),
-          .value_valid   (value_valid[l]),
-          .value_tile_end(value_tile_end[l]),
-          .value_data    (value_data[l*FP_W+:FP_W]),
-          .value_row     (value_row[l*ROW_W+:ROW_W]),
-          .ticket_valid  (ticket_valid[l]),
-          .ticket_ctx    (ticket_ctx[l*CTX_W+:CTX_W]),
-          .ticket_pos    (ticket_pos[l*CNT_W+:CNT_W]),
-          .pair          (pair[l]),
+          .s_upd_valid   (block & s_upd_valid[l] & ~abort),
+          .s_upd_ready   (value_room[l]),
+          .s_upd_data    (s_upd_data[l*FP_W+:FP_W]),
+          .s_upd_row     (s_upd_row[l*ROW_W+:ROW_W]),
+          .s_upd_tile_end(s_upd_tile_end[l]),
+          .ticket_push   (ticket_push[l]),
+          .ticket_room   (ticket_room[l]),
+          .ticket_ctx    (ticket_push_ctx[l*CTX_W+:CTX_W]),
+          .ticket_pos    (ticket_push_pos[l*CNT_W+:CNT_W]),
+          .tile_end_head (tile_end_head[l]),
+          .tile_end_pop  (token_launch),
           .remove        (remove[l]),
           .remove_slot   (remove_slot[l*SLOT_W+:SLOT_W]),
           .entry_valid   (win_valid[l*WINDOW+:WINDOW]),
           .entry_ctx     (win_ctx[l*WINDOW*CTX_W+:WINDOW*CTX_W]),
           .entry_pos     (win_pos[l*WINDOW*CNT_W+:WINDOW*CNT_W]),
           .entry_row     (win_row[l*WINDOW*ROW_W+:WINDOW*ROW_W]),
-          .entry_data    (win_data[l*WINDOW*FP_W+:WINDOW*FP_W])
+          .entry_data    (win_data[l*WINDOW*FP_W+:WINDOW*FP_W]),
+          .held          (lane_held[l])
       );
     end
   endgenerate
@@ -201,7 +135,6 @@ module mw_comb #(
   reg              expand_parity_reg;
   reg              out_parity_reg;
   wire             tile_end_seen;
-  wire             token_launch;
 
   // Order expander
   wire             new_first;
@@ -264,7 +197,10 @@ module mw_comb #(
   reg [       CNT_W-1:0] ctx_count_reg  [0:CONTEXTS-1];
   reg [       CNT_W-1:0] ctx_next_reg   [0:CONTEXTS-1];
   reg [       ROW_W-1:0] ctx_row_reg    [0:CONTEXTS-1];
-  reg [        FP_W-1:0] ctx_acc_reg    [0:CONTEXTS-1];
+  reg [        FP_W-1:0] ctx_sum_reg    [0:CONTEXTS-1];
+
+  // A sum that lands this cycle can be read by a merge picked now
+  reg [    CONTEXTS-1:0] sum_ready;
 
   // Oldest window entry of each lane that its row expects next
   reg [       LANES-1:0] s2_lane_reg;
@@ -287,7 +223,7 @@ module mw_comb #(
       for (j = WINDOW - 1; j >= 0; j = j - 1) begin
         entry_ctx = win_ctx[(i*WINDOW+j)*CTX_W+:CTX_W];
         entry_pos = win_pos[(i*WINDOW+j)*CNT_W+:CNT_W];
-        entry_fit = win_valid[i*WINDOW+j] & ctx_alloc_reg[entry_ctx] & ~ctx_busy_reg[entry_ctx] &
+        entry_fit = win_valid[i*WINDOW+j] & ctx_alloc_reg[entry_ctx] & sum_ready[entry_ctx] &
             (ctx_next_reg[entry_ctx] == entry_pos);
         if (entry_fit) begin
           lane_found = 1'b1;
@@ -363,6 +299,21 @@ module mw_comb #(
     end
   endgenerate
 
+  // Contexts that take a segment this cycle, at most one segment each
+  reg [CONTEXTS-1:0] advance;
+
+  always @(*) begin
+    advance = {CONTEXTS{1'b0}};
+    for (i = 0; i < ADDERS; i = i + 1) begin
+      if (merge_pick[i]) begin
+        advance[merge_pick_ctx[i*CTX_W+:CTX_W]] = 1'b1;
+      end
+      if (load_pick[i]) begin
+        advance[load_pick_ctx[i*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
+
   always @(*) begin
     picked_lanes = {LANES{1'b0}};
     for (i = 0; i < ADDERS; i = i + 1) begin
@@ -375,7 +326,7 @@ module mw_comb #(
     end
   end
 
-  // Second stage: read the operands and pop the lane heads
+  // Second stage: read the operands and remove the window entries
   reg [       ADDERS-1:0] s2_merge_reg;
   reg [       ADDERS-1:0] s2_load_reg;
   reg [ADDERS*LANE_W-1:0] s2_merge_lane_reg;
@@ -408,9 +359,7 @@ module mw_comb #(
     s2_load_slot_reg  <= load_pick_slot;
   end
 
-  assign ticket_pop = pair;
-  assign value_pop  = pair | {LANES{token_launch}};
-  assign remove     = s2_lane_reg;
+  assign remove = s2_lane_reg;
 
   // Slot of the entry that each lane gives up
   always @(*) begin
@@ -461,7 +410,7 @@ module mw_comb #(
           .rst_n    (rst_n),
           .in_valid (s2_merge_reg[a]),
           .prec     (job_prec),
-          .a        (ctx_acc_reg[merge_ctx_sel]),
+          .a        (ctx_sum_reg[merge_ctx_sel]),
           .b        (win_data[merge_entry*FP_W+:FP_W]),
           .out_valid(out_valid),
           .out_data (add_result[a*FP_W+:FP_W])
@@ -483,6 +432,18 @@ module mw_comb #(
       assign add_done_ctx[a*CTX_W+:CTX_W] = tag_ctx_reg[(ADD_LAT-1)*CTX_W+:CTX_W];
     end
   endgenerate
+
+  always @(*) begin
+    sum_ready = ~ctx_busy_reg;
+    for (i = 0; i < ADDERS; i = i + 1) begin
+      if (s2_load_reg[i]) begin
+        sum_ready[s2_load_ctx_reg[i*CTX_W+:CTX_W]] = 1'b1;
+      end
+      if (add_done[i]) begin
+        sum_ready[add_done_ctx[i*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
 
   // Finished rows of the output tile
   reg  [      CONTEXTS-1:0] ctx_done;
@@ -554,7 +515,7 @@ module mw_comb #(
   end
 
   assign token_launch = block & ~abort & (ahead_reg != 2'd0) & ~tile_open &
-      (&(value_valid & value_tile_end)) & ~|out_valid_reg;
+      (&tile_end_head) & ~|out_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -595,7 +556,7 @@ module mw_comb #(
   always @(posedge clk) begin
     for (i = 0; i < UPD_RATE; i = i + 1) begin
       if (send[i]) begin
-        out_data_reg[i*FP_W+:FP_W]  <= ctx_acc_reg[send_ctx[i*CTX_W+:CTX_W]];
+        out_data_reg[i*FP_W+:FP_W]  <= ctx_sum_reg[send_ctx[i*CTX_W+:CTX_W]];
         out_row_reg[i*ROW_W+:ROW_W] <= ctx_row_reg[send_ctx[i*CTX_W+:CTX_W]];
       end
     end
@@ -635,16 +596,11 @@ module mw_comb #(
         end
       end
 
-      // Claim the sum for every picked segment
-      for (i = 0; i < ADDERS; i = i + 1) begin
-        if (merge_pick[i]) begin
-          ctx_busy_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] <= 1'b1;
-          ctx_next_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] <=
-              ctx_next_reg[merge_pick_ctx[i*CTX_W+:CTX_W]] + 1'b1;
-        end
-        if (load_pick[i]) begin
-          ctx_busy_reg[load_pick_ctx[i*CTX_W+:CTX_W]] <= 1'b1;
-          ctx_next_reg[load_pick_ctx[i*CTX_W+:CTX_W]] <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+      // Claim the sum of every picked row and advance its position
+      for (i = 0; i < CONTEXTS; i = i + 1) begin
+        if (advance[i]) begin
+          ctx_busy_reg[i] <= 1'b1;
+          ctx_next_reg[i] <= ctx_next_reg[i] + 1'b1;
         end
       end
 
@@ -690,15 +646,15 @@ module mw_comb #(
     end
     for (i = 0; i < ADDERS; i = i + 1) begin
       if (s2_load_reg[i]) begin
-        ctx_acc_reg[s2_load_ctx_reg[i*CTX_W+:CTX_W]] <= load_value[i*FP_W+:FP_W];
+        ctx_sum_reg[s2_load_ctx_reg[i*CTX_W+:CTX_W]] <= load_value[i*FP_W+:FP_W];
       end
       if (add_done[i]) begin
-        ctx_acc_reg[add_done_ctx[i*CTX_W+:CTX_W]] <= add_result[i*FP_W+:FP_W];
+        ctx_sum_reg[add_done_ctx[i*CTX_W+:CTX_W]] <= add_result[i*FP_W+:FP_W];
       end
     end
   end
 
-  assign idle = ~|value_held & ~|ticket_held & ~|win_valid & order_empty & ~|ctx_alloc_reg & ~|out_valid_reg &
+  assign idle = ~|lane_held & order_empty & ~|ctx_alloc_reg & ~|out_valid_reg &
       (ahead_reg == 2'd0) & ~|s2_merge_reg & ~|s2_load_reg;
 
 endmodule
