@@ -340,8 +340,6 @@ slack, the crossbar from it into the reorder buffers (``rob_data_reg``) has
 899.1 ps, from ``abort``. These four figures were read from the netlist with
 OpenSTA and the same libraries and constraints, outside the target.
 
-Two more port paths have little slack. In ``mw_decode`` the pop of a structure
-
 In the first run of ``mw_comb`` the worst path started at a context of the
 second stage, ran through the readiness of the window entries and the merge
 pick, and then through a multiplexer over every context's position register
