@@ -24,7 +24,8 @@
 //
 // B: one AWID, so responses return in order and pop the tracking FIFO.
 // SLVERR or DECERR on a burst sets wr_error of its slot (job_id[0] when the
-// burst was taken) until wr_clear; a set in the same cycle wins. wr_busy of a
+// burst was taken) until wr_clear; a set in the same cycle wins, and
+// wr_err_addr of the slot keeps the address of the first such burst. wr_busy of a
 // slot is high while a burst of the slot is between AW load and B. A record's
 // response pulses m_rec_bvalid (with m_rec_berr) one cycle after the B.
 
@@ -79,9 +80,10 @@ module mw_wr_mgr #(
     output wire         m_rec_berr,
 
     // Write tracking per job slot (job id bit 0)
-    output wire [1:0] wr_busy,
-    output wire [1:0] wr_error,
-    input  wire [1:0] wr_clear,
+    output wire [ 1:0] wr_busy,
+    output wire [ 1:0] wr_error,
+    output wire [95:0] wr_err_addr,
+    input  wire [ 1:0] wr_clear,
 
     input  wire [ 1:0] job_id,
     input  wire [31:0] axi_attr,
@@ -95,7 +97,7 @@ module mw_wr_mgr #(
   // busy counts every burst, and WLAST comes from the burst length (the
   // checker compares it with s_wbd_last). The B ID is always 0.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = s_wb_last_of_job ^ s_wbd_last ^ (^m_axi_wr_bid) ^ m_axi_wr_bresp[0] ^
+  wire unused_ok = s_wb_last_of_job ^ s_wbd_last ^ (^s_wb_addr[4:0]) ^ (^m_axi_wr_bid) ^ m_axi_wr_bresp[0] ^
       job_id[1] ^ (^axi_attr[31:24]) ^ (^axi_attr[19:15]) ^ (^axi_attr[11:8]) ^ (^axi_attr[3:0]);
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -225,21 +227,22 @@ module mw_wr_mgr #(
 
   wire           b_fire = m_axi_wr_bvalid && m_axi_wr_bready;
   wire           trk_m_valid;
-  wire [    1:0] trk_m_data;  // {record, slot}
+  wire [   44:0] trk_m_data;  // {record, slot, beat address}
   wire [OCW-1:0] trk_count;
-  wire           b_rec = trk_m_data[1];
-  wire           b_slot = trk_m_data[0];
+  wire           b_rec = trk_m_data[44];
+  wire           b_slot = trk_m_data[43];
+  wire [   47:0] b_addr = {trk_m_data[42:0], 5'd0};
   wire           b_err = m_axi_wr_bresp[1];  // SLVERR or DECERR
 
   mw_fifo #(
-      .WIDTH(2),
+      .WIDTH(45),
       .DEPTH(MAX_OUT)
   ) u_trk_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(aw_load),
       .s_ready(trk_s_ready),
-      .s_data ({rec_take, wb_slot}),
+      .s_data ({rec_take, wb_slot, s_wb_addr[47:5]}),
       .m_valid(trk_m_valid),
       .m_ready(b_fire),
       .m_data (trk_m_data),
@@ -249,6 +252,7 @@ module mw_wr_mgr #(
 
   reg [OCW-1:0] busy_cnt_q   [0:1];
   reg [    1:0] err_q;
+  reg [   47:0] err_addr_q   [0:1];
   reg           rec_bvalid_q;
   reg           rec_berr_q;
 
@@ -268,7 +272,14 @@ module mw_wr_mgr #(
           else if (wr_clear[gs]) err_q[gs] <= 1'b0;
         end
       end
+
+      // Keep the address of the slot's first failed burst
+      always @(posedge clk) begin
+        if (dec && b_err && (!err_q[gs] || wr_clear[gs])) err_addr_q[gs] <= b_addr;
+      end
+
       assign wr_busy[gs] = (busy_cnt_q[gs] != {OCW{1'b0}});
+      assign wr_err_addr[gs*48+:48] = err_addr_q[gs];
     end
   endgenerate
 

@@ -48,6 +48,7 @@ module mw_wr_mgr_chk #(
     input logic         m_rec_berr,
     input logic [  1:0] wr_busy,
     input logic [  1:0] wr_error,
+    input logic [ 95:0] wr_err_addr,
     input logic [  1:0] wr_clear,
     input logic [  1:0] job_id,
     input logic [ 31:0] axi_attr,
@@ -133,6 +134,8 @@ module mw_wr_mgr_chk #(
   logic wb_slot_q;
   int unsigned busy_n[2];  // model: bursts taken and not answered
   logic [1:0] err_m;  // model of wr_error
+  logic [47:0] addrs[$];  // address per AW presented, for B
+  logic [47:0] err_addr_m[2];  // model of the first failed burst address
   logic rec_b_exp_q;  // model: record response pulse expected
   logic rec_berr_exp_q;
   int unsigned rec_b_q;
@@ -152,6 +155,7 @@ module mw_wr_mgr_chk #(
       aw_lens.delete();
       wb_lens.delete();
       kinds.delete();
+      addrs.delete();
       wb_take_q <= 1'b0;
       busy_n[0] <= 0;
       busy_n[1] <= 0;
@@ -166,6 +170,7 @@ module mw_wr_mgr_chk #(
       wb_slot_q <= job_id[0];
       if (aw_new) begin
         kinds.push_back({!wb_take_q, wb_slot_q});
+        addrs.push_back(m_axi_wr_awaddr);
         if (wb_take_q) begin
           a_attr :
           assert (m_axi_wr_awcache == axi_attr[7:4] && m_axi_wr_awprot == axi_attr[14:12] &&
@@ -188,11 +193,14 @@ module mw_wr_mgr_chk #(
           rec_berr_exp_q <= m_axi_wr_bresp[1];
         end else begin
           if (m_axi_wr_bresp[1]) err_m[kinds[0][0]] <= 1'b1;
+          if (m_axi_wr_bresp[1] && (!err_m[kinds[0][0]] || wr_clear[kinds[0][0]]))
+            err_addr_m[kinds[0][0]] <= addrs[0];
           if (s_wb_valid && s_wb_ready && job_id[0] == kinds[0][0])
             busy_n[kinds[0][0]] <= busy_n[kinds[0][0]];
           else busy_n[kinds[0][0]] <= busy_n[kinds[0][0]] - 1;
         end
         void'(kinds.pop_front());
+        void'(addrs.pop_front());
       end
       a_busy :
       assert (wr_busy == {busy_n[1] != 0, busy_n[0] != 0})
@@ -200,6 +208,17 @@ module mw_wr_mgr_chk #(
       a_error :
       assert (wr_error == err_m)
       else $error("mw_wr_mgr_chk %m: wr_error %b, model %b", wr_error, err_m);
+      for (int s = 0; s < 2; s++) begin
+        a_error_addr :
+        assert (!wr_error[s] || wr_err_addr[s*48+:48] == err_addr_m[s])
+        else
+          $error(
+              "mw_wr_mgr_chk %m: slot %0d error address %h, model %h",
+              s,
+              wr_err_addr[s*48+:48],
+              err_addr_m[s]
+          );
+      end
       a_rec_resp :
       assert (m_rec_bvalid == rec_b_exp_q && (!m_rec_bvalid || m_rec_berr == rec_berr_exp_q))
       else
@@ -327,6 +346,7 @@ bind mw_wr_mgr mw_wr_mgr_chk #(
     .m_rec_berr      (m_rec_berr),
     .wr_busy         (wr_busy),
     .wr_error        (wr_error),
+    .wr_err_addr     (wr_err_addr),
     .wr_clear        (wr_clear),
     .job_id          (job_id),
     .axi_attr        (axi_attr),
