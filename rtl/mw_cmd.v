@@ -67,7 +67,20 @@ module mw_cmd #(
     input  wire                      s_rec_berr,
     input  wire [               1:0] s_wr_busy,
     input  wire [               1:0] s_wr_error,
+    input  wire [              95:0] s_wr_err_addr,
     output wire [               1:0] m_wr_clear,
+    // SECDED
+    input  wire [ `MW_ECC_CNT_W-1:0] s_xecc_corr,
+    input  wire [ `MW_ECC_CNT_W-1:0] s_yecc_corr,
+    input  wire                      s_xecc_err,
+    input  wire                      s_yecc_err,
+    input  wire                      s_xinject_done,
+    input  wire                      s_yinject_done,
+    output wire [               1:0] m_xecc_inject,
+    output wire [               1:0] m_yecc_inject,
+    output wire [ `MW_ECC_BIT_W-1:0] m_ecc_inject_bit0,
+    output wire [ `MW_ECC_BIT_W-1:0] m_ecc_inject_bit1,
+    output wire [     `MW_ROW_W-1:0] m_ecc_inject_entry,
     output wire [              31:0] axi_attr,
     output wire [              31:0] timeout,
     output wire                      sleep_en,
@@ -102,6 +115,9 @@ module mw_cmd #(
   wire [31:0] hold_tag;
   wire hold_fence;
   wire hold_irq;
+
+  // SECDED wires
+  wire [3:0] ecc_inject;
 
   // Power manager wires
   wire run_allowed;
@@ -188,6 +204,10 @@ module mw_cmd #(
   wire head_write_error = rq_job_reg[head] && s_wr_error[head_slot];
   wire [SW-1:0] head_status = (rq_status[head] == `MW_ST_OK && head_write_error) ?
       `MW_ST_WRITE_ERROR : rq_status[head];
+
+  // Give a write error the address of the slot's first failed burst
+  wire [63:0] head_detail = (head_status == `MW_ST_WRITE_ERROR && head_write_error) ?
+      {16'd0, s_wr_err_addr[head_slot*AW+:AW]} : rq_detail[head];
 
   // Halt and resume
   // Halt as soon as the sequencer starts an abort, not only when the job ends,
@@ -353,7 +373,7 @@ module mw_cmd #(
       rec_data_reg <= {
         rq_nnz[head],
         rq_cycles[head],
-        rq_detail[head],
+        head_detail,
         1'b1,
         15'd0,
         rq_unit[head],
@@ -406,8 +426,21 @@ module mw_cmd #(
       .fatal_tag(fatal_from_seq ? rq_tag[dp_index_reg] : rq_tag[head]),
       .fatal_status(fatal_from_seq ? s_end_status : `MW_ST_WRITE_ERROR),
       .nnz_add_valid(end_fire),
-      .nnz_add(s_end_nnz)
+      .nnz_add(s_end_nnz),
+      .xecc_corr(s_xecc_corr),
+      .yecc_corr(s_yecc_corr),
+      .xecc_err(s_xecc_err),
+      .yecc_err(s_yecc_err),
+      .xinject_done(s_xinject_done),
+      .yinject_done(s_yinject_done),
+      .ecc_inject(ecc_inject),
+      .ecc_inject_bit0(m_ecc_inject_bit0),
+      .ecc_inject_bit1(m_ecc_inject_bit1),
+      .ecc_inject_entry(m_ecc_inject_entry)
   );
+
+  assign m_xecc_inject = ecc_inject[`MW_INJ_X_DOUBLE:`MW_INJ_X_SINGLE];
+  assign m_yecc_inject = ecc_inject[`MW_INJ_Y_DOUBLE:`MW_INJ_Y_SINGLE];
 
   mw_cmd_dsc #(
       .LANES       (LANES),

@@ -45,7 +45,18 @@ module mw_cmd_regs #(
     input  wire [              31:0] fatal_tag,
     input  wire [  `MW_STATUS_W-1:0] fatal_status,
     input  wire                      nnz_add_valid,
-    input  wire [              63:0] nnz_add
+    input  wire [              63:0] nnz_add,
+    // SECDED
+    input  wire [ `MW_ECC_CNT_W-1:0] xecc_corr,
+    input  wire [ `MW_ECC_CNT_W-1:0] yecc_corr,
+    input  wire                      xecc_err,
+    input  wire                      yecc_err,
+    input  wire                      xinject_done,
+    input  wire                      yinject_done,
+    output wire [               3:0] ecc_inject,
+    output wire [ `MW_ECC_BIT_W-1:0] ecc_inject_bit0,
+    output wire [ `MW_ECC_BIT_W-1:0] ecc_inject_bit1,
+    output wire [     `MW_ROW_W-1:0] ecc_inject_entry
 );
 
   localparam IW = `MW_RING_IDX_W;
@@ -76,6 +87,11 @@ module mw_cmd_regs #(
   reg [DW-1:0] axi_attr_reg;
   reg [DW-1:0] timeout_reg;
   reg [3:0] ecc_inject_reg;
+  reg [`MW_ECC_BIT_W-1:0] inject_bit0_reg;
+  reg [`MW_ECC_BIT_W-1:0] inject_bit1_reg;
+  reg [`MW_ROW_W-1:0] ecc_entry_reg;
+  reg [15:0] ecc_count_reg;
+  reg ecc_fail_reg;
   reg [7:0] last_status_reg;
   reg [31:0] fatal_tag_reg;
   reg [7:0] fatal_status_reg;
@@ -121,11 +137,14 @@ module mw_cmd_regs #(
   wire [DW-1:0] crd_merged = merge({16'd0, cring_rd_reg}, s_apb_pwdata, strb_mask);
   wire [DW-1:0] attr_merged = merge(axi_attr_reg, s_apb_pwdata, strb_mask);
   wire [DW-1:0] timeout_merged = merge(timeout_reg, s_apb_pwdata, strb_mask);
-  wire [DW-1:0] inject_merged = merge({28'd0, ecc_inject_reg}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] inject_value = {9'd0, inject_bit1_reg, 1'b0, inject_bit0_reg, 4'd0, ecc_inject_reg};
+  wire [DW-1:0] inject_merged = merge(inject_value, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] entry_merged = merge({17'd0, ecc_entry_reg}, s_apb_pwdata, strb_mask);
+  wire [DW-1:0] ecc_clear = s_apb_pwdata & strb_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire          wr_ctrl = wr_en && (offset == `MW_REG_CTRL);
-  wire          ring_setup = wr_en && !enable_reg;
+  wire wr_ctrl = wr_en && (offset == `MW_REG_CTRL);
+  wire ring_setup = wr_en && !enable_reg;
 
   // Select read data
   always @(*) begin
@@ -156,8 +175,9 @@ module mw_cmd_regs #(
       `MW_REG_CRING_RD:      s_apb_prdata = {16'd0, cring_rd_reg};
       `MW_REG_AXI_ATTR:      s_apb_prdata = axi_attr_reg;
       `MW_REG_TIMEOUT:       s_apb_prdata = timeout_reg;
-      `MW_REG_ECC_STATUS:    s_apb_prdata = {DW{1'b0}};
-      `MW_REG_ECC_INJECT:    s_apb_prdata = {28'd0, ecc_inject_reg};
+      `MW_REG_ECC_STATUS:    s_apb_prdata = {15'd0, ecc_fail_reg, ecc_count_reg};
+      `MW_REG_ECC_INJECT:    s_apb_prdata = inject_value;
+      `MW_REG_ECC_ENTRY:     s_apb_prdata = {17'd0, ecc_entry_reg};
       `MW_REG_FATAL_TAG:     s_apb_prdata = fatal_tag_reg;
       `MW_REG_FATAL_STATUS:  s_apb_prdata = {24'd0, fatal_status_reg};
       `MW_REG_CNT_JOBS:      s_apb_prdata = cnt_jobs_reg;
@@ -177,7 +197,6 @@ module mw_cmd_regs #(
       irq_enable_reg <= 3'd0;
       axi_attr_reg   <= `MW_ATTR_RESET;
       timeout_reg    <= `MW_TIMEOUT_RESET;
-      ecc_inject_reg <= 4'd0;
       dring_base_reg <= 43'd0;
       cring_base_reg <= 43'd0;
       dring_size_reg <= {IW{1'b0}};
@@ -191,7 +210,6 @@ module mw_cmd_regs #(
         `MW_REG_IRQ_ENABLE: irq_enable_reg <= irq_en_merged[2:0];
         `MW_REG_AXI_ATTR:   axi_attr_reg <= attr_merged & ATTR_FIELDS;
         `MW_REG_TIMEOUT:    timeout_reg <= timeout_merged;
-        `MW_REG_ECC_INJECT: ecc_inject_reg <= inject_merged[3:0];
         `MW_REG_DRING_BASE_LO: begin
           if (ring_setup) dring_base_reg[31:5] <= dbase_lo_merged[31:5];
         end
@@ -212,6 +230,51 @@ module mw_cmd_regs #(
         end
         default: ;
       endcase
+    end
+  end
+
+  // Hold injection requests until each buffer reports its injection done
+  wire wr_inject = wr_en && (offset == `MW_REG_ECC_INJECT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_inject_reg  <= 4'd0;
+      inject_bit0_reg <= {`MW_ECC_BIT_W{1'b0}};
+      inject_bit1_reg <= {`MW_ECC_BIT_W{1'b0}};
+      ecc_entry_reg   <= {`MW_ROW_W{1'b0}};
+    end else begin
+      if (wr_inject) begin
+        ecc_inject_reg  <= inject_merged[3:0];
+        inject_bit0_reg <= inject_merged[`MW_INJ_BIT0];
+        inject_bit1_reg <= inject_merged[`MW_INJ_BIT1];
+      end else begin
+        if (xinject_done) begin
+          ecc_inject_reg[`MW_INJ_X_DOUBLE:`MW_INJ_X_SINGLE] <= 2'b00;
+        end
+        if (yinject_done) begin
+          ecc_inject_reg[`MW_INJ_Y_DOUBLE:`MW_INJ_Y_SINGLE] <= 2'b00;
+        end
+      end
+      if (wr_en && (offset == `MW_REG_ECC_ENTRY)) begin
+        ecc_entry_reg <= entry_merged[`MW_ROW_W-1:0];
+      end
+    end
+  end
+
+  // Count corrected words, saturating, after clearing the written ones
+  wire        wr_ecc_status = wr_en && (offset == `MW_REG_ECC_STATUS);
+  wire [15:0] count_clear = wr_ecc_status ? ecc_clear[15:0] : 16'd0;
+  wire [15:0] count_kept = ecc_count_reg & ~count_clear;
+  wire [16:0] count_sum = {1'b0, count_kept} + {10'd0, xecc_corr} + {10'd0, yecc_corr};
+  wire        fail_clear = wr_ecc_status && ecc_clear[`MW_ECC_STAT_FAIL];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_count_reg <= 16'd0;
+      ecc_fail_reg  <= 1'b0;
+    end else begin
+      ecc_count_reg <= count_sum[16] ? 16'hFFFF : count_sum[15:0];
+      ecc_fail_reg  <= (ecc_fail_reg && !fail_clear) || xecc_err || yecc_err;
     end
   end
 
@@ -286,20 +349,24 @@ module mw_cmd_regs #(
   end
 
   // Drive outputs
-  assign s_apb_pready  = rst_n && !accepted;
-  assign s_apb_pslverr = s_apb_psel && s_apb_penable && !mapped;
-  assign irq           = irq_reg;
-  assign ctrl_enable   = enable_reg;
-  assign sleep_en      = sleep_en_reg;
-  assign resume_write  = wr_ctrl && ctrl_merged[`MW_CTRL_RESUME] && s_apb_pstrb[0];
-  assign dring_base    = {dring_base_reg, 5'd0};
-  assign dring_prod    = dring_prod_reg;
-  assign dring_cons    = dring_cons_reg;
-  assign cring_base    = {cring_base_reg, 5'd0};
-  assign cring_size    = cring_size_reg;
-  assign cring_wr      = cring_wr_reg;
-  assign cring_rd      = cring_rd_reg;
-  assign axi_attr      = axi_attr_reg;
-  assign timeout       = timeout_reg;
+  assign s_apb_pready     = rst_n && !accepted;
+  assign s_apb_pslverr    = s_apb_psel && s_apb_penable && !mapped;
+  assign irq              = irq_reg;
+  assign ctrl_enable      = enable_reg;
+  assign sleep_en         = sleep_en_reg;
+  assign resume_write     = wr_ctrl && ctrl_merged[`MW_CTRL_RESUME] && s_apb_pstrb[0];
+  assign dring_base       = {dring_base_reg, 5'd0};
+  assign dring_prod       = dring_prod_reg;
+  assign dring_cons       = dring_cons_reg;
+  assign cring_base       = {cring_base_reg, 5'd0};
+  assign cring_size       = cring_size_reg;
+  assign cring_wr         = cring_wr_reg;
+  assign cring_rd         = cring_rd_reg;
+  assign axi_attr         = axi_attr_reg;
+  assign timeout          = timeout_reg;
+  assign ecc_inject       = ecc_inject_reg;
+  assign ecc_inject_bit0  = inject_bit0_reg;
+  assign ecc_inject_bit1  = inject_bit1_reg;
+  assign ecc_inject_entry = ecc_entry_reg;
 
 endmodule

@@ -64,6 +64,27 @@
   (((arcache) & 0xFu) | (((awcache) & 0xFu) << 4) | (((arprot) & 7u) << 8) | \
    (((awprot) & 7u) << 12) | (((arqos) & 0xFu) << 16) | (((awqos) & 0xFu) << 20))
 
+/* ECC_STATUS, write one to clear */
+#define MW_ECC_STAT_COUNT(v)  ((v) & 0xFFFFu)
+#define MW_ECC_STAT_COUNT_MASK 0xFFFFu
+#define MW_ECC_STAT_FAIL      (1u << 16)
+
+/* ECC_INJECT */
+#define MW_INJ_X_SINGLE       (1u << 0)
+#define MW_INJ_X_DOUBLE       (1u << 1)
+#define MW_INJ_Y_SINGLE       (1u << 2)
+#define MW_INJ_Y_DOUBLE       (1u << 3)
+#define MW_INJ_BIT0(b)        (((uint32_t)(b) & 0x7Fu) << 8)
+#define MW_INJ_BIT1(b)        (((uint32_t)(b) & 0x7Fu) << 16)
+
+/* ECC_ENTRY */
+#define MW_ECC_ENTRY(e)       ((uint32_t)(e) & 0x7FFFu)
+#define MW_ECC_ENTRY_MASK     0x7FFFu
+
+/* Record detail of ECC_ERROR */
+#define MW_ECC_DETAIL_ENTRY(d) ((uint32_t)(d) & 0x7FFFu)
+#define MW_ECC_DETAIL_Y       (1u << 16)
+
 /* Descriptor control word */
 #define MW_OPCODE_SPMV        0x01u
 #define MW_DESC_PREC_B32      (1u << 8)
