@@ -39,6 +39,7 @@ rtl/mw_xbuf_bank.v
 rtl/mw_xbuf_lane.v
 rtl/mw_xbuf_replica.v
 rtl/mw_ybuf.v
+rtl/mw_ybuf_bank.v
 rtl/mw_ybuf_flags.v
 rtl/mw_ybuf_wb.v
 rtl/mw_spmv_top.v

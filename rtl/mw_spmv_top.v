@@ -288,6 +288,17 @@ module mw_spmv_top #(
   wire                      dec_err_valid;
   wire [               3:0] dec_err_lane;
   wire                      ecc_err;
+
+  // SECDED
+  wire [               1:0] xecc_inject;
+  wire [               1:0] yecc_inject;
+  wire [`MW_ECC_BIT_W-1:0]  ecc_inject_bit0;
+  wire [`MW_ECC_BIT_W-1:0]  ecc_inject_bit1;
+  wire [`MW_ROW_W-1:0]      ecc_inject_entry;
+  wire                      yinject_done;
+  wire [`MW_ECC_CNT_W-1:0]  yecc_corr;
+  wire [`MW_ROW_W-1:0]      yecc_err_entry;
+  wire [              95:0] wr_err_addr;
   wire                      fetch_idle;
   wire                      decode_idle;
   wire [         LANES-1:0] lane_idle;
@@ -362,7 +373,19 @@ module mw_spmv_top #(
       .s_rec_berr     (rec_berr),
       .s_wr_busy      (wr_busy),
       .s_wr_error     (wr_error),
+      .s_wr_err_addr  (wr_err_addr),
       .m_wr_clear     (wr_clear),
+      .s_xecc_corr    ({`MW_ECC_CNT_W{1'b0}}),
+      .s_yecc_corr    (yecc_corr),
+      .s_xecc_err     (1'b0),
+      .s_yecc_err     (ecc_err),
+      .s_xinject_done (1'b0),
+      .s_yinject_done (yinject_done),
+      .m_xecc_inject  (xecc_inject),
+      .m_yecc_inject  (yecc_inject),
+      .m_ecc_inject_bit0 (ecc_inject_bit0),
+      .m_ecc_inject_bit1 (ecc_inject_bit1),
+      .m_ecc_inject_entry(ecc_inject_entry),
       .axi_attr       (axi_attr),
       .timeout        (timeout),
       .sleep_en       (sleep_en),
@@ -730,8 +753,16 @@ module mw_spmv_top #(
       .m_wbd_data      (wbd_data),
       .m_wbd_strb      (wbd_strb),
       .m_wbd_last      (wbd_last),
-      .m_ecc_err       (ecc_err),
+      .ecc_inject      (yecc_inject),
+      .ecc_inject_bit0 (ecc_inject_bit0),
+      .ecc_inject_bit1 (ecc_inject_bit1),
+      .ecc_inject_entry(ecc_inject_entry),
+      .m_inject_done   (yinject_done),
+      .m_ecc_corr      (yecc_corr),
+      .m_ecc_err_valid (ecc_err),
+      .m_ecc_err_entry (yecc_err_entry),
       .job_prec        (job_prec),
+      .job_fmt         (job_fmt),
       .job_alpha       (job_alpha),
       .job_beta        (job_beta),
       .job_id          (job_id),
@@ -781,6 +812,7 @@ module mw_spmv_top #(
       .m_rec_berr      (rec_berr),
       .wr_busy         (wr_busy),
       .wr_error        (wr_error),
+      .wr_err_addr     (wr_err_addr),
       .wr_clear        (wr_clear),
       .job_id          (job_id),
       .axi_attr        (axi_attr),

@@ -49,8 +49,17 @@ module mw_ybuf #(
     output wire [ `MW_AXI_DATA_W-1:0] m_wbd_data,
     output wire [ `MW_AXI_STRB_W-1:0] m_wbd_strb,
     output wire                       m_wbd_last,
-    output wire                       m_ecc_err,
+    // SECDED
+    input  wire [                1:0] ecc_inject,
+    input  wire [  `MW_ECC_BIT_W-1:0] ecc_inject_bit0,
+    input  wire [  `MW_ECC_BIT_W-1:0] ecc_inject_bit1,
+    input  wire [      `MW_ROW_W-1:0] ecc_inject_entry,
+    output reg                        m_inject_done,
+    output reg  [  `MW_ECC_CNT_W-1:0] m_ecc_corr,
+    output reg                        m_ecc_err_valid,
+    output reg  [      `MW_ROW_W-1:0] m_ecc_err_entry,
     input  wire                       job_prec,
+    input  wire                       job_fmt,
     input  wire [       `MW_FP_W-1:0] job_alpha,
     input  wire [       `MW_FP_W-1:0] job_beta,
     // The job id is not used inside the y buffer
@@ -72,8 +81,10 @@ module mw_ybuf #(
   localparam BROW_W = ENTRY_W - BANK_W;
   localparam BANK_ROWS = TILE_ENTRIES / Y_BANKS;
   localparam LANE_W = $clog2(LANES);
-  localparam WIDTH = 72;
-  localparam CHECK_W = WIDTH - FP_W;
+  localparam ECC_W = `MW_ECC_W;
+  localparam TAG_W = 8;
+  localparam WORD_W = ECC_W + TAG_W + 1;
+  localparam [TAG_W-1:0] TAG_LAST = {TAG_W{1'b1}};
   localparam SUM_AGE = 3;
   localparam LAST_AGE = SUM_AGE + `MW_FP_ADD_LAT;
   localparam [FP_W-1:0] NEG_ZERO_B64 = 64'h8000_0000_0000_0000;
@@ -111,6 +122,8 @@ module mw_ybuf #(
   reg                       upd_done_reg;
   reg  [         ROW_W-1:0] frontier_reg;
   reg  [         ROW_W-1:0] frontier_next_reg;
+  reg  [         TAG_W-1:0] tag_reg;
+  reg                       sweep_reg;
 
   wire                      tile_fire;
   wire                      last_col;
@@ -120,7 +133,7 @@ module mw_ybuf #(
   wire                      group_issue;
   wire                      frontier_done;
 
-  assign s_ytile_ready = run && (abort || !tile_active_reg);
+  assign s_ytile_ready = run && (abort || (!tile_active_reg && !sweep_reg && (tag_reg != TAG_LAST)));
   assign tile_fire = s_ytile_valid && s_ytile_ready && !abort;
   assign last_col = (col_reg == tile_cols_reg - 1'b1);
   assign frontier_done = (frontier_reg >= tile_rows_reg);
@@ -242,37 +255,48 @@ module mw_ybuf #(
     end
   end
 
-  // Written flags, pending bits, row marks and the frontier judgement
-  // The dealt row count is watched by the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [         ROW_W-1:0] upto;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                      frontier_ok_reg;
-  wire [       WB_ROWS-1:0] frontier_mask_reg;
-  wire [       WB_ROWS-1:0] frontier_read_reg;
-  wire [       Y_BANKS-1:0] frontier_banks_reg;
-  wire [      UPD_RATE-1:0] lookup_written;
-  reg  [UPD_RATE*ROW_W-1:0] lookup_row;
-  reg  [UPD_RATE*ROW_W-1:0] issue_row;
+  // Updates still held, which keep the frontier off their group
+  localparam BUSY_N = (3 + LAST_AGE) * UPD_RATE;
+
+  reg [      BUSY_N-1:0] busy_valid;
+  reg [BUSY_N*ROW_W-1:0] busy_row;
 
   always @* begin
     for (u = 0; u < UPD_RATE; u = u + 1) begin
-      lookup_row[u*ROW_W+:ROW_W] = queue_row_reg[2*u];
-      issue_row[u*ROW_W+:ROW_W]  = slot_row_reg[u];
+      busy_valid[3*u]                = (queue_count_reg[u] != 2'd0);
+      busy_valid[3*u+1]              = (queue_count_reg[u] == 2'd2);
+      busy_valid[3*u+2]              = slot_valid_reg[u];
+      busy_row[3*u*ROW_W+:ROW_W]     = queue_row_reg[2*u];
+      busy_row[(3*u+1)*ROW_W+:ROW_W] = queue_row_reg[2*u+1];
+      busy_row[(3*u+2)*ROW_W+:ROW_W] = slot_row_reg[u];
+      for (a = 1; a <= LAST_AGE; a = a + 1) begin
+        busy_valid[3*UPD_RATE+(a-1)*UPD_RATE+u] = age_valid_reg[a][u];
+        busy_row[(3*UPD_RATE+(a-1)*UPD_RATE+u)*ROW_W+:ROW_W] = age_row_reg[a][u*ROW_W+:ROW_W];
+      end
     end
   end
 
+  // Row marks, row progress and the frontier judgement
+  // The dealt row count is watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  ROW_W-1:0] upto;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               frontier_ok_reg;
+  wire [WB_ROWS-1:0] frontier_mask_reg;
+  wire [Y_BANKS-1:0] frontier_banks_reg;
+
   mw_ybuf_flags #(
-      .LANES       (LANES),
-      .TILE_ENTRIES(TILE_ENTRIES),
-      .UPD_RATE    (UPD_RATE),
-      .WB_ROWS     (WB_ROWS),
-      .Y_BANKS     (Y_BANKS)
+      .LANES   (LANES),
+      .UPD_RATE(UPD_RATE),
+      .WB_ROWS (WB_ROWS),
+      .Y_BANKS (Y_BANKS),
+      .BUSY_N  (BUSY_N)
   ) u_flags (
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
       .abort         (abort),
+      .job_fmt       (job_fmt),
       .tile_fire     (tile_fire),
       .tile_active   (tile_active_reg),
       .last_col      (last_col),
@@ -284,25 +308,26 @@ module mw_ybuf #(
       .s_rmark_row   (s_rmark_row),
       .s_rmark_final (s_rmark_final),
       .upto          (upto),
-      .issue         (issue),
-      .issue_row     (issue_row),
-      .lookup_row    (lookup_row),
-      .lookup_written(lookup_written),
-      .write_valid   (age_valid_reg[LAST_AGE]),
-      .write_row     (age_row_reg[LAST_AGE]),
+      .take          (upd_take),
+      .take_row      (s_upd_row),
+      .ended         (ended_reg),
+      .busy_valid    (busy_valid),
+      .busy_row      (busy_row),
       .frontier      (frontier_reg),
       .frontier_next (frontier_next_reg),
       .group_issue   (group_issue),
       .frontier_ok   (frontier_ok_reg),
       .frontier_mask (frontier_mask_reg),
-      .frontier_read (frontier_read_reg),
       .frontier_banks(frontier_banks_reg)
   );
 
   assign group_issue = frontier_ok_reg && group_can && !abort &&
       ((frontier_banks_reg & write_banks) == 0);
 
-  // Look up the written flag on the way to the slot
+  // Every update of a later column tile reads its row, and the stored tag tells
+  // whether the row was written in this row tile. The row-interleaved format
+  // and the combiner give one update per row and tile, so an update of the
+  // first column tile is always the row's first write.
   always @* begin
     for (u = 0; u < UPD_RATE; u = u + 1) begin
       queue_pop[u] = (queue_count_reg[u] != 2'd0) && (!slot_valid_reg[u] || issue[u]);
@@ -334,7 +359,7 @@ module mw_ybuf #(
         queue_data_reg[2*u] <= queue_data_reg[2*u+1];
         slot_row_reg[u]     <= queue_row_reg[2*u];
         slot_data_reg[u]    <= queue_data_reg[2*u];
-        slot_rmw_reg[u]     <= lookup_written[u];
+        slot_rmw_reg[u]     <= (col_reg != 0);
       end
       if (push[u]) begin
         if (queue_count_reg[u] == {1'b0, queue_pop[u]}) begin
@@ -496,13 +521,107 @@ module mw_ybuf #(
   assign pipe_empty = queues_empty && !pipe_busy && (write_banks == 0);
 
   // Banks
-  wire [ Y_BANKS*FP_W-1:0] bank_data;
-  wire [UPD_RATE*FP_W-1:0] add_out;
+  wire [  Y_BANKS*FP_W-1:0] bank_data;
+  wire [ UPD_RATE*FP_W-1:0] add_out;
   // The adder valid matches the last age and is checked, not used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     UPD_RATE-1:0] add_valid;
+  wire [      UPD_RATE-1:0] add_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [      Y_BANKS-1:0] write_busy;
+  wire [       Y_BANKS-1:0] write_busy;
+  wire [       Y_BANKS-1:0] bank_valid;
+  wire [Y_BANKS*BROW_W-1:0] bank_row;
+  wire [       Y_BANKS-1:0] bank_used;
+  wire [       Y_BANKS-1:0] bank_corrected;
+  wire [       Y_BANKS-1:0] bank_failed;
+
+  // Tag the words of each row tile, and sweep the banks after reset and
+  // before the tag wraps so that no stale word carries the current tag
+  reg  [        BROW_W-1:0] sweep_row_reg;
+  wire                      sweep_start;
+
+  assign sweep_start = run && !sweep_reg && !tile_active_reg && (tag_reg == TAG_LAST) &&
+      !pipe_busy && (write_busy == 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_reg       <= TAG_LAST;
+      sweep_reg     <= 1'b0;
+      sweep_row_reg <= {BROW_W{1'b0}};
+    end else begin
+      if (sweep_start) begin
+        sweep_reg     <= 1'b1;
+        sweep_row_reg <= {BROW_W{1'b0}};
+      end else if (sweep_reg) begin
+        sweep_row_reg <= sweep_row_reg + 1'b1;
+        if (sweep_row_reg == {BROW_W{1'b1}}) begin
+          sweep_reg <= 1'b0;
+          tag_reg   <= {TAG_W{1'b0}};
+        end
+      end
+      if (tile_fire) begin
+        tag_reg <= tag_reg + 1'b1;
+      end
+    end
+  end
+
+  // Arm an injection until its write is done and the command processor drops it
+  reg                inject_armed_reg;
+  reg                inject_sent_reg;
+  reg [   ROW_W-1:0] inject_entry_reg;
+  reg [   ECC_W-1:0] inject_mask_reg;
+  reg [UPD_RATE-1:0] inject_hit;
+
+  always @* begin
+    for (u = 0; u < UPD_RATE; u = u + 1) begin
+      inject_hit[u] = inject_armed_reg && age_valid_reg[LAST_AGE][u] &&
+          (age_row_reg[LAST_AGE][u*ROW_W+:ROW_W] == inject_entry_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_armed_reg <= 1'b0;
+      inject_sent_reg  <= 1'b0;
+      m_inject_done    <= 1'b0;
+    end else begin
+      inject_armed_reg <= (ecc_inject != 2'b00) && !inject_sent_reg && (inject_hit == 0);
+      if (inject_hit != 0) begin
+        inject_sent_reg <= 1'b1;
+      end else if (ecc_inject == 2'b00) begin
+        inject_sent_reg <= 1'b0;
+      end
+      m_inject_done <= (inject_hit != 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    inject_entry_reg <= ecc_inject_entry;
+    for (j = 0; j < ECC_W; j = j + 1) begin
+      inject_mask_reg[j] <= (ecc_inject_bit0 == j[`MW_ECC_BIT_W-1:0]) ||
+          (ecc_inject[1] && (ecc_inject_bit1 == j[`MW_ECC_BIT_W-1:0]));
+    end
+  end
+
+  // Encode each sum with the row tile tag
+  wire [UPD_RATE*WORD_W-1:0] write_word;
+
+  genvar e;
+  generate
+    for (e = 0; e < UPD_RATE; e = e + 1) begin : g_enc
+      wire [`MW_ECC_CHECK_W-1:0] check;
+
+      mw_ecc_enc u_enc (
+          .data (add_out[e*FP_W+:FP_W]),
+          .check(check)
+      );
+
+      assign write_word[e*WORD_W+:WORD_W] = {
+        ^tag_reg,
+        tag_reg,
+        {check, add_out[e*FP_W+:FP_W]} ^ (inject_hit[e] ? inject_mask_reg : {ECC_W{1'b0}})
+      };
+    end
+  endgenerate
 
   genvar b;
   generate
@@ -510,32 +629,37 @@ module mw_ybuf #(
       reg               cmd_en_reg;
       reg               cmd_we_reg;
       reg [ BROW_W-1:0] cmd_row_reg;
-      reg [  WIDTH-1:0] cmd_wdata_reg;
+      reg [ WORD_W-1:0] cmd_wdata_reg;
       reg               next_en;
       reg               next_we;
       reg [ BROW_W-1:0] next_row;
-      reg [   FP_W-1:0] next_data;
+      reg [ WORD_W-1:0] next_word;
       reg [ENTRY_W-1:0] row_probe;
 
-      // Writes first, then writeback reads, then update reads
+      // Sweep, then writes, then writeback reads, then update reads
       always @* begin
         next_en   = 1'b0;
         next_we   = 1'b0;
         next_row  = {BROW_W{1'b0}};
-        next_data = {FP_W{1'b0}};
+        next_word = {WORD_W{1'b0}};
+        if (sweep_reg) begin
+          next_en  = 1'b1;
+          next_we  = 1'b1;
+          next_row = sweep_row_reg;
+        end
         for (u = 0; u < UPD_RATE; u = u + 1) begin
           row_probe = age_row_reg[LAST_AGE][u*ROW_W+:ENTRY_W];
           if (age_valid_reg[LAST_AGE][u] && row_probe[BANK_W-1:0] == b) begin
             next_en   = 1'b1;
             next_we   = 1'b1;
             next_row  = row_probe[ENTRY_W-1:BANK_W];
-            next_data = add_out[u*FP_W+:FP_W];
+            next_word = write_word[u*WORD_W+:WORD_W];
           end
         end
         if (!next_en && group_issue) begin
           for (j = 0; j < WB_ROWS; j = j + 1) begin
             row_probe = {frontier_reg[ENTRY_W-1:GROUP_W], j[GROUP_W-1:0]};
-            if (frontier_read_reg[j] && row_probe[BANK_W-1:0] == b) begin
+            if (frontier_mask_reg[j] && row_probe[BANK_W-1:0] == b) begin
               next_en  = 1'b1;
               next_row = row_probe[ENTRY_W-1:BANK_W];
             end
@@ -566,35 +690,76 @@ module mw_ybuf #(
           cmd_row_reg <= next_row;
         end
         if (next_we) begin
-          cmd_wdata_reg <= {{CHECK_W{1'b0}}, next_data};
+          cmd_wdata_reg <= next_word;
         end
       end
 
       assign write_busy[b] = cmd_en_reg && cmd_we_reg;
 
-      // Check bits stay zero until SECDED is added
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [WIDTH-1:0] rdata;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      mw_xbuf_bank #(
-          .WIDTH     (WIDTH),
+      mw_ybuf_bank #(
           .ROWS      (BANK_ROWS),
-          .SLICE_ROWS(256)
+          .SLICE_ROWS(256),
+          .TAG_W     (TAG_W)
       ) u_bank (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (cmd_en_reg),
-          .we   (cmd_we_reg),
-          .row  (cmd_row_reg),
-          .wdata(cmd_wdata_reg),
-          .sleep({(BANK_ROWS / 256) {1'b0}}),
-          .rdata(rdata)
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .en           (cmd_en_reg),
+          .we           (cmd_we_reg),
+          .row          (cmd_row_reg),
+          .wdata        (cmd_wdata_reg),
+          .tag          (tag_reg),
+          .out_valid    (bank_valid[b]),
+          .out_row      (bank_row[b*BROW_W+:BROW_W]),
+          .out_data     (bank_data[b*FP_W+:FP_W]),
+          .out_used     (bank_used[b]),
+          .out_corrected(bank_corrected[b]),
+          .out_failed   (bank_failed[b])
       );
-
-      assign bank_data[b*FP_W+:FP_W] = rdata[FP_W-1:0];
     end
   endgenerate
+
+  // Count corrected words and report the first failed bank of a cycle
+  reg [`MW_ECC_CNT_W-1:0] corr_count;
+  reg                     failed_any;
+  reg [      ENTRY_W-1:0] failed_entry;
+  reg                     ecc_hold_reg;
+
+  always @* begin
+    corr_count   = {`MW_ECC_CNT_W{1'b0}};
+    failed_any   = 1'b0;
+    failed_entry = {ENTRY_W{1'b0}};
+    for (j = Y_BANKS - 1; j >= 0; j = j - 1) begin
+      if (bank_valid[j] && bank_corrected[j]) begin
+        corr_count = corr_count + 1'b1;
+      end
+      if (bank_valid[j] && bank_failed[j]) begin
+        failed_any   = 1'b1;
+        failed_entry = {bank_row[j*BROW_W+:BROW_W], j[BANK_W-1:0]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_ecc_corr      <= {`MW_ECC_CNT_W{1'b0}};
+      m_ecc_err_valid <= 1'b0;
+      ecc_hold_reg    <= 1'b0;
+    end else begin
+      m_ecc_corr      <= corr_count;
+      m_ecc_err_valid <= failed_any && !abort;
+      if (abort) begin
+        ecc_hold_reg <= 1'b0;
+      end else if (failed_any) begin
+        ecc_hold_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (failed_any) begin
+      m_ecc_err_entry <= {{(ROW_W - ENTRY_W) {1'b0}}, failed_entry};
+    end
+  end
 
   // Add each update to its stored sum, or to -0 on the first write, which returns it exactly
   wire [FP_W-1:0] neg_zero = (job_prec == `MW_PREC_B32) ? NEG_ZERO_B32 : NEG_ZERO_B64;
@@ -604,13 +769,14 @@ module mw_ybuf #(
     for (s = 0; s < UPD_RATE; s = s + 1) begin : g_add
       wire [BANK_W-1:0] sum_bank = age_row_reg[SUM_AGE][s*ROW_W+:BANK_W];
       wire [  FP_W-1:0] stored = bank_data[sum_bank*FP_W+:FP_W];
+      wire              stored_used = age_rmw_reg[SUM_AGE][s] && bank_used[sum_bank];
 
       mw_fp_add u_add (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (age_valid_reg[SUM_AGE][s]),
           .prec     (job_prec),
-          .a        (age_rmw_reg[SUM_AGE][s] ? stored : neg_zero),
+          .a        (stored_used ? stored : neg_zero),
           .b        (age_data_reg[SUM_AGE][s*FP_W+:FP_W]),
           .out_valid(add_valid[s]),
           .out_data (add_out[s*FP_W+:FP_W])
@@ -635,7 +801,7 @@ module mw_ybuf #(
 
   always @(posedge clk) begin
     if (group_issue) begin
-      group_read_reg[1] <= frontier_read_reg;
+      group_read_reg[1] <= frontier_mask_reg;
       group_row_reg[1]  <= frontier_reg;
     end
     for (a = 2; a <= SUM_AGE; a = a + 1) begin
@@ -650,8 +816,8 @@ module mw_ybuf #(
   always @* begin
     for (j = 0; j < WB_ROWS; j = j + 1) begin
       sum_bank = {group_row_reg[SUM_AGE][BANK_W-1:GROUP_W], j[GROUP_W-1:0]};
-      sum_data[j*FP_W+:FP_W] = group_read_reg[SUM_AGE][j] ? bank_data[sum_bank*FP_W+:FP_W] :
-          {FP_W{1'b0}};
+      sum_data[j*FP_W+:FP_W] = (group_read_reg[SUM_AGE][j] && bank_used[sum_bank]) ?
+          bank_data[sum_bank*FP_W+:FP_W] : {FP_W{1'b0}};
     end
   end
 
@@ -675,6 +841,7 @@ module mw_ybuf #(
       .tile_addr       (tile_addr_reg),
       .tile_rows       (tile_rows_reg),
       .tile_last_job   (tile_last_job_reg),
+      .hold            (ecc_hold_reg),
       .group_can       (group_can),
       .group_issue     (group_issue),
       .group_row       (frontier_reg),
@@ -701,9 +868,6 @@ module mw_ybuf #(
       .m_ytile_issued  (m_ytile_issued),
       .idle            (wb_idle)
   );
-
-  // No SECDED yet, so no uncorrectable error
-  assign m_ecc_err = 1'b0;
 
   assign idle = !tile_active_reg && queues_empty && !pipe_busy && (write_busy == 0) && (group_valid_reg == 0) &&
       wb_idle;

@@ -20,6 +20,7 @@ module mw_ybuf_wb #(
     input  wire [       `MW_ROW_W-1:0] tile_rows,
     input  wire                        tile_last_job,
     // row groups read from the banks
+    input  wire                        hold,
     output wire                        group_can,
     input  wire                        group_issue,
     input  wire [       `MW_ROW_W-1:0] group_row,
@@ -263,7 +264,7 @@ module mw_ybuf_wb #(
   reg                 yold_err_reg;
 
   // Issue only with room for the result beat and the y_old it needs
-  assign group_can = run && !abort && !yold_err_reg && desc_s_ready &&
+  assign group_can = run && !abort && !hold && !yold_err_reg && desc_s_ready &&
       ({1'b0, stage_count} + {1'b0, inflight_reg} < STAGE_DEPTH) &&
       (beta_zero || (yfifo_valid && !yold_err_head));
 
@@ -500,8 +501,8 @@ module mw_ybuf_wb #(
     end
   end
 
-  // Offer a burst once all of its beats are staged
-  assign m_wb_valid = run && !abort && desc_valid && (complete_reg != 0);
+  // Offer a burst once all of its beats are staged, and none after an uncorrectable read
+  assign m_wb_valid = run && !abort && !hold && desc_valid && (complete_reg != 0);
   assign m_wb_addr = desc_out[AW-1:0];
   assign m_wb_len = desc_out[AW+2:AW];
   assign m_wb_last_of_job = desc_out[AW+4];

@@ -47,7 +47,12 @@ module mw_ybuf_chk #(
     input logic [      `MW_ROW_W-1:0] frontier_reg,
     input logic                       group_issue,
     input logic [       UPD_RATE-1:0] add_valid,
-    input logic [       UPD_RATE-1:0] write_valid
+    input logic [       UPD_RATE-1:0] write_valid,
+    input logic                       ecc_hold,
+    input logic                       sweep,
+    input logic                       m_inject_done,
+    input logic                       m_ecc_err_valid,
+    input logic [      `MW_ROW_W-1:0] m_ecc_err_entry
 );
 
   localparam int RW = `MW_ROW_W;
@@ -64,7 +69,7 @@ module mw_ybuf_chk #(
   // Outputs held until taken
   a_wb_hold :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      m_wb_valid && !m_wb_ready |=> abort || (m_wb_valid && $stable(
+      m_wb_valid && !m_wb_ready |=> abort || ecc_hold || (m_wb_valid && $stable(
       m_wb_addr
   ) && $stable(
       m_wb_len
@@ -125,6 +130,28 @@ module mw_ybuf_chk #(
   a_beat_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) m_wbd_valid |-> m_wbd_strb != 0)
   else $error("mw_ybuf_chk %m: write beat with no row");
+
+  // No burst offered after an uncorrectable word until the abort
+  a_no_burst_after_ecc :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_hold |-> !m_wb_valid)
+  else $error("mw_ybuf_chk %m: burst offered after an uncorrectable word");
+
+  // Error entries name a row of the buffer
+  a_ecc_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ecc_err_valid |-> int'(m_ecc_err_entry) < TILE_ENTRIES)
+  else $error("mw_ybuf_chk %m: error entry %0d", m_ecc_err_entry);
+
+  // One injection done pulse per write
+  a_inject_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_inject_done |=> !m_inject_done)
+  else $error("mw_ybuf_chk %m: injection done longer than one cycle");
+
+  // No row tile starts during the bank sweep
+  a_sweep_no_tile :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      sweep |-> !s_ytile_ready && !tile_active_reg)
+  else $error("mw_ybuf_chk %m: row tile during the bank sweep");
 
   // Issued pulses once per row tile
   a_issued_pulse :
@@ -226,5 +253,10 @@ bind mw_ybuf mw_ybuf_chk #(
     .frontier_reg    (frontier_reg),
     .group_issue     (group_issue),
     .add_valid       (add_valid),
-    .write_valid     (age_valid_reg[LAST_AGE])
+    .write_valid     (age_valid_reg[LAST_AGE]),
+    .ecc_hold        (ecc_hold_reg),
+    .sweep           (sweep_reg),
+    .m_inject_done   (m_inject_done),
+    .m_ecc_err_valid (m_ecc_err_valid),
+    .m_ecc_err_entry (m_ecc_err_entry)
 );
