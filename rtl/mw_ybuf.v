@@ -54,10 +54,10 @@ module mw_ybuf #(
     input  wire [  `MW_ECC_BIT_W-1:0] ecc_inject_bit0,
     input  wire [  `MW_ECC_BIT_W-1:0] ecc_inject_bit1,
     input  wire [      `MW_ROW_W-1:0] ecc_inject_entry,
-    output reg                        m_inject_done,
-    output reg  [  `MW_ECC_CNT_W-1:0] m_ecc_corr,
-    output reg                        m_ecc_err_valid,
-    output reg  [      `MW_ROW_W-1:0] m_ecc_err_entry,
+    output wire                       m_inject_done,
+    output wire [  `MW_ECC_CNT_W-1:0] m_ecc_corr,
+    output wire                       m_ecc_err_valid,
+    output wire [      `MW_ROW_W-1:0] m_ecc_err_entry,
     input  wire                       job_prec,
     input  wire                       job_fmt,
     input  wire [       `MW_FP_W-1:0] job_alpha,
@@ -76,15 +76,8 @@ module mw_ybuf #(
   localparam WB_ROWS = LARGE ? 4 : 2;
   localparam FP_W = `MW_FP_W;
   localparam ROW_W = `MW_ROW_W;
-  localparam ENTRY_W = $clog2(TILE_ENTRIES);
   localparam BANK_W = $clog2(Y_BANKS);
-  localparam BROW_W = ENTRY_W - BANK_W;
-  localparam BANK_ROWS = TILE_ENTRIES / Y_BANKS;
   localparam LANE_W = $clog2(LANES);
-  localparam ECC_W = `MW_ECC_W;
-  localparam TAG_W = 8;
-  localparam WORD_W = ECC_W + TAG_W + 1;
-  localparam [TAG_W-1:0] TAG_LAST = {TAG_W{1'b1}};
   localparam SUM_AGE = 3;
   localparam LAST_AGE = SUM_AGE + `MW_FP_ADD_LAT;
   localparam [FP_W-1:0] NEG_ZERO_B64 = 64'h8000_0000_0000_0000;
@@ -122,10 +115,9 @@ module mw_ybuf #(
   reg                       upd_done_reg;
   reg  [         ROW_W-1:0] frontier_reg;
   reg  [         ROW_W-1:0] frontier_next_reg;
-  reg  [         TAG_W-1:0] tag_reg;
-  reg                       sweep_reg;
 
   wire                      tile_fire;
+  wire                      store_ready;
   wire                      last_col;
   wire                      barrier;
   wire                      pipe_empty;
@@ -133,7 +125,7 @@ module mw_ybuf #(
   wire                      group_issue;
   wire                      frontier_done;
 
-  assign s_ytile_ready = run && (abort || (!tile_active_reg && !sweep_reg && (tag_reg != TAG_LAST)));
+  assign s_ytile_ready = run && (abort || (!tile_active_reg && store_ready));
   assign tile_fire = s_ytile_valid && s_ytile_ready && !abort;
   assign last_col = (col_reg == tile_cols_reg - 1'b1);
   assign frontier_done = (frontier_reg >= tile_rows_reg);
@@ -522,244 +514,64 @@ module mw_ybuf #(
 
   // Banks
   wire [  Y_BANKS*FP_W-1:0] bank_data;
+  wire [       Y_BANKS-1:0] bank_used;
+  wire [       Y_BANKS-1:0] write_busy;
   wire [ UPD_RATE*FP_W-1:0] add_out;
   // The adder valid matches the last age and is checked, not used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      UPD_RATE-1:0] add_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       Y_BANKS-1:0] write_busy;
-  wire [       Y_BANKS-1:0] bank_valid;
-  wire [Y_BANKS*BROW_W-1:0] bank_row;
-  wire [       Y_BANKS-1:0] bank_used;
-  wire [       Y_BANKS-1:0] bank_corrected;
-  wire [       Y_BANKS-1:0] bank_failed;
-
-  // Tag the words of each row tile, and sweep the banks after reset and
-  // before the tag wraps so that no stale word carries the current tag
-  reg  [        BROW_W-1:0] sweep_row_reg;
-  wire                      sweep_start;
-
-  assign sweep_start = run && !sweep_reg && !tile_active_reg && (tag_reg == TAG_LAST) &&
-      !pipe_busy && (write_busy == 0);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_reg       <= TAG_LAST;
-      sweep_reg     <= 1'b0;
-      sweep_row_reg <= {BROW_W{1'b0}};
-    end else begin
-      if (sweep_start) begin
-        sweep_reg     <= 1'b1;
-        sweep_row_reg <= {BROW_W{1'b0}};
-      end else if (sweep_reg) begin
-        sweep_row_reg <= sweep_row_reg + 1'b1;
-        if (sweep_row_reg == {BROW_W{1'b1}}) begin
-          sweep_reg <= 1'b0;
-          tag_reg   <= {TAG_W{1'b0}};
-        end
-      end
-      if (tile_fire) begin
-        tag_reg <= tag_reg + 1'b1;
-      end
-    end
-  end
-
-  // Arm an injection until its write is done and the command processor drops it
-  reg                inject_armed_reg;
-  reg                inject_sent_reg;
-  reg [   ROW_W-1:0] inject_entry_reg;
-  reg [   ECC_W-1:0] inject_mask_reg;
-  reg [UPD_RATE-1:0] inject_hit;
+  // The sweep is watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      sweep;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                      ecc_hold;
+  reg  [      UPD_RATE-1:0] read_valid;
+  reg  [UPD_RATE*ROW_W-1:0] read_row;
 
   always @* begin
     for (u = 0; u < UPD_RATE; u = u + 1) begin
-      inject_hit[u] = inject_armed_reg && age_valid_reg[LAST_AGE][u] &&
-          (age_row_reg[LAST_AGE][u*ROW_W+:ROW_W] == inject_entry_reg);
+      read_valid[u] = issue[u] && slot_rmw_reg[u];
+      read_row[u*ROW_W+:ROW_W] = slot_row_reg[u];
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inject_armed_reg <= 1'b0;
-      inject_sent_reg  <= 1'b0;
-      m_inject_done    <= 1'b0;
-    end else begin
-      inject_armed_reg <= (ecc_inject != 2'b00) && !inject_sent_reg && (inject_hit == 0);
-      if (inject_hit != 0) begin
-        inject_sent_reg <= 1'b1;
-      end else if (ecc_inject == 2'b00) begin
-        inject_sent_reg <= 1'b0;
-      end
-      m_inject_done <= (inject_hit != 0);
-    end
-  end
-
-  always @(posedge clk) begin
-    inject_entry_reg <= ecc_inject_entry;
-    for (j = 0; j < ECC_W; j = j + 1) begin
-      inject_mask_reg[j] <= (ecc_inject_bit0 == j[`MW_ECC_BIT_W-1:0]) ||
-          (ecc_inject[1] && (ecc_inject_bit1 == j[`MW_ECC_BIT_W-1:0]));
-    end
-  end
-
-  // Encode each sum with the row tile tag
-  wire [UPD_RATE*WORD_W-1:0] write_word;
-
-  genvar e;
-  generate
-    for (e = 0; e < UPD_RATE; e = e + 1) begin : g_enc
-      wire [`MW_ECC_CHECK_W-1:0] check;
-
-      mw_ecc_enc u_enc (
-          .data (add_out[e*FP_W+:FP_W]),
-          .check(check)
-      );
-
-      assign write_word[e*WORD_W+:WORD_W] = {
-        ^tag_reg,
-        tag_reg,
-        {check, add_out[e*FP_W+:FP_W]} ^ (inject_hit[e] ? inject_mask_reg : {ECC_W{1'b0}})
-      };
-    end
-  endgenerate
-
-  genvar b;
-  generate
-    for (b = 0; b < Y_BANKS; b = b + 1) begin : g_bank
-      reg               cmd_en_reg;
-      reg               cmd_we_reg;
-      reg [ BROW_W-1:0] cmd_row_reg;
-      reg [ WORD_W-1:0] cmd_wdata_reg;
-      reg               next_en;
-      reg               next_we;
-      reg [ BROW_W-1:0] next_row;
-      reg [ WORD_W-1:0] next_word;
-      reg [ENTRY_W-1:0] row_probe;
-
-      // Sweep, then writes, then writeback reads, then update reads
-      always @* begin
-        next_en   = 1'b0;
-        next_we   = 1'b0;
-        next_row  = {BROW_W{1'b0}};
-        next_word = {WORD_W{1'b0}};
-        if (sweep_reg) begin
-          next_en  = 1'b1;
-          next_we  = 1'b1;
-          next_row = sweep_row_reg;
-        end
-        for (u = 0; u < UPD_RATE; u = u + 1) begin
-          row_probe = age_row_reg[LAST_AGE][u*ROW_W+:ENTRY_W];
-          if (age_valid_reg[LAST_AGE][u] && row_probe[BANK_W-1:0] == b) begin
-            next_en   = 1'b1;
-            next_we   = 1'b1;
-            next_row  = row_probe[ENTRY_W-1:BANK_W];
-            next_word = write_word[u*WORD_W+:WORD_W];
-          end
-        end
-        if (!next_en && group_issue) begin
-          for (j = 0; j < WB_ROWS; j = j + 1) begin
-            row_probe = {frontier_reg[ENTRY_W-1:GROUP_W], j[GROUP_W-1:0]};
-            if (frontier_mask_reg[j] && row_probe[BANK_W-1:0] == b) begin
-              next_en  = 1'b1;
-              next_row = row_probe[ENTRY_W-1:BANK_W];
-            end
-          end
-        end
-        if (!next_en) begin
-          for (u = 0; u < UPD_RATE; u = u + 1) begin
-            if (issue[u] && slot_rmw_reg[u] && slot_row_reg[u][BANK_W-1:0] == b) begin
-              next_en  = 1'b1;
-              next_row = slot_row_reg[u][ENTRY_W-1:BANK_W];
-            end
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          cmd_en_reg <= 1'b0;
-          cmd_we_reg <= 1'b0;
-        end else begin
-          cmd_en_reg <= next_en;
-          cmd_we_reg <= next_we;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (next_en) begin
-          cmd_row_reg <= next_row;
-        end
-        if (next_we) begin
-          cmd_wdata_reg <= next_word;
-        end
-      end
-
-      assign write_busy[b] = cmd_en_reg && cmd_we_reg;
-
-      mw_ybuf_bank #(
-          .ROWS      (BANK_ROWS),
-          .SLICE_ROWS(256),
-          .TAG_W     (TAG_W)
-      ) u_bank (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .en           (cmd_en_reg),
-          .we           (cmd_we_reg),
-          .row          (cmd_row_reg),
-          .wdata        (cmd_wdata_reg),
-          .tag          (tag_reg),
-          .out_valid    (bank_valid[b]),
-          .out_row      (bank_row[b*BROW_W+:BROW_W]),
-          .out_data     (bank_data[b*FP_W+:FP_W]),
-          .out_used     (bank_used[b]),
-          .out_corrected(bank_corrected[b]),
-          .out_failed   (bank_failed[b])
-      );
-    end
-  endgenerate
-
-  // Count corrected words and report the first failed bank of a cycle
-  reg [`MW_ECC_CNT_W-1:0] corr_count;
-  reg                     failed_any;
-  reg [      ENTRY_W-1:0] failed_entry;
-  reg                     ecc_hold_reg;
-
-  always @* begin
-    corr_count   = {`MW_ECC_CNT_W{1'b0}};
-    failed_any   = 1'b0;
-    failed_entry = {ENTRY_W{1'b0}};
-    for (j = Y_BANKS - 1; j >= 0; j = j - 1) begin
-      if (bank_valid[j] && bank_corrected[j]) begin
-        corr_count = corr_count + 1'b1;
-      end
-      if (bank_valid[j] && bank_failed[j]) begin
-        failed_any   = 1'b1;
-        failed_entry = {bank_row[j*BROW_W+:BROW_W], j[BANK_W-1:0]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_ecc_corr      <= {`MW_ECC_CNT_W{1'b0}};
-      m_ecc_err_valid <= 1'b0;
-      ecc_hold_reg    <= 1'b0;
-    end else begin
-      m_ecc_corr      <= corr_count;
-      m_ecc_err_valid <= failed_any && !abort;
-      if (abort) begin
-        ecc_hold_reg <= 1'b0;
-      end else if (failed_any) begin
-        ecc_hold_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (failed_any) begin
-      m_ecc_err_entry <= {{(ROW_W - ENTRY_W) {1'b0}}, failed_entry};
-    end
-  end
+  mw_ybuf_store #(
+      .TILE_ENTRIES(TILE_ENTRIES),
+      .Y_BANKS     (Y_BANKS),
+      .UPD_RATE    (UPD_RATE),
+      .WB_ROWS     (WB_ROWS)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .abort           (abort),
+      .tile_fire       (tile_fire),
+      .tile_active     (tile_active_reg),
+      .pipe_busy       (pipe_busy),
+      .store_ready     (store_ready),
+      .sweep           (sweep),
+      .write_valid     (age_valid_reg[LAST_AGE]),
+      .write_row       (age_row_reg[LAST_AGE]),
+      .write_data      (add_out),
+      .group_issue     (group_issue),
+      .group_row       (frontier_reg),
+      .group_mask      (frontier_mask_reg),
+      .read_valid      (read_valid),
+      .read_row        (read_row),
+      .bank_data       (bank_data),
+      .bank_used       (bank_used),
+      .write_busy      (write_busy),
+      .ecc_inject      (ecc_inject),
+      .ecc_inject_bit0 (ecc_inject_bit0),
+      .ecc_inject_bit1 (ecc_inject_bit1),
+      .ecc_inject_entry(ecc_inject_entry),
+      .m_inject_done   (m_inject_done),
+      .m_ecc_corr      (m_ecc_corr),
+      .m_ecc_err_valid (m_ecc_err_valid),
+      .m_ecc_err_entry (m_ecc_err_entry),
+      .ecc_hold        (ecc_hold)
+  );
 
   // Add each update to its stored sum, or to -0 on the first write, which returns it exactly
   wire [FP_W-1:0] neg_zero = (job_prec == `MW_PREC_B32) ? NEG_ZERO_B32 : NEG_ZERO_B64;
@@ -841,7 +653,7 @@ module mw_ybuf #(
       .tile_addr       (tile_addr_reg),
       .tile_rows       (tile_rows_reg),
       .tile_last_job   (tile_last_job_reg),
-      .hold            (ecc_hold_reg),
+      .hold            (ecc_hold),
       .group_can       (group_can),
       .group_issue     (group_issue),
       .group_row       (frontier_reg),

@@ -254,8 +254,8 @@ bind mw_ybuf mw_ybuf_chk #(
     .group_issue     (group_issue),
     .add_valid       (add_valid),
     .write_valid     (age_valid_reg[LAST_AGE]),
-    .ecc_hold        (ecc_hold_reg),
-    .sweep           (sweep_reg),
+    .ecc_hold        (ecc_hold),
+    .sweep           (sweep),
     .m_inject_done   (m_inject_done),
     .m_ecc_err_valid (m_ecc_err_valid),
     .m_ecc_err_entry (m_ecc_err_entry)

@@ -1,0 +1,305 @@
+// y buffer banks and SECDED
+
+`include "mw_defs.vh"
+
+module mw_ybuf_store #(
+    parameter TILE_ENTRIES = 16384,
+    parameter Y_BANKS = 8,
+    parameter UPD_RATE = 2,
+    parameter WB_ROWS = 4
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          run,
+    input  wire                          abort,
+    // row tile
+    input  wire                          tile_fire,
+    input  wire                          tile_active,
+    input  wire                          pipe_busy,
+    output wire                          store_ready,
+    output wire                          sweep,
+    // sums to write
+    input  wire [          UPD_RATE-1:0] write_valid,
+    input  wire [UPD_RATE*`MW_ROW_W-1:0] write_row,
+    input  wire [ UPD_RATE*`MW_FP_W-1:0] write_data,
+    // writeback group reads
+    input  wire                          group_issue,
+    // The group is aligned, so its low row bits are zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [         `MW_ROW_W-1:0] group_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [           WB_ROWS-1:0] group_mask,
+    // update reads
+    input  wire [          UPD_RATE-1:0] read_valid,
+    input  wire [UPD_RATE*`MW_ROW_W-1:0] read_row,
+    // read data, two cycles after the read
+    output wire [  Y_BANKS*`MW_FP_W-1:0] bank_data,
+    output wire [           Y_BANKS-1:0] bank_used,
+    output wire [           Y_BANKS-1:0] write_busy,
+    // SECDED
+    input  wire [                   1:0] ecc_inject,
+    input  wire [     `MW_ECC_BIT_W-1:0] ecc_inject_bit0,
+    input  wire [     `MW_ECC_BIT_W-1:0] ecc_inject_bit1,
+    input  wire [         `MW_ROW_W-1:0] ecc_inject_entry,
+    output reg                           m_inject_done,
+    output reg  [     `MW_ECC_CNT_W-1:0] m_ecc_corr,
+    output reg                           m_ecc_err_valid,
+    output reg  [         `MW_ROW_W-1:0] m_ecc_err_entry,
+    output wire                          ecc_hold
+);
+
+  localparam FP_W = `MW_FP_W;
+  localparam ROW_W = `MW_ROW_W;
+  localparam ENTRY_W = $clog2(TILE_ENTRIES);
+  localparam BANK_W = $clog2(Y_BANKS);
+  localparam GROUP_W = $clog2(WB_ROWS);
+  localparam BROW_W = ENTRY_W - BANK_W;
+  localparam BANK_ROWS = TILE_ENTRIES / Y_BANKS;
+  localparam ECC_W = `MW_ECC_W;
+  localparam TAG_W = 8;
+  localparam WORD_W = ECC_W + TAG_W + 1;
+  localparam [TAG_W-1:0] TAG_LAST = {TAG_W{1'b1}};
+
+  integer                      u;
+  integer                      j;
+
+  wire    [       Y_BANKS-1:0] bank_valid;
+  wire    [Y_BANKS*BROW_W-1:0] bank_row;
+  wire    [       Y_BANKS-1:0] bank_corrected;
+  wire    [       Y_BANKS-1:0] bank_failed;
+  reg     [         TAG_W-1:0] tag_reg;
+  reg                          sweep_reg;
+
+  // Tag the words of each row tile, and sweep the banks after reset and
+  // before the tag wraps so that no stale word carries the current tag
+  reg     [        BROW_W-1:0] sweep_row_reg;
+  wire                         sweep_start;
+
+  assign sweep_start = run && !sweep_reg && !tile_active && (tag_reg == TAG_LAST) &&
+      !pipe_busy && (write_busy == 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_reg       <= TAG_LAST;
+      sweep_reg     <= 1'b0;
+      sweep_row_reg <= {BROW_W{1'b0}};
+    end else begin
+      if (sweep_start) begin
+        sweep_reg     <= 1'b1;
+        sweep_row_reg <= {BROW_W{1'b0}};
+      end else if (sweep_reg) begin
+        sweep_row_reg <= sweep_row_reg + 1'b1;
+        if (sweep_row_reg == {BROW_W{1'b1}}) begin
+          sweep_reg <= 1'b0;
+          tag_reg   <= {TAG_W{1'b0}};
+        end
+      end
+      if (tile_fire) begin
+        tag_reg <= tag_reg + 1'b1;
+      end
+    end
+  end
+
+  // Arm an injection until its write is done and the command processor drops it
+  reg                inject_armed_reg;
+  reg                inject_sent_reg;
+  reg [   ROW_W-1:0] inject_entry_reg;
+  reg [   ECC_W-1:0] inject_mask_reg;
+  reg [UPD_RATE-1:0] inject_hit;
+
+  always @* begin
+    for (u = 0; u < UPD_RATE; u = u + 1) begin
+      inject_hit[u] = inject_armed_reg && write_valid[u] &&
+          (write_row[u*ROW_W+:ROW_W] == inject_entry_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_armed_reg <= 1'b0;
+      inject_sent_reg  <= 1'b0;
+      m_inject_done    <= 1'b0;
+    end else begin
+      inject_armed_reg <= (ecc_inject != 2'b00) && !inject_sent_reg && (inject_hit == 0);
+      if (inject_hit != 0) begin
+        inject_sent_reg <= 1'b1;
+      end else if (ecc_inject == 2'b00) begin
+        inject_sent_reg <= 1'b0;
+      end
+      m_inject_done <= (inject_hit != 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    inject_entry_reg <= ecc_inject_entry;
+    for (j = 0; j < ECC_W; j = j + 1) begin
+      inject_mask_reg[j] <= (ecc_inject_bit0 == j[`MW_ECC_BIT_W-1:0]) ||
+          (ecc_inject[1] && (ecc_inject_bit1 == j[`MW_ECC_BIT_W-1:0]));
+    end
+  end
+
+  // Encode each sum with the row tile tag
+  wire [UPD_RATE*WORD_W-1:0] write_word;
+
+  genvar e;
+  generate
+    for (e = 0; e < UPD_RATE; e = e + 1) begin : g_enc
+      wire [`MW_ECC_CHECK_W-1:0] check;
+
+      mw_ecc_enc u_enc (
+          .data (write_data[e*FP_W+:FP_W]),
+          .check(check)
+      );
+
+      assign write_word[e*WORD_W+:WORD_W] = {
+        ^tag_reg,
+        tag_reg,
+        {check, write_data[e*FP_W+:FP_W]} ^ (inject_hit[e] ? inject_mask_reg : {ECC_W{1'b0}})
+      };
+    end
+  endgenerate
+
+  genvar b;
+  generate
+    for (b = 0; b < Y_BANKS; b = b + 1) begin : g_bank
+      reg               cmd_en_reg;
+      reg               cmd_we_reg;
+      reg [ BROW_W-1:0] cmd_row_reg;
+      reg [ WORD_W-1:0] cmd_wdata_reg;
+      reg               next_en;
+      reg               next_we;
+      reg [ BROW_W-1:0] next_row;
+      reg [ WORD_W-1:0] next_word;
+      reg [ENTRY_W-1:0] row_probe;
+
+      // Sweep, then writes, then writeback reads, then update reads
+      always @* begin
+        next_en   = 1'b0;
+        next_we   = 1'b0;
+        next_row  = {BROW_W{1'b0}};
+        next_word = {WORD_W{1'b0}};
+        if (sweep_reg) begin
+          next_en  = 1'b1;
+          next_we  = 1'b1;
+          next_row = sweep_row_reg;
+        end
+        for (u = 0; u < UPD_RATE; u = u + 1) begin
+          row_probe = write_row[u*ROW_W+:ENTRY_W];
+          if (write_valid[u] && row_probe[BANK_W-1:0] == b) begin
+            next_en   = 1'b1;
+            next_we   = 1'b1;
+            next_row  = row_probe[ENTRY_W-1:BANK_W];
+            next_word = write_word[u*WORD_W+:WORD_W];
+          end
+        end
+        if (!next_en && group_issue) begin
+          for (j = 0; j < WB_ROWS; j = j + 1) begin
+            row_probe = {group_row[ENTRY_W-1:GROUP_W], j[GROUP_W-1:0]};
+            if (group_mask[j] && row_probe[BANK_W-1:0] == b) begin
+              next_en  = 1'b1;
+              next_row = row_probe[ENTRY_W-1:BANK_W];
+            end
+          end
+        end
+        if (!next_en) begin
+          for (u = 0; u < UPD_RATE; u = u + 1) begin
+            row_probe = read_row[u*ROW_W+:ENTRY_W];
+            if (read_valid[u] && row_probe[BANK_W-1:0] == b) begin
+              next_en  = 1'b1;
+              next_row = row_probe[ENTRY_W-1:BANK_W];
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cmd_en_reg <= 1'b0;
+          cmd_we_reg <= 1'b0;
+        end else begin
+          cmd_en_reg <= next_en;
+          cmd_we_reg <= next_we;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (next_en) begin
+          cmd_row_reg <= next_row;
+        end
+        if (next_we) begin
+          cmd_wdata_reg <= next_word;
+        end
+      end
+
+      assign write_busy[b] = cmd_en_reg && cmd_we_reg;
+
+      mw_ybuf_bank #(
+          .ROWS      (BANK_ROWS),
+          .SLICE_ROWS(256),
+          .TAG_W     (TAG_W)
+      ) u_bank (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .en           (cmd_en_reg),
+          .we           (cmd_we_reg),
+          .row          (cmd_row_reg),
+          .wdata        (cmd_wdata_reg),
+          .tag          (tag_reg),
+          .out_valid    (bank_valid[b]),
+          .out_row      (bank_row[b*BROW_W+:BROW_W]),
+          .out_data     (bank_data[b*FP_W+:FP_W]),
+          .out_used     (bank_used[b]),
+          .out_corrected(bank_corrected[b]),
+          .out_failed   (bank_failed[b])
+      );
+    end
+  endgenerate
+
+  // Count corrected words and report the first failed bank of a cycle
+  reg [`MW_ECC_CNT_W-1:0] corr_count;
+  reg                     failed_any;
+  reg [      ENTRY_W-1:0] failed_entry;
+  reg                     ecc_hold_reg;
+
+  always @* begin
+    corr_count   = {`MW_ECC_CNT_W{1'b0}};
+    failed_any   = 1'b0;
+    failed_entry = {ENTRY_W{1'b0}};
+    for (j = Y_BANKS - 1; j >= 0; j = j - 1) begin
+      if (bank_valid[j] && bank_corrected[j]) begin
+        corr_count = corr_count + 1'b1;
+      end
+      if (bank_valid[j] && bank_failed[j]) begin
+        failed_any   = 1'b1;
+        failed_entry = {bank_row[j*BROW_W+:BROW_W], j[BANK_W-1:0]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_ecc_corr      <= {`MW_ECC_CNT_W{1'b0}};
+      m_ecc_err_valid <= 1'b0;
+      ecc_hold_reg    <= 1'b0;
+    end else begin
+      m_ecc_corr      <= corr_count;
+      m_ecc_err_valid <= failed_any && !abort;
+      if (abort) begin
+        ecc_hold_reg <= 1'b0;
+      end else if (failed_any) begin
+        ecc_hold_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (failed_any) begin
+      m_ecc_err_entry <= {{(ROW_W - ENTRY_W) {1'b0}}, failed_entry};
+    end
+  end
+
+  assign store_ready = !sweep_reg && (tag_reg != TAG_LAST);
+  assign sweep = sweep_reg;
+  assign ecc_hold = ecc_hold_reg;
+
+endmodule
