@@ -1,0 +1,30 @@
+# Unit test of mw_ybuf in the small build: `make test-ybuf` builds in
+# $(BUILD)/test-ybuf and runs; the run prints each step and PASS or FAIL, and
+# exits non-zero on failure.
+
+VERILATOR ?= verilator
+BUILD ?= build
+
+YBUF_TEST_DIR := $(BUILD)/test-ybuf
+YBUF_TEST_SRC := dv/unit/ybuf/tb_ybuf.sv rtl/mw_ybuf.v rtl/mw_ybuf_flags.v rtl/mw_ybuf_bank.v rtl/mw_ybuf_store.v \
+	rtl/mw_ybuf_wb.v rtl/mw_ecc_enc.v rtl/mw_ecc_dec.v rtl/mw_fifo.v rtl/mw_ram_sp.v \
+	rtl/mw_ram_1r1w.v rtl/mw_fp_add.v rtl/mw_fp_mul.v rtl/mw_fp_csa.v rtl/mw_fp_lzc.v \
+	rtl/mw_fp_round.v rtl/mw_fp_unpack.v \
+	dv/chk/mw_ybuf_chk.sv dv/chk/mw_fifo_chk.sv dv/chk/mw_ram_sp_chk.sv \
+	dv/chk/mw_ram_1r1w_chk.sv dv/chk/mw_fp_add_chk.sv dv/chk/mw_fp_mul_chk.sv \
+	$(wildcard dv/models/fake*.v)
+
+.PHONY: test-ybuf
+test-ybuf:
+	@mkdir -p $(YBUF_TEST_DIR)
+	@echo "test-ybuf: building in $(YBUF_TEST_DIR)"
+	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+		-Irtl --top-module tb_ybuf -Mdir $(YBUF_TEST_DIR)/obj -o tb_ybuf \
+		$(YBUF_TEST_SRC) > $(YBUF_TEST_DIR)/build.log 2>&1 \
+		|| { cat $(YBUF_TEST_DIR)/build.log; echo FAIL; exit 1; }
+	@echo "test-ybuf: running"
+	@( $(YBUF_TEST_DIR)/obj/tb_ybuf; echo "exit status $$?" ) 2>&1 | tee $(YBUF_TEST_DIR)/run.log; \
+		if ! grep -q "^exit status 0" $(YBUF_TEST_DIR)/run.log || ! grep -q "^PASS" $(YBUF_TEST_DIR)/run.log \
+			|| grep -q -e '^FAIL' -e '%Error' $(YBUF_TEST_DIR)/run.log; then \
+			echo FAIL; exit 1; fi
