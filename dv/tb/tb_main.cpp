@@ -114,6 +114,7 @@ std::vector<RegisterValue> reset_values() {
       {kRegCringWr, "CRING_WR", 0},         {kRegCringRd, "CRING_RD", 0},
       {kRegAxiAttr, "AXI_ATTR", 0x33},      {kRegTimeout, "TIMEOUT", 0x100000},
       {kRegEccStatus, "ECC_STATUS", 0},     {kRegEccInject, "ECC_INJECT", 0},
+      {kRegEccEntry, "ECC_ENTRY", 0},
       {kRegFatalTag, "FATAL_TAG", 0},       {kRegFatalStatus, "FATAL_STATUS", 0},
       {kRegCntJobs, "CNT_JOBS", 0},         {kRegCntNnzLo, "CNT_NNZ_LO", 0},
       {kRegCntNnzHi, "CNT_NNZ_HI", 0},      {kRegCntBusyLo, "CNT_BUSY_LO", 0},
@@ -241,6 +242,7 @@ void test_registers(const Options &options) {
       {kRegCringSize, "CRING_SIZE", 0xFFFF},        {kRegCringRd, "CRING_RD", 0xFFFF},
       {kRegDringProd, "DRING_PROD", 0xFFFF},
       {kRegAxiAttr, "AXI_ATTR", 0x00FF77FF},        {kRegTimeout, "TIMEOUT", 0xFFFFFFFF},
+      {kRegEccEntry, "ECC_ENTRY", 0x7FFF},
   };
 
   // Walk patterns through every RW register
@@ -306,7 +308,7 @@ void test_registers(const Options &options) {
   for (uint32_t offset : read_only) sim->write(offset, 0xFFFFFFFF);
 
   // Unmapped offsets fail, read zero and change nothing
-  const uint32_t unmapped[] = {0x058, 0x05C, 0x074, 0x078, 0x080, 0x100, 0x400, 0x800, 0xFFC};
+  const uint32_t unmapped[] = {0x05C, 0x074, 0x078, 0x080, 0x100, 0x400, 0x800, 0xFFC};
   for (uint32_t offset : unmapped) {
     if (sim->read(offset, true) != 0) sim->fail("unmapped offset " + hex(offset) + " reads nonzero");
     sim->write(offset, 0xFFFFFFFF, 0xF, true);
