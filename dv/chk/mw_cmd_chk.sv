@@ -38,7 +38,12 @@ module mw_cmd_chk (
     input logic [ 15:0] dring_prod,
     input logic [ 15:0] dring_cons,
     input logic [  1:0] slot_open_reg,
-    input logic [  1:0] slot_ended_reg
+    input logic [  1:0] slot_ended_reg,
+    input logic         wr_inject,
+    input logic         s_xinject_done,
+    input logic         s_yinject_done,
+    input logic [  1:0] m_xecc_inject,
+    input logic [  1:0] m_yecc_inject
 );
 
   default clocking cb @(posedge clk);
@@ -51,6 +56,14 @@ module mw_cmd_chk (
   else $error("mw_cmd_chk %m: port active in reset");
 
   default disable iff (!rst_n);
+
+  // Check that a done injection is dropped unless software rewrites it
+  a_xinject_clear :
+  assert property (s_xinject_done && !wr_inject |=> m_xecc_inject == 2'b00)
+  else $error("mw_cmd_chk %m: x injection kept after done");
+  a_yinject_clear :
+  assert property (s_yinject_done && !wr_inject |=> m_yecc_inject == 2'b00)
+  else $error("mw_cmd_chk %m: y injection kept after done");
 
   // Check handshakes
   a_dsc_req_stable :
@@ -166,5 +179,10 @@ bind mw_cmd mw_cmd_chk u_mw_cmd_chk (
     .dring_prod     (dring_prod),
     .dring_cons     (dring_cons),
     .slot_open_reg  (slot_open_reg),
-    .slot_ended_reg (slot_ended_reg)
+    .slot_ended_reg (slot_ended_reg),
+    .wr_inject      (u_regs.wr_inject),
+    .s_xinject_done (s_xinject_done),
+    .s_yinject_done (s_yinject_done),
+    .m_xecc_inject  (m_xecc_inject),
+    .m_yecc_inject  (m_yecc_inject)
 );
