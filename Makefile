@@ -10,7 +10,7 @@ export TMPDIR ?= /tmp
 BUILDS     := large small
 MODELS     := $(sort $(wildcard dv/models/*.v))
 CHECKERS   := $(sort $(wildcard dv/chk/*.sv))
-UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-decode test-fetch test-xbuf
+UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-decode test-fetch test-xbuf test-ybuf
 TOP_TESTS  := test-top-large test-top-small
 
 .PHONY: all lint elab test unit-tests top-tests throughput synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))

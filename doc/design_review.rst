@@ -84,8 +84,9 @@ names it.
        written or the W channel waits forever.
      - High
      - A burst is assembled whole and checked before its address is issued.
-     - Top-level ``rresp_y_old``; double-bit injection *not yet run*
-       (SECDED not in the RTL)
+     - Top-level ``rresp_y_old``; ``make test-ybuf`` (a double-bit word in
+       a row of a burst under assembly: one report of its row, no burst
+       offered); top-level double-bit injection *not yet run*
    * - R8
      - A doorbell in the cycle the quiescence request is seen, or a resume
        after acceptance, starts a descriptor fetch in the stopped state.

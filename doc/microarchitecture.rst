@@ -141,7 +141,11 @@ mw_cmd
               m_rec_data[255:0]
               s_rec_bvalid, s_rec_berr   (response of the record write)
    write tracking (from mw_wr_mgr): s_wr_busy[1:0], s_wr_error[1:0],
-              m_wr_clear[1:0]   (per job slot = job id bit 0)
+              s_wr_err_addr[2*48], m_wr_clear[1:0]   (per job slot = job id bit 0)
+   SECDED (see SECDED below): s_xecc_corr[5:0], s_yecc_corr[5:0],
+              s_xecc_err, s_yecc_err, s_xinject_done, s_yinject_done,
+              m_xecc_inject[1:0], m_yecc_inject[1:0], m_ecc_inject_bit0[6:0],
+              m_ecc_inject_bit1[6:0], m_ecc_inject_entry[14:0]
    settings:  axi_attr[31:0], timeout[31:0], sleep_en
    activity:  s_rd_idle, s_wr_idle (no AXI transaction outstanding)
 
@@ -149,7 +153,12 @@ The job is offered only when ``mw_seq`` is ready, which it is when it is idle
 or when the current job's writeback has issued its last burst. The record of a
 job is written once ``s_end`` has been received for it and ``s_wr_busy`` of
 its slot is low; its status is the end status, or ``WRITE_ERROR`` if that was
-``OK`` and ``s_wr_error`` of its slot is set. If ``s_wr_error`` rises for a job
+``OK`` and ``s_wr_error`` of its slot is set. A ``WRITE_ERROR`` record whose
+slot has ``s_wr_error`` set carries that slot's ``s_wr_err_addr`` as its
+detail. ``ECC_INJECT`` bits 1:0 drive ``m_xecc_inject`` and bits 3:2
+``m_yecc_inject``. Each pair is cleared by its buffer's done pulse unless
+software writes the register in the same cycle. ``ECC_STATUS`` adds both
+correction counts every cycle. If ``s_wr_error`` rises for a job
 whose end has been reported while a later job runs, ``m_abort_req`` is raised
 with ``PRIOR_WRITE_ERROR``. The Q-channel logic (``mw_pwr``) sits inside the
 command processor's hierarchy.
@@ -327,11 +336,56 @@ mw_ybuf
               m_wb_last_of_job
               m_wbd_valid, m_wbd_ready, m_wbd_data[255:0], m_wbd_strb[31:0],
               m_wbd_last
-   s_ytile_issued (to mw_seq), m_ecc_err
-   job_prec, job_alpha, job_beta, job_id, abort, idle
+   s_ytile_issued (to mw_seq)
+   SECDED: ecc_inject[1:0], ecc_inject_bit0[6:0], ecc_inject_bit1[6:0],
+           ecc_inject_entry[14:0], m_inject_done, m_ecc_corr[5:0],
+           m_ecc_err_valid, m_ecc_err_entry[14:0]
+   job_prec, job_fmt, job_alpha, job_beta, job_id, abort, idle
 
 The address and length of a burst are offered only when all of its beats are
 in the staging buffer.
+
+Row ``r`` of the row tile is stored in bank ``r mod Y_BANKS``. Every bank
+word holds the sum in bits 63:0, its check bits in bits 71:64, the tag of the
+row tile that wrote it in bits 79:72 and the tag's parity in bit 80. The tag
+counts row tiles, so a row was written in the current row tile exactly when
+its stored tag equals the current one, and no flags need clearing between
+row tiles. After reset, and after the row tile that uses the last tag (255),
+the y buffer writes a zero word with tag 0 into every bank row before it
+takes the next row tile. This sweep takes ``TILE_ENTRIES / Y_BANKS`` cycles
+(2,048 in the large build and 1,024 in the small one).
+
+Updates of the first column tile are written without a read. An update of a
+later column tile reads its row and adds its tile sum to the stored sum when
+the tag matches, or to -0 otherwise. This relies on at most one update per
+row and tile, which the row-interleaved format gives and the combiner gives
+in the block-interleaved format. An update waits while an update of the same
+row is between issue and write, or while its bank is taken.
+
+The writeback reads every row of the frontier group, and a row whose tag
+does not match sums to +0. The frontier passes a group of the last column
+tile when every row of the group is below the dealt row count of the row
+marks, no update of the group is queued or in the pipeline, and no update
+port still owes a row at or below the group. For each port the y buffer
+keeps the last row marked for it and the last row taken from it in the last
+column tile. A port owes a row while it has not ended the tile and has taken
+no row yet or a row below its last marked row, and the frontier then waits
+for every group above its last taken row. This state does not grow with the
+tile. In the row-interleaved format the marked rows of port ``l`` are those
+of lane ``l``. In the block-interleaved format every marked row is owed by
+ports 0 to ``UPD_RATE - 1``, so the combiner must send its rows in increasing
+row order on each of those ports. Without the combiner a block job's rows
+arrive on every port and the frontier can pass a row too early.
+
+A read of a word with a matching tag is checked and corrected. An
+uncorrectable word, or a tag with bad parity, pulses ``m_ecc_err_valid`` with
+the row in ``m_ecc_err_entry``, and from then on until the abort no burst
+address is offered, so a burst that holds the row is never issued.
+``m_ecc_corr`` counts the corrected words of each cycle. An injection flips
+its bits in the next write of a sum to row ``ecc_inject_entry``, the sweep
+excepted, and ``m_inject_done`` pulses in the cycle after. The banks, tags,
+sweep and SECDED logic are in ``mw_ybuf_store``, and the row progress is in
+``mw_ybuf_flags``.
 
 mw_wr_mgr
 ~~~~~~~~~
@@ -340,8 +394,13 @@ mw_wr_mgr
 
    AXI4 write manager: m_axi_wr_*
    write bursts (from mw_ybuf), record write (from mw_cmd)
-   write tracking (to mw_cmd): wr_busy[1:0], wr_error[1:0], wr_clear[1:0]
+   write tracking (to mw_cmd): wr_busy[1:0], wr_error[1:0],
+              wr_err_addr[2*48], wr_clear[1:0]
    job_id, axi_attr, idle
+
+``wr_err_addr`` of a slot holds the address of the slot's first burst whose
+response was SLVERR or DECERR since its last ``wr_clear``. It is valid while
+``wr_error`` of the slot is set.
 
 Leaf modules
 ------------
