@@ -69,10 +69,11 @@ The first table gives the cell and macro counts, WNS and TNS of every unit,
 and the slack of its worst register path and of its worst path through a
 port. Every unit that finished meets 2,500 ps. ``mw_xbuf`` first failed by
 9.8 ps on a path from the ``abort`` input; the RTL was changed and the figures
-below are from the second run. Synthesis of ``mw_ybuf`` had
-not finished after 55 minutes, when ABC was still mapping ``u_flags``
-(``mw_ybuf_flags``). That module keeps ``written_reg`` and ``pending_reg`` as
-16,384-bit vectors of flops that are read and written at a row index.
+below are from the second run. Synthesis of ``mw_ybuf`` first did not
+finish after 55 minutes, when ABC was still mapping 16,384-bit vectors of
+row flags in ``mw_ybuf_flags``. Those flags were replaced by row tile tags in
+the bank words and a per-port row progress, and the run below finished in 55
+minutes on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -155,12 +156,12 @@ not finished after 55 minutes, when ABC was still mapping ``u_flags``
      - 1,286.3
      - 566.4
    * - ``mw_ybuf``
-     - Not finished
-     - –
-     - –
-     - –
-     - –
-     - –
+     - 313,394
+     - 204
+     - 0
+     - 0
+     - 897.8
+     - 156.8
 
 Each figure was measured with ``make synth UNIT=<unit>`` for the unit in the
 first column. The worst paths are listed below. Register names are those of
@@ -284,6 +285,18 @@ left unnamed is given by the module that contains it.
      - ``s_tbl_rsp_ready``
      - 2
      - 859.5
+   * - ``mw_ybuf``
+     - clk
+     - ``u_wb/u_desc_fifo/count[0]``
+     - ``u_wb/group_addr_reg[47]``
+     - 30
+     - 897.8
+   * - ``mw_ybuf``
+     - input
+     - ``job_beta[0]``
+     - ``u_wb/group_addr_reg[47]``
+     - 30
+     - 156.8
    * - ``mw_cmd``
      - clk
      - ``dp_active_reg``
@@ -303,6 +316,13 @@ load room, the bank check and the chain that adds the eight ``s_xld_count``
 fields into ``beat_sum_reg``. The load room now comes from the FIFO count and
 the beat count from the acceptance terms alone, which removed ``abort`` from
 that path.
+
+The ``mw_ybuf`` figures were measured before the banks and SECDED logic
+moved from ``mw_ybuf`` into ``mw_ybuf_store``, a change of hierarchy only.
+Its worst port path runs from ``job_beta`` through the zero test of β, the
+writeback's room check and the frontier issue into the group address. At
+the top level ``job_beta`` comes from a register of ``mw_seq``. Its worst
+output path, from ``abort`` to ``s_upd_ready``, has 222.7 ps of slack.
 
 Two more port paths have little slack. In ``mw_decode`` the pop of a structure
 FIFO depends through 20 cells of ``g_front[8].u_window`` and the pop logic on

@@ -95,7 +95,7 @@ Verilator 5.052 with assertions on and random initial state.
 | x buffer grant rate, uniform random columns | `make test-xbuf` | Pass; lowest lane 0.999 requests per cycle (need 0.97) |
 | y buffer SECDED and row tile tags, small build | `make test-ybuf` | Pass; one corrected word, one uncorrectable word with no burst after it, an untagged row reads +0 |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 119 cases |
-| Top level, small build | `make test-top-small` | 64 passed, 0 failed; 15 known issues skipped |
+| Top level, small build | `make test-top-small` | 63 passed, 0 failed; 16 known issues skipped |
 | Top level, large build | `make test-top-large` | 63 passed, 0 failed; 13 known issues skipped |
 | Row-interleaved throughput, small build | `make throughput` | 95.6% of peak (target 85%), met |
 | Row-interleaved throughput, large build | `make throughput` | 87.0% of peak (target 85%), met; 81.0% before the table reads were pipelined |
@@ -112,12 +112,11 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-| Block-interleaved jobs give wrong y or hang | The cross-lane combiner (`mw_comb`) is not in the RTL; every block-format test is a listed known issue |
+| Block-interleaved jobs give wrong y or hang | The cross-lane combiner (`mw_comb`) is not in the RTL; every block-format test is a listed known issue. The y buffer's frontier expects a block job's rows on ports 0 to `UPD_RATE - 1`, as the combiner will send them |
 | Decoder sends one combiner-order entry per cycle | With 16 tied lanes in the block format 64 steps took 857 cycles in `make test-decode`; the order port must carry a lane mask per step when the combiner is built |
 | x buffer SECDED, same-address merging, ping-pong x halves, bank sleep | Not in the RTL; the x bits of `ECC_INJECT` have no effect and `ECC_STATUS` counts y words only; `CTRL.SLEEP_EN` drives nothing; review row R9 and the top-level part of R7 are not run |
 | The record detail of a y `ECC_ERROR` is 0 | The y buffer reports the row, but `mw_seq` does not take it yet |
 | Power manager beyond the Q-channel | No unit clock gates or idle enables yet, so the power targets are not measured |
-| `mw_ybuf` synthesis did not finish | ABC ran past 55 minutes on the 16,384-row written and pending flag vectors of `mw_ybuf_flags`; a RAM or queue-based form is needed |
 | Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` about 492,000 cells, mostly buffering and read multiplexers |
 | The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
 | Five of the 30 mutants are not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy): each changes a replication or a constant function so that the elaborated logic is the same. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0; its eqy run on `mw_fetch` had not finished |
