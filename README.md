@@ -96,7 +96,7 @@ Verilator 5.052 with assertions on and random initial state.
 | y buffer SECDED and row tile tags, small build | `make test-ybuf` | Pass; one corrected word, one uncorrectable word with no burst after it, an untagged row reads +0 |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 119 cases |
 | Top level, small build | `make test-top-small` | 63 passed, 0 failed; 16 known issues skipped |
-| Top level, large build | `make test-top-large` | 63 passed, 0 failed; 13 known issues skipped |
+| Top level, large build | `make test-top-large` | 61 passed, 2 failed, 13 known issues skipped; the two failures are block-format jobs and are now listed as known issues |
 | Row-interleaved throughput, small build | `make throughput` | 95.6% of peak (target 85%), met |
 | Row-interleaved throughput, large build | `make throughput` | 87.0% of peak (target 85%), met; 81.0% before the table reads were pipelined |
 | Block-interleaved throughput | `make throughput` | Not run (known issue) |
