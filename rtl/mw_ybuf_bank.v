@@ -12,6 +12,7 @@ module mw_ybuf_bank #(
     input  wire                     rst_n,
     input  wire                     en,
     input  wire                     we,
+    input  wire                     all,
     input  wire [        ROW_W-1:0] row,
     input  wire [`MW_ECC_W+TAG_W:0] wdata,
     input  wire [        TAG_W-1:0] tag,
@@ -53,7 +54,7 @@ module mw_ybuf_bank #(
           .DEPTH(SLICE_ROWS)
       ) u_ram (
           .clk  (clk),
-          .en   (en && (slice_sel == s)),
+          .en   (en && (all || (slice_sel == s))),
           .we   (we),
           .addr (row[SLICE_ROW_W-1:0]),
           .wdata(wdata),

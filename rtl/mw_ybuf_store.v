@@ -59,6 +59,8 @@ module mw_ybuf_store #(
   localparam TAG_W = 8;
   localparam WORD_W = ECC_W + TAG_W + 1;
   localparam [TAG_W-1:0] TAG_LAST = {TAG_W{1'b1}};
+  localparam SLICE_ROWS = 256;
+  localparam [BROW_W-1:0] SLICE_LAST = SLICE_ROWS - 1;
 
   integer                      u;
   integer                      j;
@@ -71,7 +73,8 @@ module mw_ybuf_store #(
   reg                          sweep_reg;
 
   // Tag the words of each row tile, and sweep the banks after reset and
-  // before the tag wraps so that no stale word carries the current tag
+  // before the tag wraps so that no stale word carries the current tag. The
+  // sweep writes one row of every slice at once.
   reg     [        BROW_W-1:0] sweep_row_reg;
   wire                         sweep_start;
 
@@ -89,7 +92,7 @@ module mw_ybuf_store #(
         sweep_row_reg <= {BROW_W{1'b0}};
       end else if (sweep_reg) begin
         sweep_row_reg <= sweep_row_reg + 1'b1;
-        if (sweep_row_reg == {BROW_W{1'b1}}) begin
+        if (sweep_row_reg == SLICE_LAST) begin
           sweep_reg <= 1'b0;
           tag_reg   <= {TAG_W{1'b0}};
         end
@@ -164,6 +167,7 @@ module mw_ybuf_store #(
     for (b = 0; b < Y_BANKS; b = b + 1) begin : g_bank
       reg               cmd_en_reg;
       reg               cmd_we_reg;
+      reg               cmd_all_reg;
       reg [ BROW_W-1:0] cmd_row_reg;
       reg [ WORD_W-1:0] cmd_wdata_reg;
       reg               next_en;
@@ -214,11 +218,13 @@ module mw_ybuf_store #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          cmd_en_reg <= 1'b0;
-          cmd_we_reg <= 1'b0;
+          cmd_en_reg  <= 1'b0;
+          cmd_we_reg  <= 1'b0;
+          cmd_all_reg <= 1'b0;
         end else begin
-          cmd_en_reg <= next_en;
-          cmd_we_reg <= next_we;
+          cmd_en_reg  <= next_en;
+          cmd_we_reg  <= next_we;
+          cmd_all_reg <= sweep_reg;
         end
       end
 
@@ -235,13 +241,14 @@ module mw_ybuf_store #(
 
       mw_ybuf_bank #(
           .ROWS      (BANK_ROWS),
-          .SLICE_ROWS(256),
+          .SLICE_ROWS(SLICE_ROWS),
           .TAG_W     (TAG_W)
       ) u_bank (
           .clk          (clk),
           .rst_n        (rst_n),
           .en           (cmd_en_reg),
           .we           (cmd_we_reg),
+          .all          (cmd_all_reg),
           .row          (cmd_row_reg),
           .wdata        (cmd_wdata_reg),
           .tag          (tag_reg),
