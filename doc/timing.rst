@@ -318,7 +318,11 @@ the beat count from the acceptance terms alone, which removed ``abort`` from
 that path.
 
 The ``mw_ybuf`` figures were measured before the banks and SECDED logic
-moved from ``mw_ybuf`` into ``mw_ybuf_store``, a change of hierarchy only.
+moved from ``mw_ybuf`` into ``mw_ybuf_store``, a change of hierarchy only,
+and before the bank sweep wrote every slice at once, which adds one OR gate
+to each slice enable. The ``mw_cmd`` and ``mw_wr_mgr`` figures were measured
+before the ECC registers and the write error address were added, and those
+two units have not been timed again.
 Its worst port path runs from ``job_beta`` through the zero test of β, the
 writeback's room check and the frontier issue into the group address. At
 the top level ``job_beta`` comes from a register of ``mw_seq``. Its worst
