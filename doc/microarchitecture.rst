@@ -352,8 +352,8 @@ counts row tiles, so a row was written in the current row tile exactly when
 its stored tag equals the current one, and no flags need clearing between
 row tiles. After reset, and after the row tile that uses the last tag (255),
 the y buffer writes a zero word with tag 0 into every bank row before it
-takes the next row tile. This sweep takes ``TILE_ENTRIES / Y_BANKS`` cycles
-(2,048 in the large build and 1,024 in the small one).
+takes the next row tile. The sweep writes the same row of every 256-row
+macro slice of a bank at once, so it takes 256 cycles in both builds.
 
 Updates of the first column tile are written without a read. An update of a
 later column tile reads its row and adds its tile sum to the stored sum when
