@@ -99,7 +99,6 @@ module mw_spmv_top #(
   localparam integer STR_W = `MW_STR_W;
   localparam integer LJOB_W = `MW_LJOB_W;
   localparam integer ECC_CNT_W = `MW_ECC_CNT_W;
-  localparam integer ECC_BIT_W = `MW_ECC_BIT_W;
 
   // Settings from the registers
   wire [              31:0] axi_attr;
@@ -304,10 +303,18 @@ module mw_spmv_top #(
   wire [            AW-1:0] rd_err_addr;
   wire                      dec_err_valid;
   wire [               3:0] dec_err_lane;
-  wire                      xecc_err;
-  wire [          XA_W-1:0] xecc_err_entry;
   wire                      yecc_err;
   wire [          XA_W-1:0] yecc_err_entry;
+
+  // SECDED
+  wire [               1:0] xecc_inject;
+  wire [               1:0] yecc_inject;
+  wire [`MW_ECC_BIT_W-1:0]  ecc_inject_bit0;
+  wire [`MW_ECC_BIT_W-1:0]  ecc_inject_bit1;
+  wire [`MW_ROW_W-1:0]      ecc_inject_entry;
+  wire                      yinject_done;
+  wire [     ECC_CNT_W-1:0] yecc_corr;
+  wire [              95:0] wr_err_addr;
   wire                      fetch_idle;
   wire                      decode_idle;
   wire [         LANES-1:0] lane_idle;
@@ -386,18 +393,25 @@ module mw_spmv_top #(
       .s_rec_berr     (rec_berr),
       .s_wr_busy      (wr_busy),
       .s_wr_error     (wr_error),
+      .s_wr_err_addr  (wr_err_addr),
       .m_wr_clear     (wr_clear),
+      .s_xecc_corr    (xbuf_ecc_corr),
+      .s_yecc_corr    (yecc_corr),
+      .s_xecc_err     (xbuf_ecc_err_valid),
+      .s_yecc_err     (yecc_err),
+      .s_xinject_done (xbuf_ecc_inject_done),
+      .s_yinject_done (yinject_done),
+      .m_xecc_inject  (xecc_inject),
+      .m_yecc_inject  (yecc_inject),
+      .m_ecc_inject_bit0 (ecc_inject_bit0),
+      .m_ecc_inject_bit1 (ecc_inject_bit1),
+      .m_ecc_inject_entry(ecc_inject_entry),
       .axi_attr       (axi_attr),
       .timeout        (timeout),
       .sleep_en       (sleep_en),
       .s_rd_idle      (fetch_idle),
       .s_wr_idle      (wr_idle)
   );
-
-  // Tie off the ECC reports that the buffers do not drive yet
-  assign xecc_err       = 1'b0;
-  assign xecc_err_entry = {XA_W{1'b0}};
-  assign yecc_err_entry = {XA_W{1'b0}};
 
   // Job sequencer
   mw_seq #(
@@ -486,8 +500,8 @@ module mw_spmv_top #(
       .s_dec_err_valid  (dec_err_valid),
       .s_dec_err_lane   (dec_err_lane),
       .s_lane_err       (lane_err),
-      .s_xecc_err_valid (xecc_err),
-      .s_xecc_err_entry (xecc_err_entry),
+      .s_xecc_err_valid (xbuf_ecc_err_valid),
+      .s_xecc_err_entry (xbuf_ecc_err_entry),
       .s_yecc_err_valid (yecc_err),
       .s_yecc_err_entry (yecc_err_entry),
       .job_prec         (job_prec),
@@ -748,10 +762,10 @@ module mw_spmv_top #(
       .s_xld_count     (xld_count),
       .m_xload_done    (xload_done),
       // Tie off SECDED until the command processor is connected
-      .ecc_inject      (2'b00),
-      .ecc_inject_bit0 ({ECC_BIT_W{1'b0}}),
-      .ecc_inject_bit1 ({ECC_BIT_W{1'b0}}),
-      .ecc_inject_entry({XA_W{1'b0}}),
+      .ecc_inject      (xecc_inject),
+      .ecc_inject_bit0 (ecc_inject_bit0),
+      .ecc_inject_bit1 (ecc_inject_bit1),
+      .ecc_inject_entry(ecc_inject_entry),
       .m_inject_done   (xbuf_ecc_inject_done),
       .m_ecc_corr      (xbuf_ecc_corr),
       .m_ecc_err_valid (xbuf_ecc_err_valid),
@@ -804,8 +818,16 @@ module mw_spmv_top #(
       .m_wbd_data      (wbd_data),
       .m_wbd_strb      (wbd_strb),
       .m_wbd_last      (wbd_last),
-      .m_ecc_err       (yecc_err),
+      .ecc_inject      (yecc_inject),
+      .ecc_inject_bit0 (ecc_inject_bit0),
+      .ecc_inject_bit1 (ecc_inject_bit1),
+      .ecc_inject_entry(ecc_inject_entry),
+      .m_inject_done   (yinject_done),
+      .m_ecc_corr      (yecc_corr),
+      .m_ecc_err_valid (yecc_err),
+      .m_ecc_err_entry (yecc_err_entry),
       .job_prec        (job_prec),
+      .job_fmt         (job_fmt),
       .job_alpha       (job_alpha),
       .job_beta        (job_beta),
       .job_id          (job_id),
@@ -855,6 +877,7 @@ module mw_spmv_top #(
       .m_rec_berr      (rec_berr),
       .wr_busy         (wr_busy),
       .wr_error        (wr_error),
+      .wr_err_addr     (wr_err_addr),
       .wr_clear        (wr_clear),
       .job_id          (job_id),
       .axi_attr        (axi_attr),

@@ -49,8 +49,17 @@ module mw_ybuf #(
     output wire [ `MW_AXI_DATA_W-1:0] m_wbd_data,
     output wire [ `MW_AXI_STRB_W-1:0] m_wbd_strb,
     output wire                       m_wbd_last,
-    output wire                       m_ecc_err,
+    // SECDED
+    input  wire [                1:0] ecc_inject,
+    input  wire [  `MW_ECC_BIT_W-1:0] ecc_inject_bit0,
+    input  wire [  `MW_ECC_BIT_W-1:0] ecc_inject_bit1,
+    input  wire [      `MW_ROW_W-1:0] ecc_inject_entry,
+    output wire                       m_inject_done,
+    output wire [  `MW_ECC_CNT_W-1:0] m_ecc_corr,
+    output wire                       m_ecc_err_valid,
+    output wire [      `MW_ROW_W-1:0] m_ecc_err_entry,
     input  wire                       job_prec,
+    input  wire                       job_fmt,
     input  wire [       `MW_FP_W-1:0] job_alpha,
     input  wire [       `MW_FP_W-1:0] job_beta,
     // The job id is not used inside the y buffer
@@ -67,13 +76,8 @@ module mw_ybuf #(
   localparam WB_ROWS = LARGE ? 4 : 2;
   localparam FP_W = `MW_FP_W;
   localparam ROW_W = `MW_ROW_W;
-  localparam ENTRY_W = $clog2(TILE_ENTRIES);
   localparam BANK_W = $clog2(Y_BANKS);
-  localparam BROW_W = ENTRY_W - BANK_W;
-  localparam BANK_ROWS = TILE_ENTRIES / Y_BANKS;
   localparam LANE_W = $clog2(LANES);
-  localparam WIDTH = 72;
-  localparam CHECK_W = WIDTH - FP_W;
   localparam SUM_AGE = 3;
   localparam LAST_AGE = SUM_AGE + `MW_FP_ADD_LAT;
   localparam [FP_W-1:0] NEG_ZERO_B64 = 64'h8000_0000_0000_0000;
@@ -113,6 +117,7 @@ module mw_ybuf #(
   reg  [         ROW_W-1:0] frontier_next_reg;
 
   wire                      tile_fire;
+  wire                      store_ready;
   wire                      last_col;
   wire                      barrier;
   wire                      pipe_empty;
@@ -120,7 +125,7 @@ module mw_ybuf #(
   wire                      group_issue;
   wire                      frontier_done;
 
-  assign s_ytile_ready = run && (abort || !tile_active_reg);
+  assign s_ytile_ready = run && (abort || (!tile_active_reg && store_ready));
   assign tile_fire = s_ytile_valid && s_ytile_ready && !abort;
   assign last_col = (col_reg == tile_cols_reg - 1'b1);
   assign frontier_done = (frontier_reg >= tile_rows_reg);
@@ -242,37 +247,48 @@ module mw_ybuf #(
     end
   end
 
-  // Written flags, pending bits, row marks and the frontier judgement
-  // The dealt row count is watched by the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [         ROW_W-1:0] upto;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                      frontier_ok_reg;
-  wire [       WB_ROWS-1:0] frontier_mask_reg;
-  wire [       WB_ROWS-1:0] frontier_read_reg;
-  wire [       Y_BANKS-1:0] frontier_banks_reg;
-  wire [      UPD_RATE-1:0] lookup_written;
-  reg  [UPD_RATE*ROW_W-1:0] lookup_row;
-  reg  [UPD_RATE*ROW_W-1:0] issue_row;
+  // Updates still held, which keep the frontier off their group
+  localparam BUSY_N = (3 + LAST_AGE) * UPD_RATE;
+
+  reg [      BUSY_N-1:0] busy_valid;
+  reg [BUSY_N*ROW_W-1:0] busy_row;
 
   always @* begin
     for (u = 0; u < UPD_RATE; u = u + 1) begin
-      lookup_row[u*ROW_W+:ROW_W] = queue_row_reg[2*u];
-      issue_row[u*ROW_W+:ROW_W]  = slot_row_reg[u];
+      busy_valid[3*u]                = (queue_count_reg[u] != 2'd0);
+      busy_valid[3*u+1]              = (queue_count_reg[u] == 2'd2);
+      busy_valid[3*u+2]              = slot_valid_reg[u];
+      busy_row[3*u*ROW_W+:ROW_W]     = queue_row_reg[2*u];
+      busy_row[(3*u+1)*ROW_W+:ROW_W] = queue_row_reg[2*u+1];
+      busy_row[(3*u+2)*ROW_W+:ROW_W] = slot_row_reg[u];
+      for (a = 1; a <= LAST_AGE; a = a + 1) begin
+        busy_valid[3*UPD_RATE+(a-1)*UPD_RATE+u] = age_valid_reg[a][u];
+        busy_row[(3*UPD_RATE+(a-1)*UPD_RATE+u)*ROW_W+:ROW_W] = age_row_reg[a][u*ROW_W+:ROW_W];
+      end
     end
   end
 
+  // Row marks, row progress and the frontier judgement
+  // The dealt row count is watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  ROW_W-1:0] upto;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               frontier_ok_reg;
+  wire [WB_ROWS-1:0] frontier_mask_reg;
+  wire [Y_BANKS-1:0] frontier_banks_reg;
+
   mw_ybuf_flags #(
-      .LANES       (LANES),
-      .TILE_ENTRIES(TILE_ENTRIES),
-      .UPD_RATE    (UPD_RATE),
-      .WB_ROWS     (WB_ROWS),
-      .Y_BANKS     (Y_BANKS)
+      .LANES   (LANES),
+      .UPD_RATE(UPD_RATE),
+      .WB_ROWS (WB_ROWS),
+      .Y_BANKS (Y_BANKS),
+      .BUSY_N  (BUSY_N)
   ) u_flags (
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
       .abort         (abort),
+      .job_fmt       (job_fmt),
       .tile_fire     (tile_fire),
       .tile_active   (tile_active_reg),
       .last_col      (last_col),
@@ -284,25 +300,26 @@ module mw_ybuf #(
       .s_rmark_row   (s_rmark_row),
       .s_rmark_final (s_rmark_final),
       .upto          (upto),
-      .issue         (issue),
-      .issue_row     (issue_row),
-      .lookup_row    (lookup_row),
-      .lookup_written(lookup_written),
-      .write_valid   (age_valid_reg[LAST_AGE]),
-      .write_row     (age_row_reg[LAST_AGE]),
+      .take          (upd_take),
+      .take_row      (s_upd_row),
+      .ended         (ended_reg),
+      .busy_valid    (busy_valid),
+      .busy_row      (busy_row),
       .frontier      (frontier_reg),
       .frontier_next (frontier_next_reg),
       .group_issue   (group_issue),
       .frontier_ok   (frontier_ok_reg),
       .frontier_mask (frontier_mask_reg),
-      .frontier_read (frontier_read_reg),
       .frontier_banks(frontier_banks_reg)
   );
 
   assign group_issue = frontier_ok_reg && group_can && !abort &&
       ((frontier_banks_reg & write_banks) == 0);
 
-  // Look up the written flag on the way to the slot
+  // Every update of a later column tile reads its row, and the stored tag tells
+  // whether the row was written in this row tile. The row-interleaved format
+  // and the combiner give one update per row and tile, so an update of the
+  // first column tile is always the row's first write.
   always @* begin
     for (u = 0; u < UPD_RATE; u = u + 1) begin
       queue_pop[u] = (queue_count_reg[u] != 2'd0) && (!slot_valid_reg[u] || issue[u]);
@@ -334,7 +351,7 @@ module mw_ybuf #(
         queue_data_reg[2*u] <= queue_data_reg[2*u+1];
         slot_row_reg[u]     <= queue_row_reg[2*u];
         slot_data_reg[u]    <= queue_data_reg[2*u];
-        slot_rmw_reg[u]     <= lookup_written[u];
+        slot_rmw_reg[u]     <= (col_reg != 0);
       end
       if (push[u]) begin
         if (queue_count_reg[u] == {1'b0, queue_pop[u]}) begin
@@ -496,105 +513,65 @@ module mw_ybuf #(
   assign pipe_empty = queues_empty && !pipe_busy && (write_banks == 0);
 
   // Banks
-  wire [ Y_BANKS*FP_W-1:0] bank_data;
-  wire [UPD_RATE*FP_W-1:0] add_out;
+  wire [  Y_BANKS*FP_W-1:0] bank_data;
+  wire [       Y_BANKS-1:0] bank_used;
+  wire [       Y_BANKS-1:0] write_busy;
+  wire [ UPD_RATE*FP_W-1:0] add_out;
   // The adder valid matches the last age and is checked, not used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     UPD_RATE-1:0] add_valid;
+  wire [      UPD_RATE-1:0] add_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [      Y_BANKS-1:0] write_busy;
+  // The sweep is watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      sweep;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                      ecc_hold;
+  reg  [      UPD_RATE-1:0] read_valid;
+  reg  [UPD_RATE*ROW_W-1:0] read_row;
 
-  genvar b;
-  generate
-    for (b = 0; b < Y_BANKS; b = b + 1) begin : g_bank
-      reg               cmd_en_reg;
-      reg               cmd_we_reg;
-      reg [ BROW_W-1:0] cmd_row_reg;
-      reg [  WIDTH-1:0] cmd_wdata_reg;
-      reg               next_en;
-      reg               next_we;
-      reg [ BROW_W-1:0] next_row;
-      reg [   FP_W-1:0] next_data;
-      reg [ENTRY_W-1:0] row_probe;
-
-      // Writes first, then writeback reads, then update reads
-      always @* begin
-        next_en   = 1'b0;
-        next_we   = 1'b0;
-        next_row  = {BROW_W{1'b0}};
-        next_data = {FP_W{1'b0}};
-        for (u = 0; u < UPD_RATE; u = u + 1) begin
-          row_probe = age_row_reg[LAST_AGE][u*ROW_W+:ENTRY_W];
-          if (age_valid_reg[LAST_AGE][u] && row_probe[BANK_W-1:0] == b) begin
-            next_en   = 1'b1;
-            next_we   = 1'b1;
-            next_row  = row_probe[ENTRY_W-1:BANK_W];
-            next_data = add_out[u*FP_W+:FP_W];
-          end
-        end
-        if (!next_en && group_issue) begin
-          for (j = 0; j < WB_ROWS; j = j + 1) begin
-            row_probe = {frontier_reg[ENTRY_W-1:GROUP_W], j[GROUP_W-1:0]};
-            if (frontier_read_reg[j] && row_probe[BANK_W-1:0] == b) begin
-              next_en  = 1'b1;
-              next_row = row_probe[ENTRY_W-1:BANK_W];
-            end
-          end
-        end
-        if (!next_en) begin
-          for (u = 0; u < UPD_RATE; u = u + 1) begin
-            if (issue[u] && slot_rmw_reg[u] && slot_row_reg[u][BANK_W-1:0] == b) begin
-              next_en  = 1'b1;
-              next_row = slot_row_reg[u][ENTRY_W-1:BANK_W];
-            end
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          cmd_en_reg <= 1'b0;
-          cmd_we_reg <= 1'b0;
-        end else begin
-          cmd_en_reg <= next_en;
-          cmd_we_reg <= next_we;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (next_en) begin
-          cmd_row_reg <= next_row;
-        end
-        if (next_we) begin
-          cmd_wdata_reg <= {{CHECK_W{1'b0}}, next_data};
-        end
-      end
-
-      assign write_busy[b] = cmd_en_reg && cmd_we_reg;
-
-      // Check bits stay zero until SECDED is added
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [WIDTH-1:0] rdata;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      mw_xbuf_bank #(
-          .WIDTH     (WIDTH),
-          .ROWS      (BANK_ROWS),
-          .SLICE_ROWS(256)
-      ) u_bank (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (cmd_en_reg),
-          .we   (cmd_we_reg),
-          .row  (cmd_row_reg),
-          .wdata(cmd_wdata_reg),
-          .sleep({(BANK_ROWS / 256) {1'b0}}),
-          .rdata(rdata)
-      );
-
-      assign bank_data[b*FP_W+:FP_W] = rdata[FP_W-1:0];
+  always @* begin
+    for (u = 0; u < UPD_RATE; u = u + 1) begin
+      read_valid[u] = issue[u] && slot_rmw_reg[u];
+      read_row[u*ROW_W+:ROW_W] = slot_row_reg[u];
     end
-  endgenerate
+  end
+
+  mw_ybuf_store #(
+      .TILE_ENTRIES(TILE_ENTRIES),
+      .Y_BANKS     (Y_BANKS),
+      .UPD_RATE    (UPD_RATE),
+      .WB_ROWS     (WB_ROWS)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .abort           (abort),
+      .tile_fire       (tile_fire),
+      .tile_active     (tile_active_reg),
+      .pipe_busy       (pipe_busy),
+      .store_ready     (store_ready),
+      .sweep           (sweep),
+      .write_valid     (age_valid_reg[LAST_AGE]),
+      .write_row       (age_row_reg[LAST_AGE]),
+      .write_data      (add_out),
+      .group_issue     (group_issue),
+      .group_row       (frontier_reg),
+      .group_mask      (frontier_mask_reg),
+      .read_valid      (read_valid),
+      .read_row        (read_row),
+      .bank_data       (bank_data),
+      .bank_used       (bank_used),
+      .write_busy      (write_busy),
+      .ecc_inject      (ecc_inject),
+      .ecc_inject_bit0 (ecc_inject_bit0),
+      .ecc_inject_bit1 (ecc_inject_bit1),
+      .ecc_inject_entry(ecc_inject_entry),
+      .m_inject_done   (m_inject_done),
+      .m_ecc_corr      (m_ecc_corr),
+      .m_ecc_err_valid (m_ecc_err_valid),
+      .m_ecc_err_entry (m_ecc_err_entry),
+      .ecc_hold        (ecc_hold)
+  );
 
   // Add each update to its stored sum, or to -0 on the first write, which returns it exactly
   wire [FP_W-1:0] neg_zero = (job_prec == `MW_PREC_B32) ? NEG_ZERO_B32 : NEG_ZERO_B64;
@@ -604,13 +581,14 @@ module mw_ybuf #(
     for (s = 0; s < UPD_RATE; s = s + 1) begin : g_add
       wire [BANK_W-1:0] sum_bank = age_row_reg[SUM_AGE][s*ROW_W+:BANK_W];
       wire [  FP_W-1:0] stored = bank_data[sum_bank*FP_W+:FP_W];
+      wire              stored_used = age_rmw_reg[SUM_AGE][s] && bank_used[sum_bank];
 
       mw_fp_add u_add (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (age_valid_reg[SUM_AGE][s]),
           .prec     (job_prec),
-          .a        (age_rmw_reg[SUM_AGE][s] ? stored : neg_zero),
+          .a        (stored_used ? stored : neg_zero),
           .b        (age_data_reg[SUM_AGE][s*FP_W+:FP_W]),
           .out_valid(add_valid[s]),
           .out_data (add_out[s*FP_W+:FP_W])
@@ -635,7 +613,7 @@ module mw_ybuf #(
 
   always @(posedge clk) begin
     if (group_issue) begin
-      group_read_reg[1] <= frontier_read_reg;
+      group_read_reg[1] <= frontier_mask_reg;
       group_row_reg[1]  <= frontier_reg;
     end
     for (a = 2; a <= SUM_AGE; a = a + 1) begin
@@ -650,8 +628,8 @@ module mw_ybuf #(
   always @* begin
     for (j = 0; j < WB_ROWS; j = j + 1) begin
       sum_bank = {group_row_reg[SUM_AGE][BANK_W-1:GROUP_W], j[GROUP_W-1:0]};
-      sum_data[j*FP_W+:FP_W] = group_read_reg[SUM_AGE][j] ? bank_data[sum_bank*FP_W+:FP_W] :
-          {FP_W{1'b0}};
+      sum_data[j*FP_W+:FP_W] = (group_read_reg[SUM_AGE][j] && bank_used[sum_bank]) ?
+          bank_data[sum_bank*FP_W+:FP_W] : {FP_W{1'b0}};
     end
   end
 
@@ -675,6 +653,7 @@ module mw_ybuf #(
       .tile_addr       (tile_addr_reg),
       .tile_rows       (tile_rows_reg),
       .tile_last_job   (tile_last_job_reg),
+      .hold            (ecc_hold),
       .group_can       (group_can),
       .group_issue     (group_issue),
       .group_row       (frontier_reg),
@@ -701,9 +680,6 @@ module mw_ybuf #(
       .m_ytile_issued  (m_ytile_issued),
       .idle            (wb_idle)
   );
-
-  // No SECDED yet, so no uncorrectable error
-  assign m_ecc_err = 1'b0;
 
   assign idle = !tile_active_reg && queues_empty && !pipe_busy && (write_busy == 0) && (group_valid_reg == 0) &&
       wb_idle;

@@ -119,6 +119,7 @@ std::vector<RegisterValue> reset_values() {
       {kRegCringWr, "CRING_WR", 0},         {kRegCringRd, "CRING_RD", 0},
       {kRegAxiAttr, "AXI_ATTR", 0x33},      {kRegTimeout, "TIMEOUT", 0x100000},
       {kRegEccStatus, "ECC_STATUS", 0},     {kRegEccInject, "ECC_INJECT", 0},
+      {kRegEccEntry, "ECC_ENTRY", 0},
       {kRegFatalTag, "FATAL_TAG", 0},       {kRegFatalStatus, "FATAL_STATUS", 0},
       {kRegCntJobs, "CNT_JOBS", 0},         {kRegCntNnzLo, "CNT_NNZ_LO", 0},
       {kRegCntNnzHi, "CNT_NNZ_HI", 0},      {kRegCntBusyLo, "CNT_BUSY_LO", 0},
@@ -278,6 +279,7 @@ void test_registers(const Options &options) {
       {kRegCringSize, "CRING_SIZE", 0xFFFF},        {kRegCringRd, "CRING_RD", 0xFFFF},
       {kRegDringProd, "DRING_PROD", 0xFFFF},
       {kRegAxiAttr, "AXI_ATTR", 0x00FF77FF},        {kRegTimeout, "TIMEOUT", 0xFFFFFFFF},
+      {kRegEccEntry, "ECC_ENTRY", 0x7FFF},
   };
 
   sim->note("checking RW bits and byte strobes");
