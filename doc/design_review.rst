@@ -101,8 +101,8 @@ names it.
      - High
      - The sleep extent covers the used part of both halves, and a macro
        wakes before its load.
-     - *Not yet run* (ping-pong halves and bank sleep not in the RTL); the
-       RAM wrapper checker fails on any access to a sleeping macro
+     - *Not yet run* (bank sleep is not in the RTL). The RAM wrapper
+       checker fails on any access to a sleeping macro
    * - R10
      - Six descriptors with a four-slot completion ring: records 5 and 6
        overwrite unread records 1 and 2.

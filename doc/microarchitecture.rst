@@ -231,11 +231,11 @@ uses the x buffer in one of three ways.
    * - Job
      - Loads
      - Base of load ``k``
-     - The buffer is reloaded after
+     - Load ``k`` also waits until
    * - One column tile (N ≤ W)
-     - One per job
+     - One per job, which stays resident across row tiles
      - 0
-     - Never; x stays resident across row tiles
+     - (there is only load 0)
    * - Several column tiles, W > ``TILE_ENTRIES/2``
      - One per tile
      - 0
