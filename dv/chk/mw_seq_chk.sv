@@ -14,6 +14,8 @@ module mw_seq_chk #(
     input logic                m_end_valid,
     input logic                m_end_ready,
     input logic [         7:0] m_end_status,
+    input logic [         7:0] m_end_unit,
+    input logic [        63:0] m_end_detail,
     input logic [        63:0] m_end_nnz,
     input logic                m_tbl_req_valid,
     input logic                m_tbl_req_ready,
@@ -264,6 +266,10 @@ module mw_seq_chk #(
   assert property (m_end_valid && m_end_status == `MW_ST_OK |->
       y_last_sent_reg && y_pend_reg == 4'd0)
   else $error("mw_seq_chk %m: OK end before the last row tile was issued");
+  a_ecc_detail :
+  assert property (m_end_valid && m_end_status == `MW_ST_ECC_ERROR |-> m_end_unit == 8'd0 &&
+      m_end_detail[63:`MW_ECC_DETAIL_Y+1] == '0 && m_end_detail[`MW_ECC_DETAIL_Y-1:15] == '0)
+  else $error("mw_seq_chk %m: ECC error detail %h", m_end_detail);
   a_ready_only_idle :
   assert property (s_job_ready |-> state_reg == S_IDLE)
   else $error("mw_seq_chk %m: job taken while busy");
@@ -289,6 +295,8 @@ bind mw_seq mw_seq_chk #(
     .m_end_valid     (m_end_valid),
     .m_end_ready     (m_end_ready),
     .m_end_status    (m_end_status),
+    .m_end_unit      (m_end_unit),
+    .m_end_detail    (m_end_detail),
     .m_end_nnz       (m_end_nnz),
     .m_tbl_req_valid (m_tbl_req_valid),
     .m_tbl_req_ready (m_tbl_req_ready),
