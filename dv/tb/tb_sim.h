@@ -42,7 +42,6 @@ enum RegisterOffset : uint32_t {
   kRegTimeout = 0x044,
   kRegEccStatus = 0x048,
   kRegEccInject = 0x04C,
-  kRegEccEntry = 0x058,
   kRegFatalTag = 0x050,
   kRegFatalStatus = 0x054,
   kRegEccEntry = 0x058,
