@@ -3,6 +3,7 @@
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON    ?= python3
 BUILD     ?= build
 export TMPDIR ?= /tmp
@@ -10,15 +11,28 @@ export TMPDIR ?= /tmp
 BUILDS     := large small
 MODELS     := $(sort $(wildcard dv/models/*.v))
 CHECKERS   := $(sort $(wildcard dv/chk/*.sv))
+RTL_FORMAT := $(sort $(wildcard rtl/*.v rtl/*.vh))
 UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-decode test-fetch test-xbuf
 TOP_TESTS  := test-top-large test-top-small
 
-.PHONY: all lint elab test unit-tests top-tests throughput synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-format elab test unit-tests top-tests throughput synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
-# Lint every shipped build with Verilator and slang
-lint: $(addprefix lint-,$(BUILDS))
+# Lint the RTL format and every shipped build with Verilator and slang
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# Compare every RTL file with the Verible formatter's output
+lint-format:
+	@echo "lint: Verible format of rtl/"
+	@mkdir -p $(BUILD)/lint
+	@status=0; for file in $(RTL_FORMAT); do \
+	  if ! $(VERIBLE_FORMAT) --failsafe_success=false $$file > $(BUILD)/lint/format.v; then \
+	    echo "lint: $$file does not parse"; status=1; \
+	  elif ! cmp -s $(BUILD)/lint/format.v $$file; then \
+	    echo "lint: $$file is not in Verible format"; status=1; \
+	  fi; \
+	done; exit $$status
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $* build, Verilator -Wall"

@@ -69,11 +69,11 @@ make lint test elab
 
 `.ci/run` installs what the flow needs (apt and pip) and runs the same three
 targets and then `make mutants`. Verilator 5.052, slang and Yosys with
-read_slang must be on PATH. Other targets:
+read_slang and Verible must be on PATH. Other targets:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build; waivers in `dv/lint/waivers.vlt` |
+| `make lint` | Checks that every file of `rtl/` equals the output of `verible-verilog-format`, then runs Verilator `-Wall` and slang on each build; waivers in `dv/lint/waivers.vlt` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven and multiply driven nets |
 | `make test` | Unit tests, reference model checks and top-level tests of both builds |
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
