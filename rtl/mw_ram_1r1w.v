@@ -28,59 +28,9 @@ module mw_ram_1r1w #(
   localparam AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam USE_MACRO = (WIDTH * DEPTH > 4096) ? 1 : 0;
 
-  // Macro table: 0 128x64, 1 64x64, 2 32x46 (words x bits).
-  localparam NMAC = 3;
-
-  function integer mac_d;
-    input integer i;
-    begin
-      case (i)
-        0: mac_d = 128;
-        1: mac_d = 64;
-        default: mac_d = 32;
-      endcase
-    end
-  endfunction
-
-  function integer mac_w;
-    input integer i;
-    begin
-      case (i)
-        0, 1: mac_w = 64;
-        default: mac_w = 46;
-      endcase
-    end
-  endfunction
-
-  // Outline plus halo, in units of 0.1 um x 0.1 um, from the platform LEFs.
-  function integer mac_area;
-    input integer i;
-    begin
-      case (i)
-        0: mac_area = 124 * 376;
-        1: mac_area = 124 * 320;
-        default: mac_area = 101 * 208;
-      endcase
-    end
-  endfunction
-
-  function integer mw_sel;
-    input integer w;
-    input integer d;
-    integer i, c, best, best_c;
-    begin
-      best   = 0;
-      best_c = 0;
-      for (i = 0; i < NMAC; i = i + 1) begin
-        c = ((w + mac_w(i) - 1) / mac_w(i)) * ((d + mac_d(i) - 1) / mac_d(i)) * mac_area(i);
-        if (i == 0 || c < best_c) begin
-          best   = i;
-          best_c = c;
-        end
-      end
-      mw_sel = best;
-    end
-  endfunction
+  // Use the fakeregfile table
+  localparam REGFILE = 1;
+  `include "mw_ram_macros.vh"
 
   generate
     if (USE_MACRO == 0) begin : g_reg

@@ -16,7 +16,7 @@ test-fp-add test-fp-mul: test-fp-%:
 	@echo "test-fp-$*: building"
 	@mkdir -p $(BUILD)/test-fp-$*
 	@$(VERILATOR) $(FP_VFLAGS) --top-module mw_fp_$* -Mdir $(BUILD)/test-fp-$*/obj \
-		rtl/mw_fp_$*.v $(FP_RTL) dv/chk/mw_fp_$*_chk.sv $(FP_UNIT_DIR)/tb_fp.cpp \
+		rtl/mw_fp_$*.v $(FP_RTL) dv/chk/mw_fp_chk.sv $(FP_UNIT_DIR)/tb_fp.cpp \
 		-o Vtb > $(BUILD)/test-fp-$*/build.log 2>&1 \
 		|| (cat $(BUILD)/test-fp-$*/build.log; echo "test-fp-$*: FAIL (build)"; exit 1)
 	@set -e; for seed in $(FP_SEEDS); do \

@@ -1,8 +1,10 @@
-// Floating-point add checker
+// Floating-point result checker
 
 `include "mw_defs.vh"
 
-module mw_fp_add_chk (
+module mw_fp_chk #(
+    parameter int LATENCY
+) (
     input logic                clk,
     input logic                rst_n,
     input logic                in_valid,
@@ -10,7 +12,6 @@ module mw_fp_add_chk (
     input logic                out_valid,
     input logic [`MW_FP_W-1:0] out_data
 );
-  localparam int LATENCY = `MW_FP_ADD_LAT;
 
   // Count cycles out of reset
   logic [3:0] settled;
@@ -59,7 +60,20 @@ module mw_fp_add_chk (
 
 endmodule
 
-bind mw_fp_add mw_fp_add_chk u_mw_fp_add_chk (
+bind mw_fp_add mw_fp_chk #(
+    .LATENCY(`MW_FP_ADD_LAT)
+) u_mw_fp_add_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .prec     (prec),
+    .out_valid(out_valid),
+    .out_data (out_data)
+);
+
+bind mw_fp_mul mw_fp_chk #(
+    .LATENCY(`MW_FP_MUL_LAT)
+) u_mw_fp_mul_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .in_valid (in_valid),
