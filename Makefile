@@ -8,6 +8,13 @@ PYTHON    ?= python3
 BUILD     ?= build
 export TMPDIR ?= /tmp
 
+# Cache C++ objects when ccache is installed
+# The base folder is the tree itself, so mutant copies share the objects of unchanged code.
+OBJCACHE ?= $(shell command -v ccache)
+export OBJCACHE := $(OBJCACHE)
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 BUILDS     := large small
 MODELS     := $(sort $(wildcard dv/models/*.v))
 CHECKERS   := $(sort $(wildcard dv/chk/*.sv))
@@ -50,7 +57,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log \
 	  -p 'read_verilog -lib $(MODELS); read_slang --top mw_spmv_top -f rtl/mw_$*.f; script syn/elab.ys'
 
-test: unit-tests model-check top-tests
+# Start the top-level harness builds first because they take longest
+test: top-tests unit-tests model-check
 
 unit-tests: $(UNIT_TESTS)
 

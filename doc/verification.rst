@@ -581,8 +581,12 @@ You can set ``TB_JOBS`` to the number of runs in parallel (4 by default) and
 
 ``test-known-large`` and ``test-known-small`` run one build each. The
 testbench compiles with one job per core (``TB_COMPILE_JOBS``, from
-``nproc``). The large
-testbench takes about 20 minutes to build and runs quickly, so you should
+``nproc``). Only the code that runs every cycle and the harness are
+optimized (``TB_OPT``). The slow code that Verilator generates for
+constructors, reset and initial blocks runs once and is compiled at -O0.
+When ccache is installed, every C++ compile goes through it (``OBJCACHE``),
+so a rebuild after a small RTL change recompiles only the generated files
+that changed. The large testbench is still the longest build, so you should
 build it once and reuse the folder.
 
 Known issues
@@ -619,8 +623,11 @@ gone, and later draws only add rows.
 ``dv/mutants/run.sh <id>`` applies one row to a copy of the tree, follows the
 line by its text if later edits moved it, and runs the catching test there. A
 failing test kills the mutant; a build error or a wall-clock time-out is no
-kill, while the harness's cycle watchdog is. ``make mutants`` runs the rows
-whose ``in_ci`` column is ``yes``: those of units whose own tests pass. A
+kill, while the harness's cycle watchdog is. A top-level suite run for a
+mutant stops at its first failure (``--fail-fast``), because one failure
+kills the mutant. ``make mutants`` runs the rows whose ``in_ci`` column is
+``yes``: those of units whose own tests pass. CI runs them after the tests,
+so that the copies find the objects of the unchanged RTL in ccache. A
 survivor that no test can reach is checked with ``dv/mutants/equiv.sh <id>
 <module> [PARAM=value ...]``, which proves the mutated RTL equivalent to the
 original with eqy.

@@ -34,7 +34,8 @@ PY
 # Run the catching test; a build error or a wall-clock time-out is no kill
 log=$work/run.log
 # Keep each copy's harness compile and runs narrow, since several mutants run at once
-timeout 2400 make -C "$work" BUILD=build TB_COMPILE_JOBS=2 TB_JOBS=2 "$test" >"$log" 2>&1
+# A top-level suite stops at its first failure, which is all a kill needs.
+timeout 2400 make -C "$work" BUILD=build TB_COMPILE_JOBS=2 TB_JOBS=2 TB_RUN_FLAGS=--fail-fast "$test" >"$log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   echo "mutant $id: time-out ($test)"

@@ -168,6 +168,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--known", type=Path, default=KNOWN_ISSUES, help="known-issues list")
     parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--fail-fast", action="store_true", help="stop starting tests after the first failure")
     parser.add_argument("--plusarg", action="append", default=[], help="extra harness plusarg, such as +seed=5")
     args = parser.parse_args()
 
@@ -223,6 +224,10 @@ def main():
             else:
                 failed += 1
                 print(f"[top] FAIL {run.label}: {failure} (log {log_path})", flush=True)
+                if args.fail_fast and args.suite != "known":
+                    print("[top] stopping after the first failure", flush=True)
+                    pool.shutdown(wait=True, cancel_futures=True)
+                    break
             if ok and args.suite == "known":
                 unexpected.append(run.label)
 

@@ -21,7 +21,13 @@ TB_RTL_SMALL ?= -f rtl/mw_small.f
 TB_RTL_DEPS ?= $(wildcard rtl/*.v rtl/*.vh rtl/*.f)
 
 # The reference model needs exact rounding, so no contraction into fused multiply-add
-TB_CFLAGS := -O2 -ffp-contract=off -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/model)
+TB_CFLAGS := -ffp-contract=off -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/model)
+
+# Optimize the per-cycle code and the harness only
+# The slow code (constructors, reset and initial blocks) runs once but is over a third
+# of the generated C++, so it is compiled at -O0 to shorten the build.
+TB_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
 TB_VFLAGS := --cc --exe --assert --no-timing -Wno-fatal -Wno-lint -Wno-style \
 	--top-module mw_spmv_top -Irtl -O3
 
@@ -39,7 +45,7 @@ $(BUILD)/tb-$(1)/Vmw_spmv_top.mk: $(TB_MODELS) $(TB_CHECKERS) $(TB_RTL_DEPS) $(T
 
 $(BUILD)/tb-$(1)/Vmw_spmv_top: $(BUILD)/tb-$(1)/Vmw_spmv_top.mk $(TB_SOURCES) $(TB_HEADERS)
 	@echo "[tb] compiling the $(1) harness"
-	$(MAKE) -s -j $(TB_COMPILE_JOBS) -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
+	$(MAKE) -s -j $(TB_COMPILE_JOBS) -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk $(TB_OPT) Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
 		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
 	@touch $$@
 endef
@@ -52,7 +58,8 @@ $(eval $(call tb_build,small,$(TB_RTL_SMALL),-DTB_LANES=4 -DTB_RD_PORTS=2 -DTB_T
 tb-large: $(BUILD)/tb-large/Vmw_spmv_top
 tb-small: $(BUILD)/tb-small/Vmw_spmv_top
 
-TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py --cases $(MW_CASE_OUT) --python $(PYTHON)
+TB_RUN_FLAGS ?=
+TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py --cases $(MW_CASE_OUT) --python $(PYTHON) $(TB_RUN_FLAGS)
 TB_CASES_LARGE := $(shell $(PYTHON) $(MW_PACK) --list --build large --skip-tag throughput)
 TB_CASES_SMALL := $(shell $(PYTHON) $(MW_PACK) --list --build small --skip-tag throughput)
 
