@@ -68,8 +68,9 @@ make lint test elab
 ```
 
 `.ci/run` installs what the flow needs (apt and pip) and runs the same three
-targets and then `make mutants`. Verilator 5.052, slang and Yosys with
-read_slang and Verible must be on PATH. Other targets:
+targets in one make and then `make mutants`. Verilator 5.052, slang and Yosys
+with read_slang and Verible must be on PATH. When ccache is installed, every
+C++ compile goes through it. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -120,5 +121,5 @@ Failing top-level tests are listed with their reason in
 | Record detail of a write error is 0 | The write manager passes no burst address to the command processor |
 | The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
 | Five of the 30 mutants are not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy): each changes a replication or a constant function so that the elaborated logic is the same. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0; its eqy run on `mw_fetch` had not finished |
-| CI takes longer than its ten-minute aim | `.ci/run` took 26 minutes in a clean clone on 8 cores, before mutant M6 (a large-build harness build of its own) joined `make mutants`; the large harness compile and the top-level mutants dominate |
+| CI takes longer than its ten-minute aim | `.ci/run` took 37 minutes in a clean clone on 8 cores that other builds shared (load average 15 to 26). Lint, elab and test took 21 minutes, against 55 minutes for the same three targets on the same loaded machine before the harness builds were started first and their slow code compiled at -O0. The 25 mutants took 16 minutes. The large build dominates. Its harness took about 20 minutes to verilate, compile and run, and its elaboration took 17 minutes under that load (2.4 minutes on a lightly loaded machine) |
 | Coverage, formal and `make pnr` | Not run; they join once every unit runs at the top level |
