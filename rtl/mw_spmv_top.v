@@ -101,231 +101,231 @@ module mw_spmv_top #(
   localparam integer ECC_CNT_W = `MW_ECC_CNT_W;
 
   // Settings from the registers
-  wire [              31:0] axi_attr;
-  wire [              31:0] timeout;
-  wire                      sleep_en;
+  wire [                       31:0] axi_attr;
+  wire [                       31:0] timeout;
+  wire                               sleep_en;
 
   // Job settings from the sequencer
-  wire                      job_prec;
-  wire                      job_fmt;
-  wire [          FP_W-1:0] job_alpha;
-  wire [          FP_W-1:0] job_beta;
-  wire [`MW_JOB_ID_W-1:0]   job_id;
-  wire                      abort;
+  wire                               job_prec;
+  wire                               job_fmt;
+  wire [                   FP_W-1:0] job_alpha;
+  wire [                   FP_W-1:0] job_beta;
+  wire [           `MW_JOB_ID_W-1:0] job_id;
+  wire                               abort;
 
   // Descriptor client
-  wire                      dsc_req_valid;
-  wire                      dsc_req_ready;
-  wire [            AW-1:0] dsc_req_addr;
-  wire                      dsc_rsp_valid;
-  wire                      dsc_rsp_ready;
-  wire [            DW-1:0] dsc_rsp_data;
-  wire                      dsc_rsp_err;
-  wire                      dsc_rsp_last;
+  wire                               dsc_req_valid;
+  wire                               dsc_req_ready;
+  wire [                     AW-1:0] dsc_req_addr;
+  wire                               dsc_rsp_valid;
+  wire                               dsc_rsp_ready;
+  wire [                     DW-1:0] dsc_rsp_data;
+  wire                               dsc_rsp_err;
+  wire                               dsc_rsp_last;
 
   // Job hand-off and end
-  wire                      job_valid;
-  wire                      job_ready;
-  wire [`MW_JOB_ID_W-1:0]   job_hand_id;
-  wire [              31:0] job_tag;
-  wire                      job_hand_prec;
-  wire                      job_hand_fmt;
-  wire [`MW_DIM_W-1:0]      job_m;
-  wire [`MW_DIM_W-1:0]      job_n;
-  wire [`MW_DIM_W-1:0]      job_h;
-  wire [`MW_DIM_W-1:0]      job_w;
-  wire [          FP_W-1:0] job_hand_alpha;
-  wire [          FP_W-1:0] job_hand_beta;
-  wire [            AW-1:0] job_xaddr;
-  wire [            AW-1:0] job_yaddr;
-  wire [            AW-1:0] job_ltaddr;
-  wire [            AW-1:0] job_ttaddr;
-  wire                      end_valid;
-  wire                      end_ready;
-  wire [`MW_JOB_ID_W-1:0]   end_id;
-  wire [`MW_STATUS_W-1:0]   end_status;
-  wire [               7:0] end_unit;
-  wire [`MW_DETAIL_W-1:0]   end_detail;
-  wire [              63:0] end_nnz;
-  wire                      abort_req;
-  wire [`MW_STATUS_W-1:0]   abort_status;
-  wire                      fatal;
+  wire                               job_valid;
+  wire                               job_ready;
+  wire [           `MW_JOB_ID_W-1:0] job_hand_id;
+  wire [                       31:0] job_tag;
+  wire                               job_hand_prec;
+  wire                               job_hand_fmt;
+  wire [              `MW_DIM_W-1:0] job_m;
+  wire [              `MW_DIM_W-1:0] job_n;
+  wire [              `MW_DIM_W-1:0] job_h;
+  wire [              `MW_DIM_W-1:0] job_w;
+  wire [                   FP_W-1:0] job_hand_alpha;
+  wire [                   FP_W-1:0] job_hand_beta;
+  wire [                     AW-1:0] job_xaddr;
+  wire [                     AW-1:0] job_yaddr;
+  wire [                     AW-1:0] job_ltaddr;
+  wire [                     AW-1:0] job_ttaddr;
+  wire                               end_valid;
+  wire                               end_ready;
+  wire [           `MW_JOB_ID_W-1:0] end_id;
+  wire [           `MW_STATUS_W-1:0] end_status;
+  wire [                        7:0] end_unit;
+  wire [           `MW_DETAIL_W-1:0] end_detail;
+  wire [                       63:0] end_nnz;
+  wire                               abort_req;
+  wire [           `MW_STATUS_W-1:0] abort_status;
+  wire                               fatal;
 
   // Record write and write tracking
-  wire                      rec_valid;
-  wire                      rec_ready;
-  wire [            AW-1:0] rec_addr;
-  wire [            DW-1:0] rec_data;
-  wire                      rec_bvalid;
-  wire                      rec_berr;
-  wire [               1:0] wr_busy;
-  wire [               1:0] wr_error;
-  wire [               1:0] wr_clear;
+  wire                               rec_valid;
+  wire                               rec_ready;
+  wire [                     AW-1:0] rec_addr;
+  wire [                     DW-1:0] rec_data;
+  wire                               rec_bvalid;
+  wire                               rec_berr;
+  wire [                        1:0] wr_busy;
+  wire [                        1:0] wr_error;
+  wire [                        1:0] wr_clear;
 
   // Table client
-  wire                      tbl_req_valid;
-  wire                      tbl_req_ready;
-  wire [            AW-1:0] tbl_req_addr;
-  wire [               3:0] tbl_req_beats;
-  wire                      tbl_rsp_valid;
-  wire                      tbl_rsp_ready;
-  wire [            DW-1:0] tbl_rsp_data;
-  wire                      tbl_rsp_err;
-  wire                      tbl_rsp_last;
+  wire                               tbl_req_valid;
+  wire                               tbl_req_ready;
+  wire [                     AW-1:0] tbl_req_addr;
+  wire [                        3:0] tbl_req_beats;
+  wire                               tbl_rsp_valid;
+  wire                               tbl_rsp_ready;
+  wire [                     DW-1:0] tbl_rsp_data;
+  wire                               tbl_rsp_err;
+  wire                               tbl_rsp_last;
 
   // Stream bases and credits
-  wire                      lane_valid;
-  wire                      lane_ready;
-  wire [               3:0] lane_index;
-  wire [            AW-1:0] lane_val_addr;
-  wire [            AW-1:0] lane_idx_addr;
-  wire [            AW-1:0] lane_str_addr;
-  wire                      credit_valid;
-  wire                      credit_ready;
-  wire [      LANES*CW-1:0] credit_nnz;
-  wire [      LANES*CW-1:0] credit_str;
-  wire                      credit_last;
+  wire                               lane_valid;
+  wire                               lane_ready;
+  wire [                        3:0] lane_index;
+  wire [                     AW-1:0] lane_val_addr;
+  wire [                     AW-1:0] lane_idx_addr;
+  wire [                     AW-1:0] lane_str_addr;
+  wire                               credit_valid;
+  wire                               credit_ready;
+  wire [               LANES*CW-1:0] credit_nnz;
+  wire [               LANES*CW-1:0] credit_str;
+  wire                               credit_last;
 
   // x load
-  wire                      xload_valid;
-  wire                      xload_ready;
-  wire [            AW-1:0] xload_addr;
-  wire [          XA_W-1:0] xload_count;
-  wire [          XA_W-1:0] xload_base;
-  wire                      xload_done;
+  wire                               xload_valid;
+  wire                               xload_ready;
+  wire [                     AW-1:0] xload_addr;
+  wire [                   XA_W-1:0] xload_count;
+  wire [                   XA_W-1:0] xload_base;
+  wire                               xload_done;
   // Extents for bank sleep, which is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          XA_W-1:0] xext_lo;
-  wire [          XA_W-1:0] xext_hi;
+  wire [                   XA_W-1:0] xext_lo;
+  wire [                   XA_W-1:0] xext_hi;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [      RD_PORTS-1:0] xld_valid;
-  wire [      RD_PORTS-1:0] xld_ready;
-  wire [   RD_PORTS*DW-1:0] xld_data;
-  wire [ RD_PORTS*XA_W-1:0] xld_entry;
-  wire [    RD_PORTS*4-1:0] xld_count;
+  wire [               RD_PORTS-1:0] xld_valid;
+  wire [               RD_PORTS-1:0] xld_ready;
+  wire [            RD_PORTS*DW-1:0] xld_data;
+  wire [          RD_PORTS*XA_W-1:0] xld_entry;
+  wire [             RD_PORTS*4-1:0] xld_count;
 
   // Decoder tiles, row tiles, row marks
-  wire                      dtile_valid;
-  wire                      dtile_ready;
-  wire [      LANES*CW-1:0] dtile_nnz;
-  wire [      LANES*CW-1:0] dtile_str;
-  wire [         ROW_W-1:0] dtile_rows;
-  wire [          XA_W-1:0] dtile_width;
-  wire [          XA_W-1:0] dtile_xbase;
-  wire                      dtile_first_col;
-  wire                      dtile_last_col;
-  wire                      ytile_valid;
-  wire                      ytile_ready;
-  wire [         ROW_W-1:0] ytile_rows;
-  wire [            AW-1:0] ytile_addr;
-  wire [              31:0] ytile_cols;
-  wire                      ytile_last_job;
-  wire                      ytile_issued;
-  wire                      rmark_valid;
-  wire                      rmark_ready;
-  wire [         ROW_W-1:0] rmark_upto;
-  wire [         LANES-1:0] rmark_set;
-  wire [   LANES*ROW_W-1:0] rmark_row;
-  wire                      rmark_final;
-  wire                      order_valid;
-  wire [         LANES-1:0] order_mask;
-  wire [         LANES-1:0] order_start;
-  wire [   LANES*ROW_W-1:0] order_row;
-  wire                      order_tile_end;
+  wire                               dtile_valid;
+  wire                               dtile_ready;
+  wire [               LANES*CW-1:0] dtile_nnz;
+  wire [               LANES*CW-1:0] dtile_str;
+  wire [                  ROW_W-1:0] dtile_rows;
+  wire [                   XA_W-1:0] dtile_width;
+  wire [                   XA_W-1:0] dtile_xbase;
+  wire                               dtile_first_col;
+  wire                               dtile_last_col;
+  wire                               ytile_valid;
+  wire                               ytile_ready;
+  wire [                  ROW_W-1:0] ytile_rows;
+  wire [                     AW-1:0] ytile_addr;
+  wire [                       31:0] ytile_cols;
+  wire                               ytile_last_job;
+  wire                               ytile_issued;
+  wire                               rmark_valid;
+  wire                               rmark_ready;
+  wire [                  ROW_W-1:0] rmark_upto;
+  wire [                  LANES-1:0] rmark_set;
+  wire [            LANES*ROW_W-1:0] rmark_row;
+  wire                               rmark_final;
+  wire                               order_valid;
+  wire [                  LANES-1:0] order_mask;
+  wire [                  LANES-1:0] order_start;
+  wire [            LANES*ROW_W-1:0] order_row;
+  wire                               order_tile_end;
 
   // y_old client
-  wire                      yold_req_valid;
-  wire                      yold_req_ready;
-  wire [            AW-1:0] yold_req_addr;
-  wire [               3:0] yold_req_beats;
-  wire                      yold_rsp_valid;
-  wire                      yold_rsp_ready;
-  wire [            DW-1:0] yold_rsp_data;
-  wire                      yold_rsp_err;
+  wire                               yold_req_valid;
+  wire                               yold_req_ready;
+  wire [                     AW-1:0] yold_req_addr;
+  wire [                        3:0] yold_req_beats;
+  wire                               yold_rsp_valid;
+  wire                               yold_rsp_ready;
+  wire [                     DW-1:0] yold_rsp_data;
+  wire                               yold_rsp_err;
 
   // Write bursts
-  wire                      wb_valid;
-  wire                      wb_ready;
-  wire [            AW-1:0] wb_addr;
-  wire [               2:0] wb_len;
-  wire                      wb_last_of_job;
-  wire                      wbd_valid;
-  wire                      wbd_ready;
-  wire [            DW-1:0] wbd_data;
-  wire [`MW_AXI_STRB_W-1:0] wbd_strb;
-  wire                      wbd_last;
+  wire                               wb_valid;
+  wire                               wb_ready;
+  wire [                     AW-1:0] wb_addr;
+  wire [                        2:0] wb_len;
+  wire                               wb_last_of_job;
+  wire                               wbd_valid;
+  wire                               wbd_ready;
+  wire [                     DW-1:0] wbd_data;
+  wire [         `MW_AXI_STRB_W-1:0] wbd_strb;
+  wire                               wbd_last;
 
   // Per-lane streams
-  wire [         LANES-1:0] val_valid;
-  wire [         LANES-1:0] val_ready;
-  wire [    LANES*FP_W-1:0] val_data;
-  wire [         LANES-1:0] idx_valid;
-  wire [         LANES-1:0] idx_ready;
-  wire [LANES*`MW_COL_W-1:0] idx_data;
-  wire [   LANES*WIN_W-1:0] str_count;
+  wire [                  LANES-1:0] val_valid;
+  wire [                  LANES-1:0] val_ready;
+  wire [             LANES*FP_W-1:0] val_data;
+  wire [                  LANES-1:0] idx_valid;
+  wire [                  LANES-1:0] idx_ready;
+  wire [        LANES*`MW_COL_W-1:0] idx_data;
+  wire [            LANES*WIN_W-1:0] str_count;
   wire [LANES*STR_W*`MW_STR_WIN-1:0] str_data;
-  wire [   LANES*WIN_W-1:0] str_pop;
-  wire [         LANES-1:0] ljob_valid;
-  wire [         LANES-1:0] ljob_ready;
-  wire [  LANES*LJOB_W-1:0] ljob_data;
-  wire [         LANES-1:0] xreq_valid;
-  wire [         LANES-1:0] xreq_ready;
-  wire [    LANES*XA_W-1:0] xreq_addr;
-  wire [         LANES-1:0] xrsp_valid;
-  wire [         LANES-1:0] xrsp_ready;
-  wire [    LANES*FP_W-1:0] xrsp_data;
-  wire [         LANES-1:0] prod_valid;
-  wire [         LANES-1:0] prod_ready;
-  wire [    LANES*FP_W-1:0] prod_data;
-  wire [   LANES*ROW_W-1:0] prod_row;
-  wire [         LANES-1:0] prod_first;
-  wire [         LANES-1:0] prod_last;
-  wire [         LANES-1:0] prod_tile_end;
-  wire [         LANES-1:0] upd_valid;
-  wire [         LANES-1:0] upd_ready;
-  wire [    LANES*FP_W-1:0] upd_data;
-  wire [   LANES*ROW_W-1:0] upd_row;
-  wire [         LANES-1:0] upd_tile_end;
-  wire [         LANES-1:0] comb_valid;
-  wire [         LANES-1:0] comb_ready;
-  wire [    LANES*FP_W-1:0] comb_data;
-  wire [   LANES*ROW_W-1:0] comb_row;
-  wire [         LANES-1:0] comb_tile_end;
-  wire                      order_ready;
-  wire                      comb_idle;
-  wire [         LANES-1:0] lane_tile_done;
-  wire [         LANES-1:0] lane_fire;
-  wire [         LANES-1:0] lane_err;
+  wire [            LANES*WIN_W-1:0] str_pop;
+  wire [                  LANES-1:0] ljob_valid;
+  wire [                  LANES-1:0] ljob_ready;
+  wire [           LANES*LJOB_W-1:0] ljob_data;
+  wire [                  LANES-1:0] xreq_valid;
+  wire [                  LANES-1:0] xreq_ready;
+  wire [             LANES*XA_W-1:0] xreq_addr;
+  wire [                  LANES-1:0] xrsp_valid;
+  wire [                  LANES-1:0] xrsp_ready;
+  wire [             LANES*FP_W-1:0] xrsp_data;
+  wire [                  LANES-1:0] prod_valid;
+  wire [                  LANES-1:0] prod_ready;
+  wire [             LANES*FP_W-1:0] prod_data;
+  wire [            LANES*ROW_W-1:0] prod_row;
+  wire [                  LANES-1:0] prod_first;
+  wire [                  LANES-1:0] prod_last;
+  wire [                  LANES-1:0] prod_tile_end;
+  wire [                  LANES-1:0] upd_valid;
+  wire [                  LANES-1:0] upd_ready;
+  wire [             LANES*FP_W-1:0] upd_data;
+  wire [            LANES*ROW_W-1:0] upd_row;
+  wire [                  LANES-1:0] upd_tile_end;
+  wire [                  LANES-1:0] comb_valid;
+  wire [                  LANES-1:0] comb_ready;
+  wire [             LANES*FP_W-1:0] comb_data;
+  wire [            LANES*ROW_W-1:0] comb_row;
+  wire [                  LANES-1:0] comb_tile_end;
+  wire                               order_ready;
+  wire                               comb_idle;
+  wire [                  LANES-1:0] lane_tile_done;
+  wire [                  LANES-1:0] lane_fire;
+  wire [                  LANES-1:0] lane_err;
 
   // Errors and idle
-  wire                      rd_err_valid;
-  wire [               3:0] rd_err_port;
-  wire [            AW-1:0] rd_err_addr;
-  wire                      dec_err_valid;
-  wire [               3:0] dec_err_lane;
-  wire                      yecc_err;
-  wire [          XA_W-1:0] yecc_err_entry;
+  wire                               rd_err_valid;
+  wire [                        3:0] rd_err_port;
+  wire [                     AW-1:0] rd_err_addr;
+  wire                               dec_err_valid;
+  wire [                        3:0] dec_err_lane;
+  wire                               yecc_err;
+  wire [                   XA_W-1:0] yecc_err_entry;
 
   // SECDED
-  wire [               1:0] xecc_inject;
-  wire [               1:0] yecc_inject;
-  wire [`MW_ECC_BIT_W-1:0]  ecc_inject_bit0;
-  wire [`MW_ECC_BIT_W-1:0]  ecc_inject_bit1;
-  wire [`MW_ROW_W-1:0]      ecc_inject_entry;
-  wire                      yinject_done;
-  wire [     ECC_CNT_W-1:0] yecc_corr;
-  wire [              95:0] wr_err_addr;
-  wire                      fetch_idle;
-  wire                      decode_idle;
-  wire [         LANES-1:0] lane_idle;
-  wire [         LANES-1:0] racc_idle;
-  wire                      xbuf_idle;
-  wire                      xbuf_ecc_inject_done;
-  wire [     ECC_CNT_W-1:0] xbuf_ecc_corr;
-  wire                      xbuf_ecc_err_valid;
-  wire [          XA_W-1:0] xbuf_ecc_err_entry;
-  wire                      ybuf_idle;
-  wire                      wr_idle;
+  wire [                        1:0] xecc_inject;
+  wire [                        1:0] yecc_inject;
+  wire [          `MW_ECC_BIT_W-1:0] ecc_inject_bit0;
+  wire [          `MW_ECC_BIT_W-1:0] ecc_inject_bit1;
+  wire [              `MW_ROW_W-1:0] ecc_inject_entry;
+  wire                               yinject_done;
+  wire [              ECC_CNT_W-1:0] yecc_corr;
+  wire [                       95:0] wr_err_addr;
+  wire                               fetch_idle;
+  wire                               decode_idle;
+  wire [                  LANES-1:0] lane_idle;
+  wire [                  LANES-1:0] racc_idle;
+  wire                               xbuf_idle;
+  wire                               xbuf_ecc_inject_done;
+  wire [              ECC_CNT_W-1:0] xbuf_ecc_corr;
+  wire                               xbuf_ecc_err_valid;
+  wire [                   XA_W-1:0] xbuf_ecc_err_entry;
+  wire                               ybuf_idle;
+  wire                               wr_idle;
 
   // Command processor
   mw_cmd #(
@@ -333,84 +333,84 @@ module mw_spmv_top #(
       .RD_PORTS    (RD_PORTS),
       .TILE_ENTRIES(TILE_ENTRIES)
   ) u_cmd (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_apb_psel     (s_apb_psel),
-      .s_apb_penable  (s_apb_penable),
-      .s_apb_pwrite   (s_apb_pwrite),
-      .s_apb_paddr    (s_apb_paddr),
-      .s_apb_pwdata   (s_apb_pwdata),
-      .s_apb_pstrb    (s_apb_pstrb),
-      .s_apb_pprot    (s_apb_pprot),
-      .s_apb_prdata   (s_apb_prdata),
-      .s_apb_pready   (s_apb_pready),
-      .s_apb_pslverr  (s_apb_pslverr),
-      .irq            (irq),
-      .qreq_n         (qreq_n),
-      .qaccept_n      (qaccept_n),
-      .qdeny          (qdeny),
-      .qactive        (qactive),
-      .m_dsc_req_valid(dsc_req_valid),
-      .m_dsc_req_ready(dsc_req_ready),
-      .m_dsc_req_addr (dsc_req_addr),
-      .s_dsc_rsp_valid(dsc_rsp_valid),
-      .s_dsc_rsp_ready(dsc_rsp_ready),
-      .s_dsc_rsp_data (dsc_rsp_data),
-      .s_dsc_rsp_err  (dsc_rsp_err),
-      .s_dsc_rsp_last (dsc_rsp_last),
-      .m_job_valid    (job_valid),
-      .m_job_ready    (job_ready),
-      .m_job_id       (job_hand_id),
-      .m_job_tag      (job_tag),
-      .m_job_prec     (job_hand_prec),
-      .m_job_fmt      (job_hand_fmt),
-      .m_job_m        (job_m),
-      .m_job_n        (job_n),
-      .m_job_h        (job_h),
-      .m_job_w        (job_w),
-      .m_job_alpha    (job_hand_alpha),
-      .m_job_beta     (job_hand_beta),
-      .m_job_xaddr    (job_xaddr),
-      .m_job_yaddr    (job_yaddr),
-      .m_job_ltaddr   (job_ltaddr),
-      .m_job_ttaddr   (job_ttaddr),
-      .s_end_valid    (end_valid),
-      .s_end_ready    (end_ready),
-      .s_end_id       (end_id),
-      .s_end_status   (end_status),
-      .s_end_unit     (end_unit),
-      .s_end_detail   (end_detail),
-      .s_end_nnz      (end_nnz),
-      .m_abort_req    (abort_req),
-      .m_abort_status (abort_status),
-      .s_fatal        (fatal),
-      .s_abort        (abort),
-      .m_rec_valid    (rec_valid),
-      .m_rec_ready    (rec_ready),
-      .m_rec_addr     (rec_addr),
-      .m_rec_data     (rec_data),
-      .s_rec_bvalid   (rec_bvalid),
-      .s_rec_berr     (rec_berr),
-      .s_wr_busy      (wr_busy),
-      .s_wr_error     (wr_error),
-      .s_wr_err_addr  (wr_err_addr),
-      .m_wr_clear     (wr_clear),
-      .s_xecc_corr    (xbuf_ecc_corr),
-      .s_yecc_corr    (yecc_corr),
-      .s_xecc_err     (xbuf_ecc_err_valid),
-      .s_yecc_err     (yecc_err),
-      .s_xinject_done (xbuf_ecc_inject_done),
-      .s_yinject_done (yinject_done),
-      .m_xecc_inject  (xecc_inject),
-      .m_yecc_inject  (yecc_inject),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .irq               (irq),
+      .qreq_n            (qreq_n),
+      .qaccept_n         (qaccept_n),
+      .qdeny             (qdeny),
+      .qactive           (qactive),
+      .m_dsc_req_valid   (dsc_req_valid),
+      .m_dsc_req_ready   (dsc_req_ready),
+      .m_dsc_req_addr    (dsc_req_addr),
+      .s_dsc_rsp_valid   (dsc_rsp_valid),
+      .s_dsc_rsp_ready   (dsc_rsp_ready),
+      .s_dsc_rsp_data    (dsc_rsp_data),
+      .s_dsc_rsp_err     (dsc_rsp_err),
+      .s_dsc_rsp_last    (dsc_rsp_last),
+      .m_job_valid       (job_valid),
+      .m_job_ready       (job_ready),
+      .m_job_id          (job_hand_id),
+      .m_job_tag         (job_tag),
+      .m_job_prec        (job_hand_prec),
+      .m_job_fmt         (job_hand_fmt),
+      .m_job_m           (job_m),
+      .m_job_n           (job_n),
+      .m_job_h           (job_h),
+      .m_job_w           (job_w),
+      .m_job_alpha       (job_hand_alpha),
+      .m_job_beta        (job_hand_beta),
+      .m_job_xaddr       (job_xaddr),
+      .m_job_yaddr       (job_yaddr),
+      .m_job_ltaddr      (job_ltaddr),
+      .m_job_ttaddr      (job_ttaddr),
+      .s_end_valid       (end_valid),
+      .s_end_ready       (end_ready),
+      .s_end_id          (end_id),
+      .s_end_status      (end_status),
+      .s_end_unit        (end_unit),
+      .s_end_detail      (end_detail),
+      .s_end_nnz         (end_nnz),
+      .m_abort_req       (abort_req),
+      .m_abort_status    (abort_status),
+      .s_fatal           (fatal),
+      .s_abort           (abort),
+      .m_rec_valid       (rec_valid),
+      .m_rec_ready       (rec_ready),
+      .m_rec_addr        (rec_addr),
+      .m_rec_data        (rec_data),
+      .s_rec_bvalid      (rec_bvalid),
+      .s_rec_berr        (rec_berr),
+      .s_wr_busy         (wr_busy),
+      .s_wr_error        (wr_error),
+      .s_wr_err_addr     (wr_err_addr),
+      .m_wr_clear        (wr_clear),
+      .s_xecc_corr       (xbuf_ecc_corr),
+      .s_yecc_corr       (yecc_corr),
+      .s_xecc_err        (xbuf_ecc_err_valid),
+      .s_yecc_err        (yecc_err),
+      .s_xinject_done    (xbuf_ecc_inject_done),
+      .s_yinject_done    (yinject_done),
+      .m_xecc_inject     (xecc_inject),
+      .m_yecc_inject     (yecc_inject),
       .m_ecc_inject_bit0 (ecc_inject_bit0),
       .m_ecc_inject_bit1 (ecc_inject_bit1),
       .m_ecc_inject_entry(ecc_inject_entry),
-      .axi_attr       (axi_attr),
-      .timeout        (timeout),
-      .sleep_en       (sleep_en),
-      .s_rd_idle      (fetch_idle),
-      .s_wr_idle      (wr_idle)
+      .axi_attr          (axi_attr),
+      .timeout           (timeout),
+      .sleep_en          (sleep_en),
+      .s_rd_idle         (fetch_idle),
+      .s_wr_idle         (wr_idle)
   );
 
   // Job sequencer
@@ -656,36 +656,36 @@ module mw_spmv_top #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       mw_lane u_lane (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .s_ljob_valid  (ljob_valid[lane]),
-          .s_ljob_ready  (ljob_ready[lane]),
-          .s_ljob_data   (ljob_data[lane*LJOB_W+:LJOB_W]),
-          .s_val_valid   (val_valid[lane]),
-          .s_val_ready   (val_ready[lane]),
-          .s_val_data    (val_data[lane*FP_W+:FP_W]),
-          .s_idx_valid   (idx_valid[lane]),
-          .s_idx_ready   (idx_ready[lane]),
-          .s_idx_data    (idx_data[lane*`MW_COL_W+:`MW_COL_W]),
-          .m_xreq_valid  (xreq_valid[lane]),
-          .m_xreq_ready  (xreq_ready[lane]),
-          .m_xreq_addr   (xreq_addr[lane*XA_W+:XA_W]),
-          .s_xrsp_valid  (xrsp_valid[lane]),
-          .s_xrsp_ready  (xrsp_ready[lane]),
-          .s_xrsp_data   (xrsp_data[lane*FP_W+:FP_W]),
-          .m_prod_valid  (prod_valid[lane]),
-          .m_prod_ready  (prod_ready[lane]),
-          .m_prod_data   (prod_data[lane*FP_W+:FP_W]),
-          .m_prod_row    (prod_row[lane*ROW_W+:ROW_W]),
-          .m_prod_first  (prod_first[lane]),
-          .m_prod_last   (prod_last[lane]),
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .s_ljob_valid   (ljob_valid[lane]),
+          .s_ljob_ready   (ljob_ready[lane]),
+          .s_ljob_data    (ljob_data[lane*LJOB_W+:LJOB_W]),
+          .s_val_valid    (val_valid[lane]),
+          .s_val_ready    (val_ready[lane]),
+          .s_val_data     (val_data[lane*FP_W+:FP_W]),
+          .s_idx_valid    (idx_valid[lane]),
+          .s_idx_ready    (idx_ready[lane]),
+          .s_idx_data     (idx_data[lane*`MW_COL_W+:`MW_COL_W]),
+          .m_xreq_valid   (xreq_valid[lane]),
+          .m_xreq_ready   (xreq_ready[lane]),
+          .m_xreq_addr    (xreq_addr[lane*XA_W+:XA_W]),
+          .s_xrsp_valid   (xrsp_valid[lane]),
+          .s_xrsp_ready   (xrsp_ready[lane]),
+          .s_xrsp_data    (xrsp_data[lane*FP_W+:FP_W]),
+          .m_prod_valid   (prod_valid[lane]),
+          .m_prod_ready   (prod_ready[lane]),
+          .m_prod_data    (prod_data[lane*FP_W+:FP_W]),
+          .m_prod_row     (prod_row[lane*ROW_W+:ROW_W]),
+          .m_prod_first   (prod_first[lane]),
+          .m_prod_last    (prod_last[lane]),
           .m_prod_tile_end(prod_tile_end[lane]),
-          .m_tile_done   (lane_tile_done[lane]),
-          .m_fire        (lane_fire[lane]),
-          .m_err         (lane_err[lane]),
-          .job_prec      (job_prec),
-          .abort         (abort),
-          .idle          (lane_idle[lane])
+          .m_tile_done    (lane_tile_done[lane]),
+          .m_fire         (lane_fire[lane]),
+          .m_err          (lane_err[lane]),
+          .job_prec       (job_prec),
+          .abort          (abort),
+          .idle           (lane_idle[lane])
       );
 
       mw_racc u_racc (

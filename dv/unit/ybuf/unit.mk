@@ -11,7 +11,7 @@ YBUF_TEST_SRC := dv/unit/ybuf/tb_ybuf.sv rtl/mw_ybuf.v rtl/mw_ybuf_flags.v rtl/m
 	rtl/mw_ram_1r1w.v rtl/mw_fp_add.v rtl/mw_fp_mul.v rtl/mw_fp_csa.v rtl/mw_fp_lzc.v \
 	rtl/mw_fp_round.v rtl/mw_fp_unpack.v \
 	dv/chk/mw_ybuf_chk.sv dv/chk/mw_fifo_chk.sv dv/chk/mw_ram_sp_chk.sv \
-	dv/chk/mw_ram_1r1w_chk.sv dv/chk/mw_fp_add_chk.sv dv/chk/mw_fp_mul_chk.sv \
+	dv/chk/mw_ram_1r1w_chk.sv dv/chk/mw_fp_chk.sv \
 	$(wildcard dv/models/fake*.v)
 
 .PHONY: test-ybuf
