@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 
 count=${1:-30}
 seed=${2:-mweru-spmv}
+files=${3:-'rtl/mw_*.v'}
 table=dv/mutants/mutants.tsv
 
 # Operators in the order they are tried on a line: old, new
@@ -14,7 +15,8 @@ control='valid|ready|state|count|done|abort|idle|last|first|full|empty|grant|cre
 
 # List candidate lines as file<TAB>line<TAB>text
 candidates() {
-  grep -n -H -E "( == | != | && | \|\| | >= | > | < | \+ | - | & | \| |1'b[01])" rtl/mw_*.v |
+  # shellcheck disable=SC2086
+  grep -n -H -E "( == | != | && | \|\| | >= | > | < | \+ | - | & | \| |1'b[01])" $files |
     grep -v -E ':[0-9]+:\s*(//|`|localparam|parameter|input|output|wire|reg |integer|genvar|module|\$)' |
     sed -E 's/^([^:]+):([0-9]+):/\1\t\2\t/'
 }
@@ -45,6 +47,9 @@ add_row() {
         rtl/mw_fp_add.v | rtl/mw_fp_round.v | rtl/mw_fp_lzc.v | rtl/mw_fp_unpack.v) test=test-fp-add ;;
         rtl/mw_fp_mul.v | rtl/mw_fp_csa.v) test=test-fp-mul ;;
         rtl/mw_racc*.v) test=test-racc ;;
+        rtl/mw_comb*.v) test=test-comb ;;
+        rtl/mw_ybuf*.v) test=test-ybuf ;;
+        rtl/mw_ecc_*.v) test=test-xbuf ;;
         rtl/mw_decode*.v) test=test-decode ;;
         rtl/mw_fetch*.v | rtl/mw_rd_mgr.v) test=test-fetch ;;
         rtl/mw_xbuf*.v) test=test-xbuf ;;
