@@ -42,7 +42,6 @@ unit-tests: $(UNIT_TESTS)
 
 top-tests: $(TOP_TESTS)
 
-# Synthesize one unit and time it at the slow corner (make synth UNIT=mw_fp_add)
 # Run the mutants whose units have joined CI
 MUTANTS_CI := $(shell awk -F'\t' '/^M/ && $$8 == "yes" {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
 
@@ -52,8 +51,13 @@ mutants: $(addprefix mutant-,$(MUTANTS_CI))
 mutant-%:
 	@dv/mutants/run.sh $*
 
+# Synthesize one unit or the top level and time it at the slow corner
+# (make synth UNIT=mw_fp_add, make synth UNIT=mw_spmv_top BUILD_KIND=small)
+UNIT       ?= mw_fp_add
+BUILD_KIND ?= large
+
 synth:
-	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) sta
+	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) sta
 
 clean:
 	rm -rf $(BUILD)

@@ -1,12 +1,13 @@
-# Unit synthesis and slow-corner timing
+# Synthesis and slow-corner timing of one unit or of the top level
 
-UNIT      ?= mw_fp_add
-BUILD     ?= $(abspath ../build)
-WORK      := $(BUILD)/synth-$(UNIT)
-FLOW_HOME ?= /opt/orfs/flow
-NUM_CORES ?= 2
-RESULTS   := $(WORK)/results/asap7/$(UNIT)/base
-LIB_DIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+UNIT       ?= mw_fp_add
+BUILD_KIND ?= large
+BUILD      ?= $(abspath ../build)
+WORK       := $(BUILD)/synth-$(BUILD_KIND)-$(UNIT)
+FLOW_HOME  ?= /opt/orfs/flow
+NUM_CORES  ?= 2
+RESULTS    := $(WORK)/results/asap7/$(UNIT)/base
+LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Read the slow-corner RVT cells that synthesis maps to, and the macro views
 SS_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
@@ -21,16 +22,16 @@ export TMPDIR ?= /tmp
 
 # Time the netlist at the slow corner
 sta: synth
-	@echo "sta: $(UNIT) at the slow corner"
+	@echo "sta: $(UNIT), $(BUILD_KIND) build, at the slow corner"
 	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(RESULTS)/1_2_yosys.v MW_DESIGN=$(UNIT) \
 	MW_SDC=$(abspath constraint.sdc) \
 	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
 	@sed -n '/^summary/,$$p' $(WORK)/sta.rpt
 
-# Synthesize one unit with the OpenROAD flow
+# Synthesize with the OpenROAD flow
 synth:
-	@echo "synth: $(UNIT) in $(WORK)"
+	@echo "synth: $(UNIT), $(BUILD_KIND) build, in $(WORK)"
 	@mkdir -p $(WORK)
 	cd $(WORK) && MW_ROOT=$(abspath ..) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath config.mk) DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) \
-	  NUM_CORES=$(NUM_CORES) synth
+	  BUILD_KIND=$(BUILD_KIND) NUM_CORES=$(NUM_CORES) synth

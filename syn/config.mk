@@ -8,11 +8,17 @@ export DESIGN_NICKNAME      = $(DESIGN_NAME)
 MW_FILE_LIST               ?= $(MW_ROOT)/rtl/mw_rtl.f
 export VERILOG_FILES        = $(shell sed -n 's|^rtl/|$(MW_ROOT)/rtl/|p' $(MW_FILE_LIST))
 export VERILOG_INCLUDE_DIRS = $(MW_ROOT)/rtl
-export VERILOG_DEFINES      = -DMW_ASAP7_CELLS
 
-# Build the large configuration. slang ignores a parameter that the top module
-# does not declare, so one set serves every unit.
+# Build the large configuration unless BUILD_KIND is small. slang ignores a
+# parameter that the top module does not declare, so one set serves every unit.
+BUILD_KIND                 ?= large
+ifeq ($(BUILD_KIND),small)
+export VERILOG_DEFINES      = -DMW_ASAP7_CELLS -DMW_BUILD_SMALL
+export VERILOG_TOP_PARAMS   = LANES 4 RD_PORTS 2 TILE_ENTRIES 4096
+else
+export VERILOG_DEFINES      = -DMW_ASAP7_CELLS
 export VERILOG_TOP_PARAMS   = LANES 16 RD_PORTS 8 TILE_ENTRIES 16384
+endif
 
 export SDC_FILE             = $(MW_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang

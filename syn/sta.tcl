@@ -80,14 +80,22 @@ proc summarize {group} {
   puts "  end [describe $end_pin]"
 }
 
-# Count leaf cells and macros
+# Count leaf cells and macros, in total and per instance of the first two
+# levels of hierarchy
 set cells 0
 set macros 0
+array set level_cells {}
 foreach cell [get_cells -hierarchical *] {
   if {[$cell is_leaf]} {
     incr cells
     if {[string match fake* [[$cell cell] name]]} {
       incr macros
+    }
+    set path [split [get_full_name $cell] /]
+    foreach depth {1 2} {
+      if {[llength $path] > $depth} {
+        incr level_cells([join [lrange $path 0 [expr {$depth - 1}]] /])
+      }
     }
   }
 }
@@ -98,4 +106,13 @@ puts [format "wns_ps %.1f" [expr {min(0.0, [sta::worst_slack_cmd max]) * 1e12}]]
 puts [format "tns_ps %.1f" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
 foreach group {clk input output} {
   summarize $group
+}
+
+# List the instances that hold at least 1% of the cells
+puts "breakdown instances with 1% of the cells or more"
+set threshold [expr {$cells / 100}]
+foreach name [lsort [array names level_cells]] {
+  if {$level_cells($name) >= $threshold} {
+    puts [format "  %-48s %8d" $name $level_cells($name)]
+  }
 }
