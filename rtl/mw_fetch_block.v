@@ -130,7 +130,7 @@ module mw_fetch_block #(
       .rst_n  (rst_n),
       .s_valid(beat_in),
       .s_ready(),
-      .s_data ({beat_last, s_beat_err, s_beat_err ? {`MW_AXI_DATA_W{1'b0}} : s_beat_data}),
+      .s_data ({beat_last, s_beat_err, s_beat_data}),
       .m_valid(m_rsp_valid),
       .m_ready(m_rsp_ready),
       .m_data (rsp_word),

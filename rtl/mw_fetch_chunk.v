@@ -147,7 +147,7 @@ module mw_fetch_chunk #(
   // Staging buffer
   wire [ SIDE_W-1:0] side_in;
   wire [ SIDE_W-1:0] side_out;
-  wire [STAGE_W-1:0] stage_in = {side_in, s_beat_err ? {`MW_AXI_DATA_W{1'b0}} : s_beat_data};
+  wire [STAGE_W-1:0] stage_in = {side_in, s_beat_data};
 
   // x beats carry their entry, y_old beats their status
   generate
@@ -184,9 +184,9 @@ module mw_fetch_chunk #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Chunks start on a beat
+  // Chunks start on a beat, and x beats carry no status
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, s_chunk_addr[4:0]};
+  wire unused_ok = &{1'b0, s_chunk_addr[4:0], s_beat_err};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_req_valid = chunk_valid && room_ok && track_ready && !abort;

@@ -32,7 +32,6 @@ module mw_fetch_stream #(
     // Returned beats
     input wire                      s_beat_valid,
     input wire [`MW_AXI_DATA_W-1:0] s_beat_data,
-    input wire                      s_beat_err,
 
     // Element window
     output wire [$clog2(WIN+1)-1:0] out_count,
@@ -142,7 +141,7 @@ module mw_fetch_stream #(
       .reserve_beats(req_beats_reg),
       .room         (room),
       .in_valid     (s_beat_valid && !abort),
-      .in_data      (s_beat_err ? {`MW_AXI_DATA_W{1'b0}} : s_beat_data),
+      .in_data      (s_beat_data),
       .head_count   (head_count),
       .head_data    (head_data),
       .head_pop     (head_pop),

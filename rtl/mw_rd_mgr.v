@@ -148,9 +148,10 @@ module mw_rd_mgr #(
     else r_valid_reg <= m_axi_rd_rvalid;
   end
 
+  // Zero the data of a failed beat here, once for every client of the port
   always @(posedge clk) begin
     if (m_axi_rd_rvalid) begin
-      r_data_reg <= m_axi_rd_rdata;
+      r_data_reg <= m_axi_rd_rresp[1] ? {`MW_AXI_DATA_W{1'b0}} : m_axi_rd_rdata;
       r_err_reg  <= m_axi_rd_rresp[1];
       r_last_reg <= m_axi_rd_rlast;
     end
