@@ -48,10 +48,11 @@ module mw_fetch_stream #(
   localparam [2:0] EPB_LOG_WIDE = (ELEM_W == 64) ? 3'd2 : 3'd4;
   localparam integer LOW_W = WIN_W + 1;
   localparam [WIN_W-1:0] WIN_MAX = WIN[WIN_W-1:0];
+  localparam integer PENDING_W = $clog2((DEPTH + 2) * 16 + 1);
 
   reg [BEAT_ADDR_W-1:0] addr_reg;
   reg [CREDIT_W-1:0] credit_reg;
-  reg [CREDIT_W-1:0] deliver_reg;
+  reg [PENDING_W-1:0] pending_reg;
   reg last_reg;
   reg [3:0] pos_reg;
   reg req_valid_reg;
@@ -158,9 +159,13 @@ module mw_fetch_stream #(
     endcase
   end
 
-  // Elements still to deliver, net of last cycle's pop
-  wire deliver_many = |deliver_reg[CREDIT_W-1:LOW_W];
-  wire [LOW_W-1:0] deliver_low = deliver_reg[LOW_W-1:0] - {1'b0, pop_reg};
+  // Elements still to deliver, net of last cycle's pop. Count them as the
+  // credit not yet requested plus the elements requested and not yet
+  // delivered, because the second term is bounded by the buffer.
+  wire [LOW_W:0] deliver_sum = {1'b0, credit_reg[LOW_W-1:0]} + {1'b0, pending_reg[LOW_W-1:0]};
+  wire deliver_many = (|credit_reg[CREDIT_W-1:LOW_W]) || (|pending_reg[PENDING_W-1:LOW_W]) ||
+      deliver_sum[LOW_W];
+  wire [LOW_W-1:0] deliver_low = deliver_sum[LOW_W-1:0] - {1'b0, pop_reg};
   wire deliver_zero = !deliver_many && (deliver_low == {LOW_W{1'b0}});
   wire [WIN_W-1:0] deliver_small = (deliver_many || (deliver_low >= {1'b0, WIN_MAX})) ?
       WIN_MAX : deliver_low[WIN_W-1:0];
@@ -173,21 +178,21 @@ module mw_fetch_stream #(
   wire beat_done = pos_sum >= epb;
   // Drop the rest of the final beat once its credited elements are out
   wire discard = last_reg && deliver_zero && (head_count != 2'd0);
-  wire [CREDIT_W-1:0] deliver_used = {{(CREDIT_W - WIN_W) {1'b0}}, pop_reg};
+  wire [PENDING_W-1:0] pending_used = {{(PENDING_W - WIN_W) {1'b0}}, pop_reg};
 
   assign head_pop = beat_done || discard;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       pos_reg     <= 4'd0;
-      deliver_reg <= {CREDIT_W{1'b0}};
+      pending_reg <= {PENDING_W{1'b0}};
       pop_reg     <= {WIN_W{1'b0}};
     end else begin
       pop_reg <= out_pop;
       if (discard) pos_reg <= 4'd0;
       else if (beat_done) pos_reg <= pos_sum[3:0] - epb[3:0];
       else pos_reg <= pos_sum[3:0];
-      deliver_reg <= deliver_reg - deliver_used + credit_add;
+      pending_reg <= pending_reg + credit_used[PENDING_W-1:0] - pending_used;
     end
   end
 

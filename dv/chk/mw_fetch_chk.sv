@@ -101,6 +101,7 @@ module mw_fetch_stream_chk #(
     input logic [      6:0] room,
     input logic [      1:0] head_count,
     input logic             deliver_zero,
+    input logic             pending_fits,
     input logic             last,
     input logic [WIN_W-1:0] out_count,
     input logic [WIN_W-1:0] out_pop
@@ -122,6 +123,10 @@ module mw_fetch_stream_chk #(
   head_credited :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
     head_count != 2'd0 |-> !deliver_zero || last);
+
+  // Requested elements not yet delivered stay within their counter
+  pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) pending_fits);
 
   pop_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) out_pop <= out_count);
@@ -204,6 +209,7 @@ bind mw_fetch_stream mw_fetch_stream_chk #(
     .room        (7'(room)),
     .head_count  (head_count),
     .deliver_zero(deliver_zero),
+    .pending_fits(64'(pending_reg) + 64'(credit_used) < (64'd1 << PENDING_W)),
     .last        (last_reg),
     .out_count   (out_count),
     .out_pop     (out_pop)
