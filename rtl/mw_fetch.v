@@ -246,7 +246,10 @@ module mw_fetch #(
       // Descriptor and table clients on port 0
       if (p == 0) begin : g_block
         // Descriptor reads belong to no job, so an abort leaves them running.
-        mw_fetch_block u_dsc (
+        // Their return buffer holds one descriptor.
+        mw_fetch_block #(
+            .MAX_BEATS(`MW_DESC_BEATS)
+        ) u_dsc (
             .clk         (clk),
             .rst_n       (rst_n),
             .abort       (1'b0),

@@ -3,7 +3,8 @@
 `include "mw_defs.vh"
 
 module mw_fetch_block #(
-    parameter integer BURSTS = 1
+    parameter integer BURSTS    = 1,
+    parameter integer MAX_BEATS = `MW_MAX_BURST
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,7 +12,7 @@ module mw_fetch_block #(
     input wire abort,
     /* verilator lint_on SYMRSVDWORD */
 
-    // Read request, 1 to 8 beats
+    // Read request, 1 to MAX_BEATS beats
     input  wire                      s_req_valid,
     output wire                      s_req_ready,
     input  wire [`MW_AXI_ADDR_W-1:0] s_req_addr,
@@ -40,9 +41,9 @@ module mw_fetch_block #(
 
   localparam integer BEAT_ADDR_W = `MW_AXI_ADDR_W - 5;
   localparam integer RSP_W = `MW_AXI_DATA_W + 2;
-  localparam integer RSP_DEPTH = BURSTS * `MW_MAX_BURST;
+  localparam integer RSP_DEPTH = BURSTS * MAX_BEATS;
   localparam integer RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
-  localparam [31:0] ROOM_LIMIT_32 = RSP_DEPTH - `MW_MAX_BURST;
+  localparam [31:0] ROOM_LIMIT_32 = RSP_DEPTH - MAX_BEATS;
   localparam [RSP_COUNT_W-1:0] ROOM_LIMIT = ROOM_LIMIT_32[RSP_COUNT_W-1:0];
 
   reg [BEAT_ADDR_W-1:0] addr_reg;
