@@ -57,7 +57,8 @@ UNIT       ?= mw_fp_add
 BUILD_KIND ?= large
 
 synth:
-	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) sta
+	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) \
+	  THROUGH="$(THROUGH)" sta
 
 clean:
 	rm -rf $(BUILD)

@@ -6,6 +6,7 @@ BUILD      ?= $(abspath ../build)
 WORK       := $(BUILD)/synth-$(BUILD_KIND)-$(UNIT)
 FLOW_HOME  ?= /opt/orfs/flow
 NUM_CORES  ?= 2
+THROUGH    ?=
 RESULTS    := $(WORK)/results/asap7/$(UNIT)/base
 LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -24,7 +25,7 @@ export TMPDIR ?= /tmp
 sta: synth
 	@echo "sta: $(UNIT), $(BUILD_KIND) build, at the slow corner"
 	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(RESULTS)/1_2_yosys.v MW_DESIGN=$(UNIT) \
-	MW_SDC=$(abspath constraint.sdc) \
+	MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" \
 	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
 	@sed -n '/^summary/,$$p' $(WORK)/sta.rpt
 

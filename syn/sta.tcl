@@ -21,6 +21,13 @@ group_path -name output -to [all_outputs]
 
 puts "sta: worst path of each group"
 report_checks -path_delay max -group_path_count 1 -fields {slew cap fanout} -digits 1
+if {[info exists ::env(MW_THROUGH)]} {
+  foreach pattern $::env(MW_THROUGH) {
+    puts "sta: worst path through $pattern"
+    report_checks -path_delay max -through [get_pins -quiet $pattern] -fields {slew cap fanout} \
+      -digits 1
+  }
+}
 report_wns -digits 1
 report_tns -digits 1
 
@@ -80,6 +87,32 @@ proc summarize {group} {
   puts "  end [describe $end_pin]"
 }
 
+# Summarize the worst path through each pin pattern of MW_THROUGH
+proc summarize_through {pattern} {
+  set pins [get_pins -quiet $pattern]
+  if {[llength $pins] == 0} {
+    puts "through $pattern no such pin"
+    return
+  }
+  set path_ends [find_timing_paths -path_delay max -through $pins]
+  if {[llength $path_ends] == 0} {
+    puts "through $pattern no path"
+    return
+  }
+  set path_end [lindex $path_ends 0]
+  set clock_ports [get_property [get_clocks clk] sources]
+  set path_pins {}
+  foreach pin [lreverse [[$path_end path] pins]] {
+    if {[llength $path_pins] == 0 && [lsearch -exact $clock_ports $pin] >= 0} {
+      continue
+    }
+    lappend path_pins $pin
+  }
+  puts [format "through %s slack_ps %.1f" $pattern [expr {[$path_end slack] * 1e12}]]
+  puts "  start [describe [lindex $path_pins 0]]"
+  puts "  end [describe [lindex $path_pins end]]"
+}
+
 # Count leaf cells and macros, in total and per instance of the first two
 # levels of hierarchy
 set cells 0
@@ -106,6 +139,11 @@ puts [format "wns_ps %.1f" [expr {min(0.0, [sta::worst_slack_cmd max]) * 1e12}]]
 puts [format "tns_ps %.1f" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
 foreach group {clk input output} {
   summarize $group
+}
+if {[info exists ::env(MW_THROUGH)]} {
+  foreach pattern $::env(MW_THROUGH) {
+    summarize_through $pattern
+  }
 }
 
 # List the instances that hold at least 1% of the cells
