@@ -23,9 +23,11 @@ puts "sta: worst path of each group"
 report_checks -path_delay max -group_path_count 1 -fields {slew cap fanout} -digits 1
 if {[info exists ::env(MW_THROUGH)]} {
   foreach pattern $::env(MW_THROUGH) {
-    puts "sta: worst path through $pattern"
-    report_checks -path_delay max -through [get_pins -quiet $pattern] -fields {slew cap fanout} \
-      -digits 1
+    set pins [get_pins -quiet $pattern]
+    if {[llength $pins] > 0} {
+      puts "sta: worst path through $pattern"
+      report_checks -path_delay max -through $pins -fields {slew cap fanout} -digits 1
+    }
   }
 }
 report_wns -digits 1
