@@ -614,7 +614,10 @@ state (valid, ready, state, counts and similar) and half from the rest, and
 gave each line the first fault of a fixed list of operator swaps that
 applies. ``dv/mutants/mutants.tsv`` keeps each row's old text, new text and
 catching test; rows leave it only if they do not build or their line is
-gone, and later draws only add rows.
+gone, and later draws only add rows. A row that leaves is replaced by a draw
+of one line from its own class, for example
+``dv/mutants/draw.sh 1 mweru-spmv control``, and the new row gets the next
+free number.
 
 ``dv/mutants/run.sh <id>`` applies one row to a copy of the tree, follows the
 line by its text if later edits moved it, and runs the catching test there. A

@@ -5,6 +5,8 @@ cd "$(dirname "$0")/../.."
 
 count=${1:-30}
 seed=${2:-mweru-spmv}
+# Draw from both classes, or from control or datapath lines only
+only=${3:-both}
 table=dv/mutants/mutants.tsv
 
 # Operators in the order they are tried on a line: old, new
@@ -32,7 +34,7 @@ if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the product" >"$table"
   printf 'id\tfile\tline\tclass\told\tnew\ttest\tin_ci\n' >>"$table"
 fi
-next=$(($(grep -c '^M' "$table") + 1))
+next=$(($(grep '^M' "$table" | cut -f1 | tr -d M | sort -n | tail -1) + 1))
 
 # Append one row with the first operator that applies
 add_row() {
@@ -62,9 +64,11 @@ add_row() {
 }
 
 half=$((count / 2))
+[ "$only" = control ] && half=$count
+[ "$only" = datapath ] && half=0
 while IFS=$'\t' read -r file line text; do add_row "$file" "$line" "$text" control; done \
   < <(pick "$control" -i "$half")
 while IFS=$'\t' read -r file line text; do add_row "$file" "$line" "$text" datapath; done \
   < <(pick "$control" -iv "$((count - half))")
 rm -f "$seen"
-echo "draw: table has $((next - 1)) rows"
+echo "draw: table has $(grep -c '^M' "$table") rows"

@@ -79,7 +79,7 @@ read_slang must be on PATH. Other targets:
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
 | `make throughput` | The throughput measurement of both builds and formats |
 | `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI |
-| `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing |
+| `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing; `BUILD_KIND=small` builds the small parameters, and `UNIT=mw_spmv_top` the whole top level |
 
 ## Measured results
 
