@@ -58,7 +58,7 @@ BUILD_KIND ?= large
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) \
-	  THROUGH="$(THROUGH)" sta
+	  THROUGH="$(THROUGH)" BLACKBOXES="$(BLACKBOXES)" sta
 
 clean:
 	rm -rf $(BUILD)

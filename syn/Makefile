@@ -7,6 +7,7 @@ WORK       := $(BUILD)/synth-$(BUILD_KIND)-$(UNIT)
 FLOW_HOME  ?= /opt/orfs/flow
 NUM_CORES  ?= 2
 THROUGH    ?=
+BLACKBOXES ?=
 RESULTS    := $(WORK)/results/asap7/$(UNIT)/base
 LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -35,4 +36,4 @@ synth:
 	@mkdir -p $(WORK)
 	cd $(WORK) && MW_ROOT=$(abspath ..) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath config.mk) DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) \
-	  BUILD_KIND=$(BUILD_KIND) NUM_CORES=$(NUM_CORES) synth
+	  BUILD_KIND=$(BUILD_KIND) MW_BLACKBOXES="$(BLACKBOXES)" NUM_CORES=$(NUM_CORES) synth

@@ -20,6 +20,10 @@ export VERILOG_DEFINES      = -DMW_ASAP7_CELLS
 export VERILOG_TOP_PARAMS   = LANES 16 RD_PORTS 8 TILE_ENTRIES 16384
 endif
 
+# Leave the modules of MW_BLACKBOXES as black boxes, to time the paths between
+# the other units of the top level in less time
+export SYNTH_BLACKBOXES     = $(MW_BLACKBOXES)
+
 export SDC_FILE             = $(MW_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
