@@ -4,11 +4,12 @@ Timing
 Every unit of the engine must run at 400 MHz (2,500 ps) at the slow corner of
 the ASAP7 PDK. Each unit is synthesized on its own with the OpenROAD flow and
 timed with OpenSTA before placement, so that a long path is found while the RTL
-can still be changed. The figures below come from the synthesized netlist
-with ideal clocks and no wire parasitics.
+can still be changed, and the top level is synthesized whole to time the paths
+between units. The figures below come from the synthesized netlist with ideal
+clocks and no wire parasitics.
 
-Running a unit
---------------
+Running synthesis
+-----------------
 
 You synthesize and time one unit with the top-level target::
 
@@ -20,14 +21,30 @@ RVT libraries and the Liberty views of the fakeram7 and fakeregfile macros.
 The macros are black boxes in synthesis, and their timing comes from the
 Liberty views. A unit that has the ``LANES``, ``RD_PORTS`` or
 ``TILE_ENTRIES`` parameter is built with the values of the large build (16, 8
-and 16,384). The flow runs on two cores (``NUM_CORES``).
+and 16,384) unless you set ``BUILD_KIND=small`` (4, 2 and 4,096). The flow
+runs on two cores (``NUM_CORES``). The top level is synthesized like a unit::
 
-The work folder is ``$(BUILD)/synth-<unit>``. The netlist is
-``results/asap7/<unit>/base/1_2_yosys.v`` and the full timing report is
+    make synth UNIT=mw_spmv_top BUILD_KIND=small
+
+Two more variables help at the top level. ``BLACKBOXES`` names modules that
+synthesis leaves as black boxes, so the paths between the remaining units can
+be timed in less time. ``THROUGH`` names hierarchical pins, and the summary
+then gives the worst path through each of them::
+
+    make synth UNIT=mw_spmv_top BUILD_KIND=small BLACKBOXES="mw_lane mw_racc" \
+      THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
+
+The work folder is ``$(BUILD)/synth-<build>-<unit>``, for example
+``build/synth-small-mw_spmv_top``. Use a separate ``BUILD`` for a run with
+black boxes, because the work folder does not name them. The netlist is
+``results/asap7/<unit>/base/1_2_yosys.v``, the cell count of every module is
+in ``reports/asap7/<unit>/base/synth_stat.txt`` and the full timing report is
 ``sta.rpt``. The target prints a summary with the cell and macro counts, WNS,
 TNS and the worst path of each path group, given as its start point, end
 point, logic depth and slack. The logic depth counts the cells between the
-launching and the capturing element, buffers included.
+launching and the capturing element, buffers included. The summary ends with
+the cell count of every instance in the first two levels of hierarchy that
+holds at least 1% of the cells.
 
 Constraints
 -----------
@@ -134,12 +151,12 @@ not finished after 55 minutes, when ABC was still mapping ``u_flags``
      - 993.2
      - 271.9
    * - ``mw_fetch``
-     - 492,007
-     - 344
+     - 431,548
+     - 349
      - 0
      - 0
-     - 1,241.1
-     - 258.3
+     - 1,166.4
+     - 452.3
    * - ``mw_seq``
      - 75,231
      - 0
@@ -262,16 +279,16 @@ left unnamed is given by the module that contains it.
      - 271.9
    * - ``mw_fetch``
      - clk
-     - Unnamed flop in ``g_port[3].u_yold``
-     - ``g_port[3].u_xld/room_reg[5]``
-     - 26
-     - 1,241.1
+     - Unnamed flop in ``mw_fetch``
+     - ``g_port[3].u_xld/room_reg[7]``
+     - 27
+     - 1,166.4
    * - ``mw_fetch``
      - input
      - ``s_credit_valid``
-     - ``g_port[0].g_lane[0].u_val/credit_reg[34]``
-     - 16
-     - 258.3
+     - ``g_port[0].g_lane[0].u_str/credit_reg[34]``
+     - 17
+     - 452.3
    * - ``mw_seq``
      - clk
      - ``start``
@@ -304,12 +321,102 @@ fields into ``beat_sum_reg``. The load room now comes from the FIFO count and
 the beat count from the acceptance terms alone, which removed ``abort`` from
 that path.
 
-Two more port paths have little slack. In ``mw_decode`` the pop of a structure
+Two more port paths had little slack. In ``mw_decode`` the pop of a structure
 FIFO depends through 20 cells of ``g_front[8].u_window`` and the pop logic on
 the head data of the FIFO (116.0 ps). In ``mw_fetch`` the credit counters of
-the value streams take 16 cells from ``s_credit_valid`` (258.3 ps). At the top
-level these paths join the logic of the neighbouring unit, so you should check
-them there first.
+the value streams took 16 cells from ``s_credit_valid`` (258.3 ps), and after
+the area changes below the worst credit path has 452.3 ps. At the top level
+these paths join the logic of the neighbouring unit, so they are checked there
+(see Top level).
+
+Area of the stream fetch
+------------------------
+
+``mw_fetch`` was the largest unit. The table gives its cells by instance in
+the large build, summed over the instances of each kind, before and after
+three changes. Every figure was measured with ``make synth UNIT=mw_fetch``,
+and the counts come from ``synth_stat.txt``. Both runs have 349 macros, which
+are counted among the cells. In the second run synthesis kept the y_old and
+descriptor clients inside ``mw_fetch`` itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instances
+     - Count
+     - Cells before
+     - Cells after
+   * - Structure streams (``u_str``), logic
+     - 16
+     - 69,291
+     - 58,795
+   * - Value streams (``u_val``), logic
+     - 16
+     - 53,424
+     - 38,960
+   * - Index streams (``u_idx``), logic
+     - 16
+     - 51,426
+     - 35,200
+   * - Stream beat buffers (``u_stage`` of the streams)
+     - 48
+     - 119,280
+     - 119,280
+   * - Burst tracking FIFOs (``u_mgr/u_track``)
+     - 8
+     - 66,224
+     - 66,224
+   * - Read managers (``u_mgr``), rest
+     - 8
+     - 16,812
+     - 16,234
+   * - x load clients (``u_xld``) and their stages
+     - 8
+     - 51,516
+     - 49,024
+   * - y_old stages (``u_yold/u_stage``)
+     - 8
+     - 27,096
+     - 27,096
+   * - Descriptor return buffer (``u_dsc/u_rsp``)
+     - 1
+     - 10,999
+     - 5,455
+   * - Table client (``u_tbl``)
+     - 1
+     - 4,432
+     - 4,164
+   * - ``mw_fetch`` itself, y_old clients and descriptor client
+     - 1
+     - 14,245
+     - 11,116
+   * - Total
+     - 
+     - 484,745
+     - 431,548
+
+The changes are these:
+
+- A read beat that returned an error is zeroed once in ``mw_rd_mgr`` as it is
+  registered. Each of the ten clients of a port did it before, with 256 gates
+  each.
+- A stream counted the elements still to deliver in a second 40-bit counter
+  beside its 40-bit credit. It now counts only the elements requested and not
+  yet delivered, which the beat buffer bounds to 10 or 11 bits, and forms the
+  delivery test from the low bits of both counters. This also took the credit
+  input off the delivery counter.
+- The descriptor return buffer held eight beats, but a descriptor is four.
+
+With the changes the worst register path has 1,166.4 ps (1,282.5 ps before)
+and the worst input path 452.3 ps (258.3 ps before). The largest remaining
+parts are the two 256-bit head registers of every stream buffer, which keep a
+stream at one element per cycle across the one-cycle read of its RAM, and the
+tracking FIFO of each read manager, which holds the client and the 43-bit beat
+address of 32 bursts so that a read error reports its address. A value or
+index stream takes at most 64 bits of its head per cycle. Keeping one head
+register in those 32 streams would need the RAM read issued in the cycle in
+which the head empties, which puts the consumer's ready on the RAM read
+enable, so it was not done.
 
 Not covered
 -----------
@@ -317,6 +424,5 @@ Not covered
 These runs stop at synthesis. Placement, clock tree, routing and parasitic
 extraction were not run, so wire delay, clock skew and the reset tree are not
 in the figures, and hold was not checked because it needs the fast corner and
-a clock tree. The top level ``mw_spmv_top`` and the small build were not
-synthesized. ``mw_rd_mgr`` and ``mw_pwr`` were timed only inside ``mw_fetch``
-and ``mw_cmd``.
+a clock tree. ``mw_rd_mgr`` and ``mw_pwr`` were timed only inside
+``mw_fetch`` and ``mw_cmd``.
