@@ -26,17 +26,22 @@ runs on two cores (``NUM_CORES``). The top level is synthesized like a unit::
 
     make synth UNIT=mw_spmv_top BUILD_KIND=small
 
-Two more variables help at the top level. ``BLACKBOXES`` names modules that
-synthesis leaves as black boxes, so the paths between the remaining units can
-be timed in less time. ``THROUGH`` names hierarchical pins, and the summary
-then gives the worst path through each of them::
+Two more variables help at the top level. ``THROUGH`` names pins or nets,
+and the summary then gives the worst path through each of them.
+``BLACKBOXES`` names modules that synthesis leaves as black boxes, so the
+paths between the remaining units can be timed in less time::
 
-    make synth UNIT=mw_spmv_top BUILD_KIND=small BLACKBOXES="mw_lane mw_racc" \
-      THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
+    make synth UNIT=mw_spmv_top BUILD_KIND=small BUILD=build/partial \
+      BLACKBOXES="mw_lane mw_racc mw_ybuf mw_xbuf mw_cmd mw_wr_mgr" \
+      THROUGH="credit_valid str_pop*"
 
-The work folder is ``$(BUILD)/synth-<build>-<unit>``, for example
-``build/synth-small-mw_spmv_top``. Use a separate ``BUILD`` for a run with
-black boxes, because the work folder does not name them. The netlist is
+A run with black boxes is flattened, because the flow's hierarchy pass needs a
+cell cost for every module, so you name top-level nets in ``THROUGH`` and get
+no breakdown by instance. In a hierarchical run you name instance pins
+(``u_fetch/s_credit_valid``). The work folder is
+``$(BUILD)/synth-<build>-<unit>``, for example
+``build/synth-small-mw_spmv_top``, so use a separate ``BUILD`` for a run with
+black boxes. The netlist is
 ``results/asap7/<unit>/base/1_2_yosys.v``, the cell count of every module is
 in ``reports/asap7/<unit>/base/synth_stat.txt`` and the full timing report is
 ``sta.rpt``. The target prints a summary with the cell and macro counts, WNS,

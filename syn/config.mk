@@ -21,13 +21,18 @@ export VERILOG_TOP_PARAMS   = LANES 16 RD_PORTS 8 TILE_ENTRIES 16384
 endif
 
 # Leave the modules of MW_BLACKBOXES as black boxes, to time the paths between
-# the other units of the top level in less time
+# the other units of the top level in less time. Such a run is flattened,
+# because the flow's hierarchy pass needs a cell cost for every module.
 export SYNTH_BLACKBOXES     = $(MW_BLACKBOXES)
 
 export SDC_FILE             = $(MW_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
+ifeq ($(strip $(MW_BLACKBOXES)),)
 export SYNTH_HIERARCHICAL   = 1
+else
+export SYNTH_HIERARCHICAL   = 0
+endif
 export CORNER               = WC
 export CORNERS              = WC BC
 export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -8,6 +8,15 @@ read_verilog $::env(MW_NETLIST)
 link_design $::env(MW_DESIGN)
 read_sdc $::env(MW_SDC)
 
+# Find the pins, or else the nets, that a pattern names
+proc through_objects {pattern} {
+  set objects [get_pins -quiet $pattern]
+  if {[llength $objects] == 0} {
+    set objects [get_nets -quiet $pattern]
+  }
+  return $objects
+}
+
 # Leave the reset untimed until placement has buffered its fanout, because its
 # delay before then says nothing about the layout and can hide data paths.
 set_false_path -from [get_ports -quiet rst_n]
@@ -23,7 +32,7 @@ puts "sta: worst path of each group"
 report_checks -path_delay max -group_path_count 1 -fields {slew cap fanout} -digits 1
 if {[info exists ::env(MW_THROUGH)]} {
   foreach pattern $::env(MW_THROUGH) {
-    set pins [get_pins -quiet $pattern]
+    set pins [through_objects $pattern]
     if {[llength $pins] > 0} {
       puts "sta: worst path through $pattern"
       report_checks -path_delay max -through $pins -fields {slew cap fanout} -digits 1
@@ -91,9 +100,9 @@ proc summarize {group} {
 
 # Summarize the worst path through each pin pattern of MW_THROUGH
 proc summarize_through {pattern} {
-  set pins [get_pins -quiet $pattern]
+  set pins [through_objects $pattern]
   if {[llength $pins] == 0} {
-    puts "through $pattern no such pin"
+    puts "through $pattern no such pin or net"
     return
   }
   set path_ends [find_timing_paths -path_delay max -through $pins]
