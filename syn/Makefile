@@ -22,18 +22,26 @@ export TMPDIR ?= /tmp
 
 .PHONY: synth sta
 
+# Drop the parameters of black-box instances, which OpenSTA cannot read
+$(WORK)/netlist.v: $(RESULTS)/1_2_yosys.v
+	awk '/^  mw_[a-z0-9_]+ #\($$/ { name = $$1; skip = 1; next } \
+	  skip && /^  \) / { sub(/^  \)/, "  " name); skip = 0 } !skip' $< > $@
+
 # Time the netlist at the slow corner
-sta: synth
+sta: $(WORK)/netlist.v
 	@echo "sta: $(UNIT), $(BUILD_KIND) build, at the slow corner"
-	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(RESULTS)/1_2_yosys.v MW_DESIGN=$(UNIT) \
+	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(WORK)/netlist.v MW_DESIGN=$(UNIT) \
 	MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" \
 	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
 	@sed -n '/^summary/,$$p' $(WORK)/sta.rpt
 
-# Synthesize with the OpenROAD flow
+# Synthesize with the OpenROAD flow, up to the netlist
+$(RESULTS)/1_2_yosys.v: synth
+
 synth:
 	@echo "synth: $(UNIT), $(BUILD_KIND) build, in $(WORK)"
 	@mkdir -p $(WORK)
 	cd $(WORK) && MW_ROOT=$(abspath ..) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath config.mk) DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) \
-	  BUILD_KIND=$(BUILD_KIND) MW_BLACKBOXES="$(BLACKBOXES)" NUM_CORES=$(NUM_CORES) synth
+	  BUILD_KIND=$(BUILD_KIND) MW_BLACKBOXES="$(BLACKBOXES)" NUM_CORES=$(NUM_CORES) \
+	  $(RESULTS)/1_2_yosys.v
