@@ -423,6 +423,68 @@ register in those 32 streams would need the RAM read issued in the cycle in
 which the head empties, which puts the consumer's ready on the RAM read
 enable, so it was not done.
 
+Area of the row accumulator
+---------------------------
+
+``mw_racc`` has 62,659 cells in ``make synth UNIT=mw_racc``, the same as
+before, because its RTL was not changed. The two adders (``u_fold_add`` and
+``u_tree_add``) have 5,636 and 5,861 cells, and ``mw_racc`` itself has the
+other 51,162, of which 5,408 are flops. The flops hold the value pool
+(24 x 64 bits), the reorder buffer (32 x 64 data and 32 x 15 row bits) and the
+context table, and no array exceeds 4,096 bits. No counter in the module is
+wider than six bits. Most of the logic is the multiplexing around the pool,
+which is read on four ports (fold operand, both tree operands and the retire
+copy) and written from three sources, the two write ports of the reorder
+buffer, and the updates of the context table at a computed context and slot.
+The module is flat, so synthesis gives no finer breakdown.
+
+Top level
+---------
+
+The small build was synthesized whole with::
+
+    make synth UNIT=mw_spmv_top BUILD_KIND=small
+
+on the RTL before the area changes above. TOP_STATUS
+
+The paths between units were timed in a second run of the small build with
+the area changes. It left ``mw_lane``, ``mw_racc``, ``mw_ybuf``, ``mw_xbuf``,
+``mw_cmd`` and ``mw_wr_mgr`` as black boxes, so it covers ``mw_seq``,
+``mw_fetch`` and ``mw_decode`` and the paths between them::
+
+    make synth UNIT=mw_spmv_top BUILD_KIND=small BUILD=build/partial \
+      BLACKBOXES="mw_lane mw_racc mw_ybuf mw_xbuf mw_cmd mw_wr_mgr" \
+      THROUGH="*credit_reg*/D *u_str.u_stage.head*/D"
+
+That run has 156,104 cells and 89 macros, and every path meets 2,500 ps. The
+worst register path has 884.3 ps of slack and lies inside ``mw_decode``, from
+``rec_popped_reg[3]`` to ``u_scan/g_level[0].sum_reg[79]`` through 30 cells.
+The two port paths that were short of slack in their own units have this much
+slack at the top level:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Start point
+     - End point
+     - Slack (ps)
+   * - Fetch credit
+     - ``u_seq/u_tbl/u_credit_tiles/u_entries`` count
+     - ``u_fetch/g_port[1].g_lane[0].u_idx/credit_reg[39]``
+     - 892.2
+   * - Structure window pop
+     - ``u_fetch/g_port[0].g_lane[1].u_str/pos_reg[0]``
+     - ``u_fetch/g_port[1].g_lane[0].u_str/u_stage/head0_reg[100]``
+     - 973.3
+
+The pop path starts at the window position of one lane and ends at the head
+register of another, so it runs from the fetch FIFO head through the
+decoder's window and pop logic and back into the fetch buffer. Neither path
+is close to the limit, because the neighbouring unit drives it from a
+register through less logic than the 750 ps that the unit runs assume. The
+run is flattened, so a cell of the path is named only where it is a register.
+
 Not covered
 -----------
 
