@@ -445,7 +445,14 @@ The small build was synthesized whole with::
 
     make synth UNIT=mw_spmv_top BUILD_KIND=small
 
-on the RTL before the area changes above. TOP_STATUS
+on the RTL before the area changes above. The run had not finished after 90
+minutes and was stopped after 108 minutes, so there is no whole-design cell
+count or timing yet. By then ABC had mapped 157 modules, among them every
+module of the lanes, accumulators, x buffer, decoder, sequencer, fetch and
+command units, and had spent the last 26 minutes on ``u_ybuf/u_flags``
+(``mw_ybuf_flags``), whose written and pending flags are 4,096-bit vectors of
+flops in this build. That module must move its flags into a RAM or a queue
+before the whole top level can be synthesized.
 
 The paths between units were timed in a second run of the small build with
 the area changes. It left ``mw_lane``, ``mw_racc``, ``mw_ybuf``, ``mw_xbuf``,

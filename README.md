@@ -101,6 +101,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Block-interleaved throughput | `make throughput` | Not run (known issue) |
 | Mutants | `make mutants` | 25 of the 30 are in CI and killed; the other five are listed in the known issues |
 | Unit timing at the slow corner, before placement | `make synth UNIT=...` | See `doc/timing.rst` |
+| Paths between `mw_seq`, `mw_fetch` and `mw_decode`, small build, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small BLACKBOXES=...` | Met; fetch credit 892.2 ps and structure pop 973.3 ps of slack (see `doc/timing.rst`) |
 | Power targets | none | Not measured |
 
 ## Known issues
@@ -116,7 +117,7 @@ Failing top-level tests are listed with their reason in
 | SECDED, same-address merging, ping-pong x halves, bank sleep | Not in the RTL; `ECC_STATUS` reads 0 and `ECC_INJECT` has no effect; `CTRL.SLEEP_EN` drives nothing; review rows R7 (double-bit part) and R9 are not run |
 | Power manager beyond the Q-channel | No unit clock gates or idle enables yet, so the power targets are not measured |
 | `mw_ybuf` synthesis did not finish | ABC ran past 55 minutes on the 16,384-row written and pending flag vectors of `mw_ybuf_flags`; a RAM or queue-based form is needed |
-| Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` about 492,000 cells, mostly buffering and read multiplexers |
+| Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` (large build) about 432,000 cells, mostly stream head registers, burst tracking FIFOs and read multiplexers |
 | Record detail of a write error is 0 | The write manager passes no burst address to the command processor |
 | The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
 | Five of the 30 mutants are not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy): each changes a replication or a constant function so that the elaborated logic is the same. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0; its eqy run on `mw_fetch` had not finished |
