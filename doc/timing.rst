@@ -446,12 +446,12 @@ The small build was synthesized whole with::
     make synth UNIT=mw_spmv_top BUILD_KIND=small
 
 on the RTL before the area changes above. The run had not finished after 90
-minutes and was stopped after 108 minutes, so there is no whole-design cell
+minutes and was stopped after 105 minutes, so there is no whole-design cell
 count or timing yet. By then ABC had mapped 157 modules, among them every
 module of the lanes, accumulators, x buffer, decoder, sequencer, fetch and
-command units, and had spent the last 26 minutes on ``u_ybuf/u_flags``
+command units, and had spent the last 24 minutes on ``u_ybuf/u_flags``
 (``mw_ybuf_flags``), whose written and pending flags are 4,096-bit vectors of
-flops in this build. That module must move its flags into a RAM or a queue
+flops in this build. A RAM or queue-based form of those flags is needed
 before the whole top level can be synthesized.
 
 The paths between units were timed in a second run of the small build with
@@ -490,7 +490,8 @@ register of another, so it runs from the fetch FIFO head through the
 decoder's window and pop logic and back into the fetch buffer. Neither path
 is close to the limit, because the neighbouring unit drives it from a
 register through less logic than the 750 ps that the unit runs assume. The
-run is flattened, so a cell of the path is named only where it is a register.
+run is flattened, so a cell of the path is named only where it is a register,
+and synthesis could optimize across the unit boundaries.
 
 Not covered
 -----------

@@ -116,7 +116,7 @@ Failing top-level tests are listed with their reason in
 | Decoder sends one combiner-order entry per cycle | With 16 tied lanes in the block format 64 steps took 857 cycles in `make test-decode`; the order port must carry a lane mask per step when the combiner is built |
 | SECDED, same-address merging, ping-pong x halves, bank sleep | Not in the RTL; `ECC_STATUS` reads 0 and `ECC_INJECT` has no effect; `CTRL.SLEEP_EN` drives nothing; review rows R7 (double-bit part) and R9 are not run |
 | Power manager beyond the Q-channel | No unit clock gates or idle enables yet, so the power targets are not measured |
-| `mw_ybuf` synthesis did not finish | ABC ran past 55 minutes on the 16,384-row written and pending flag vectors of `mw_ybuf_flags`; a RAM or queue-based form is needed |
+| `mw_ybuf` synthesis did not finish | ABC ran past 55 minutes on the 16,384-row written and pending flag vectors of `mw_ybuf_flags`; a RAM or queue-based form is needed. The whole small build (`make synth UNIT=mw_spmv_top BUILD_KIND=small`) stopped in the same module after 105 minutes, with every other unit mapped |
 | Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` (large build) about 432,000 cells, mostly stream head registers, burst tracking FIFOs and read multiplexers |
 | Record detail of a write error is 0 | The write manager passes no burst address to the command processor |
 | The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
