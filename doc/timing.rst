@@ -342,7 +342,8 @@ the large build, summed over the instances of each kind, before and after
 three changes. Every figure was measured with ``make synth UNIT=mw_fetch``,
 and the counts come from ``synth_stat.txt``. Both runs have 349 macros, which
 are counted among the cells. In the second run synthesis kept the y_old and
-descriptor clients inside ``mw_fetch`` itself.
+descriptor clients inside ``mw_fetch`` itself. The unit table gave 492,007
+cells before, from an earlier run on older RTL.
 
 .. list-table::
    :header-rows: 1
@@ -403,8 +404,7 @@ descriptor clients inside ``mw_fetch`` itself.
 The changes are these:
 
 - A read beat that returned an error is zeroed once in ``mw_rd_mgr`` as it is
-  registered. Each of the ten clients of a port did it before, with 256 gates
-  each.
+  registered. Every client of the port did it before, with 256 gates each.
 - A stream counted the elements still to deliver in a second 40-bit counter
   beside its 40-bit credit. It now counts only the elements requested and not
   yet delivered, which the beat buffer bounds to 10 or 11 bits, and forms the
