@@ -246,7 +246,10 @@ module mw_fetch #(
       // Descriptor and table clients on port 0
       if (p == 0) begin : g_block
         // Descriptor reads belong to no job, so an abort leaves them running.
-        mw_fetch_block u_dsc (
+        // Their return buffer holds one descriptor.
+        mw_fetch_block #(
+            .MAX_BEATS(`MW_DESC_BEATS)
+        ) u_dsc (
             .clk         (clk),
             .rst_n       (rst_n),
             .abort       (1'b0),
@@ -328,7 +331,6 @@ module mw_fetch #(
             .m_req_beats (req_beats[(p*CLIENTS+CV)*4+:4]),
             .s_beat_valid(beat_sel[CV]),
             .s_beat_data (beat_data),
-            .s_beat_err  (rsp_err[p]),
             .out_count   (val_count[L]),
             .out_data    (m_val_data[L*`MW_FP_W+:`MW_FP_W]),
             .out_pop     (m_val_valid[L] && m_val_ready[L]),
@@ -355,7 +357,6 @@ module mw_fetch #(
             .m_req_beats (req_beats[(p*CLIENTS+CV+1)*4+:4]),
             .s_beat_valid(beat_sel[CV+1]),
             .s_beat_data (beat_data),
-            .s_beat_err  (rsp_err[p]),
             .out_count   (idx_count[L]),
             .out_data    (m_idx_data[L*`MW_COL_W+:`MW_COL_W]),
             .out_pop     (m_idx_valid[L] && m_idx_ready[L]),
@@ -382,7 +383,6 @@ module mw_fetch #(
             .m_req_beats (req_beats[(p*CLIENTS+CV+2)*4+:4]),
             .s_beat_valid(beat_sel[CV+2]),
             .s_beat_data (beat_data),
-            .s_beat_err  (rsp_err[p]),
             .out_count   (m_str_count[L*`MW_STR_WIN_W+:`MW_STR_WIN_W]),
             .out_data    (m_str_data[L*`MW_STR_WIN*16+:`MW_STR_WIN*16]),
             .out_pop     (s_str_pop[L*`MW_STR_WIN_W+:`MW_STR_WIN_W]),

@@ -8,6 +8,15 @@ read_verilog $::env(MW_NETLIST)
 link_design $::env(MW_DESIGN)
 read_sdc $::env(MW_SDC)
 
+# Find the pins, or else the nets, that a pattern names
+proc through_objects {pattern} {
+  set objects [get_pins -quiet $pattern]
+  if {[llength $objects] == 0} {
+    set objects [get_nets -quiet $pattern]
+  }
+  return $objects
+}
+
 # Leave the reset untimed until placement has buffered its fanout, because its
 # delay before then says nothing about the layout and can hide data paths.
 set_false_path -from [get_ports -quiet rst_n]
@@ -21,6 +30,15 @@ group_path -name output -to [all_outputs]
 
 puts "sta: worst path of each group"
 report_checks -path_delay max -group_path_count 1 -fields {slew cap fanout} -digits 1
+if {[info exists ::env(MW_THROUGH)]} {
+  foreach pattern $::env(MW_THROUGH) {
+    set pins [through_objects $pattern]
+    if {[llength $pins] > 0} {
+      puts "sta: worst path through $pattern"
+      report_checks -path_delay max -through $pins -fields {slew cap fanout} -digits 1
+    }
+  }
+}
 report_wns -digits 1
 report_tns -digits 1
 
@@ -80,14 +98,48 @@ proc summarize {group} {
   puts "  end [describe $end_pin]"
 }
 
-# Count leaf cells and macros
+# Summarize the worst path through each pin pattern of MW_THROUGH
+proc summarize_through {pattern} {
+  set pins [through_objects $pattern]
+  if {[llength $pins] == 0} {
+    puts "through $pattern no such pin or net"
+    return
+  }
+  set path_ends [find_timing_paths -path_delay max -through $pins]
+  if {[llength $path_ends] == 0} {
+    puts "through $pattern no path"
+    return
+  }
+  set path_end [lindex $path_ends 0]
+  set clock_ports [get_property [get_clocks clk] sources]
+  set path_pins {}
+  foreach pin [lreverse [[$path_end path] pins]] {
+    if {[llength $path_pins] == 0 && [lsearch -exact $clock_ports $pin] >= 0} {
+      continue
+    }
+    lappend path_pins $pin
+  }
+  puts [format "through %s slack_ps %.1f" $pattern [expr {[$path_end slack] * 1e12}]]
+  puts "  start [describe [lindex $path_pins 0]]"
+  puts "  end [describe [lindex $path_pins end]]"
+}
+
+# Count leaf cells and macros, in total and per instance of the first two
+# levels of hierarchy
 set cells 0
 set macros 0
+array set level_cells {}
 foreach cell [get_cells -hierarchical *] {
   if {[$cell is_leaf]} {
     incr cells
     if {[string match fake* [[$cell cell] name]]} {
       incr macros
+    }
+    set path [split [get_full_name $cell] /]
+    foreach depth {1 2} {
+      if {[llength $path] > $depth} {
+        incr level_cells([join [lrange $path 0 [expr {$depth - 1}]] /])
+      }
     }
   }
 }
@@ -98,4 +150,18 @@ puts [format "wns_ps %.1f" [expr {min(0.0, [sta::worst_slack_cmd max]) * 1e12}]]
 puts [format "tns_ps %.1f" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
 foreach group {clk input output} {
   summarize $group
+}
+if {[info exists ::env(MW_THROUGH)]} {
+  foreach pattern $::env(MW_THROUGH) {
+    summarize_through $pattern
+  }
+}
+
+# List the instances that hold at least 1% of the cells
+puts "breakdown instances with 1% of the cells or more"
+set threshold [expr {$cells / 100}]
+foreach name [lsort [array names level_cells]] {
+  if {$level_cells($name) >= $threshold} {
+    puts [format "  %-48s %8d" $name $level_cells($name)]
+  }
 }

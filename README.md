@@ -80,7 +80,7 @@ C++ compile goes through it. Other targets:
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
 | `make throughput` | The throughput measurement of both builds and formats |
 | `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI |
-| `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing |
+| `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing; `BUILD_KIND=small` builds the small parameters, and `UNIT=mw_spmv_top` the whole top level |
 
 ## Measured results
 
@@ -104,6 +104,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Block-interleaved throughput | `make throughput` | Not run (known issue) |
 | Mutants | `make mutants` | 25 of the 30 are in CI and killed; the other five are listed in the known issues |
 | Unit timing at the slow corner, before placement | `make synth UNIT=...` | See `doc/timing.rst` |
+| Paths between `mw_seq`, `mw_fetch` and `mw_decode`, small build, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small BLACKBOXES=...` | Met; fetch credit 892.2 ps and structure pop 973.3 ps of slack (see `doc/timing.rst`) |
 | Power targets | none | Not measured |
 
 ## Known issues
@@ -114,17 +115,10 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-<<<<<<< HEAD
-| Block-interleaved jobs give wrong y or hang | The cross-lane combiner (`mw_comb`) is not in the RTL; every block-format test is a listed known issue |
-| SECDED, same-address merging, bank sleep | Not in the RTL; `ECC_STATUS` reads 0 and `ECC_INJECT` has no effect; `CTRL.SLEEP_EN` drives nothing; review rows R7 (double-bit part) and R9 are not run |
-=======
-| Block-interleaved jobs give wrong y or hang | The cross-lane combiner (`mw_comb`) is not in the RTL; every block-format test is a listed known issue. The y buffer's frontier expects a block job's rows on ports 0 to `UPD_RATE - 1`, as the combiner will send them |
-| Decoder sends one combiner-order entry per cycle | With 16 tied lanes in the block format 64 steps took 857 cycles in `make test-decode`; the order port must carry a lane mask per step when the combiner is built |
-| x buffer SECDED, same-address merging, ping-pong x halves, bank sleep | Not in the RTL; the x bits of `ECC_INJECT` have no effect and `ECC_STATUS` counts y words only; `CTRL.SLEEP_EN` drives nothing; review row R9 and the top-level part of R7 are not run |
-| The record detail of a y `ECC_ERROR` is 0 | The y buffer reports the row, but `mw_seq` does not take it yet |
->>>>>>> ybuf
 | Power manager beyond the Q-channel | No unit clock gates or idle enables yet, so the power targets are not measured |
-| Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` about 492,000 cells, mostly buffering and read multiplexers |
+| `mw_ybuf` synthesis did not finish | ABC ran past 55 minutes on the 16,384-row written and pending flag vectors of `mw_ybuf_flags`; a RAM or queue-based form is needed. The whole small build (`make synth UNIT=mw_spmv_top BUILD_KIND=small`) stopped in the same module after 105 minutes, with every other unit mapped |
+| Unit area | `mw_racc` is about 63,000 cells per lane and `mw_fetch` (large build) about 432,000 cells, mostly stream head registers, burst tracking FIFOs and read multiplexers |
+| Record detail of a write error is 0 | The write manager passes no burst address to the command processor |
 | The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
 | Five of the 30 mutants are not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy): each changes a replication or a constant function so that the elaborated logic is the same. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0; its eqy run on `mw_fetch` had not finished |
 | CI takes longer than its ten-minute aim | `.ci/run` took 37 minutes in a clean clone on 8 cores that other builds shared (load average 15 to 26). Lint, elab and test took 21 minutes, against 55 minutes for the same three targets on the same loaded machine before the harness builds were started first and their slow code compiled at -O0. The 25 mutants took 16 minutes. The large build dominates. Its harness took about 20 minutes to verilate, compile and run, and its elaboration took 17 minutes under that load (2.4 minutes on a lightly loaded machine) |
