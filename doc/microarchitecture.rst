@@ -376,7 +376,9 @@ block-interleaved format.
 
 The combiner folds the segment sums of each row in the order given by the
 combiner order port and sends one update per row on output ports 0 to
-``UPD_RATE`` − 1, in any row order. When every row of a tile has been sent and
+``UPD_RATE`` − 1. The rows of a tile leave in increasing row order, which is
+their global order, and the rows alternate over those ports: row ``k`` of the
+tile in that order goes to port ``k mod UPD_RATE``. When every row of a tile has been sent and
 every lane's tile-end token of that tile has been taken, it offers a tile-end
 token on all ``LANES`` output ports at once, and no row of the next tile is
 sent until all of those tokens have been accepted. The fold uses ``mw_fp_add``
@@ -448,10 +450,22 @@ start ``MW_FP_ADD_LAT`` + 1 cycles apart, and other rows use the adders in
 between.
 
 A context is finished when it is closed, its next position equals its
-segment count and its sum is not busy. Up to ``UPD_RATE`` finished contexts of
-the tile being output are copied into the output registers of ports with
-room, lowest and highest context first, and returned to the free list. The
-end tokens are launched when the expander has passed that tile's tile-end
+segment count and its sum is not busy. Every allocated context is also queued
+in allocation order, up to two per cycle, and only the head of that queue and
+the context behind it can be sent. A turn register names the port of the
+next row. The head goes to that port when it is finished and the port's
+output register has room, and in the same cycle the context behind it goes to
+the other port if it is finished too and that port has room. A sent context
+leaves the queue and returns to the free list. The turn is set to port 0 when
+the end tokens are launched, so every tile starts on port 0. A finished row
+behind an unfinished one waits, and the contexts are sized so that a long row
+rarely holds up the order stream.
+
+The order is required by the y buffer. Its frontier records, for each update
+port, the last row taken from it, and passes every row group below the lowest
+of those rows. A row sent out of order would let the frontier pass a row
+whose update has not arrived, and a port that stopped taking rows would hold
+the frontier back. The end tokens are launched when the expander has passed that tile's tile-end
 entry, no context of the tile is left, every lane's value FIFO head is a
 tile-end token and every output register is empty. The tokens are popped from
 the value FIFOs in that cycle.
@@ -505,6 +519,12 @@ two tiles: the tile being output and the tile being expanded. The expander
 does not take a third tile's entries until the older tile's end tokens have
 gone.
 
+The allocation queue has a power-of-two number of entries of one context
+number each (64 × 6 bits in the large build, 16 × 4 bits in the small one)
+and is held in flops. While a long row folds, the finished rows behind it
+keep their contexts, so the order stream stalls only if the rows dealt in
+that time outnumber the free contexts.
+
 .. list-table::
    :header-rows: 1
 
@@ -542,8 +562,11 @@ value, and the accumulator delivers it because the decoder dealt every entry
 of R by the step that ended the row. A full window cannot keep it out,
 because entries enter the window in lane order.
 
-If R is closed, all of its tickets have been pushed, so R folds position by
-position and is sent without any help from the expander. If R is still open,
+R is the head of the allocation queue, because contexts are queued in global
+order and every older one has been sent. If R is closed, all of its tickets
+have been pushed, so R folds position by position and is sent without any
+help from the expander. The finished rows behind R wait, but nothing that R
+needs waits on them. If R is still open,
 it is the newest row, and it is then the only context in use because any
 later row would have closed it. Every ticket FIFO then holds at most R's one
 ticket, so none of them is full and a context is free, and the expander can
@@ -556,7 +579,11 @@ which needs ``CONTEXTS`` and ``TICKET_DEPTH`` to be at least 2. The checker
 asserts that no ticket is pushed into a full FIFO, that a context is taken
 only from the free list, that the free count and the allocated contexts
 always add up to ``CONTEXTS``, and that every consumed segment sum carries
-the row of its context.
+the row of its context. It also asserts that the rows of a tile are loaded
+into the ports in increasing row order and in turn starting at port 0, that
+each port delivers its rows in increasing order, and that at the tile end
+port 0 has taken the same number of rows as every other row port or one
+more.
 
 Abort and idle
 ^^^^^^^^^^^^^^
@@ -577,8 +604,10 @@ gives every segment a random sum in the job precision (NaN with payloads,
 infinities, signed zeros, subnormals and values near overflow included), cuts
 the global order into entries with lanes rising inside each, and feeds the
 lanes with random gaps against random output backpressure. Every row is checked
-bit for bit against a left-to-right fold on the host, and every tile's rows
-must arrive before its end tokens. It also checks the row-format pass-through,
+bit for bit against a left-to-right fold on the host, every tile's rows
+must arrive before its end tokens, and row ``k`` of a tile in increasing row
+order must arrive on port ``k mod UPD_RATE`` as that port's row
+``k div UPD_RATE``. It also checks the row-format pass-through,
 an abort in mid tile followed by a clean job, the merge rate on rows of three
 segments with everything ready, and the time taken when every segment sum
 arrives at the time the lanes would produce it on a matrix where one row holds
@@ -591,11 +620,11 @@ a quarter of the nonzeros and the others have 8 to 48.
      - Large
      - Small
    * - Merges per cycle, three-segment rows, 10% to 90% of the rows
-     - 1.91 (peak 2)
-     - 0.94 (peak 1)
+     - 1.88 (peak 2)
+     - 0.92 (peak 1)
    * - Paced arrival, cycles against the lanes' own time
-     - 2,850 against 2,810 (98.6%)
-     - 11,264 against 11,243 (99.8%)
+     - 2,846 against 2,808 (98.7%)
+     - 11,251 against 11,222 (99.7%)
 
 mw_xbuf
 ~~~~~~~
@@ -811,8 +840,8 @@ full block that a later lane of its own step ends is sent closed.
 port per lane on each side (fields as in the update token). In the
 row-interleaved format it passes every port straight through. In the
 block-interleaved format it folds the segment sums of each row in global
-order, sends one update per row that has a nonzero entry in the tile, and
-then sends a tile-end token on every output port.
+order, sends one update per row that has a nonzero entry in the tile in
+increasing row order, and then sends a tile-end token on every output port.
 
 SECDED
 ------

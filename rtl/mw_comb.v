@@ -448,9 +448,7 @@ module mw_comb #(
   // Finished rows of the output tile
   reg  [      CONTEXTS-1:0] ctx_done;
   wire                      token_pending;
-  wire [      CONTEXTS-1:0] row_want;
-  wire [               1:0] row_found;
-  wire [       2*CTX_W-1:0] row_ctx;
+  wire                      row_enable;
   reg  [         LANES-1:0] out_valid_reg;
   reg  [         LANES-1:0] out_tile_end_reg;
   reg  [ UPD_RATE*FP_W-1:0] out_data_reg;
@@ -466,41 +464,83 @@ module mw_comb #(
 
   // Hold the next tile's rows until every end token has gone
   assign token_pending = |(out_valid_reg & out_tile_end_reg);
-  assign row_want = ctx_done & {CONTEXTS{block & ~abort & ~token_pending}};
+  assign row_enable = block & ~abort & ~token_pending;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  mw_comb_pick #(
-      .WIDTH  (CONTEXTS),
-      .INDEX_W(CTX_W)
-  ) u_row_pick (
-      .want       (row_want),
-      .pointer    ({CTX_W{1'b0}}),
-      .first      (),
-      .first_valid(row_found[0]),
-      .first_index(row_ctx[0+:CTX_W]),
-      .last       (),
-      .last_valid (row_found[1]),
-      .last_index (row_ctx[CTX_W+:CTX_W])
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // Allocated contexts, oldest first
+  localparam AGE_SLOTS = 1 << CTX_W;
+
+  reg  [    CTX_W-1:0] age_ctx_reg   [0:AGE_SLOTS-1];
+  reg  [    CTX_W-1:0] age_head_reg;
+  reg  [    CTX_W-1:0] age_tail_reg;
+  reg  [CTX_CNT_W-1:0] age_count_reg;
+  wire [    CTX_W-1:0] age_head_next;
+  wire [    CTX_W-1:0] age_tail_next;
+  wire [    CTX_W-1:0] oldest_ctx;
+  wire [    CTX_W-1:0] second_ctx;
+  wire                 oldest_done;
+  wire                 second_done;
+  wire [          1:0] age_pop;
+  reg                  port_turn_reg;
+
+  assign age_head_next = age_head_reg + 1'b1;
+  assign age_tail_next = age_tail_reg + 1'b1;
+  assign oldest_ctx = age_ctx_reg[age_head_reg];
+  assign second_ctx = age_ctx_reg[age_head_next];
+  assign oldest_done = row_enable & (age_count_reg != {CTX_CNT_W{1'b0}}) & ctx_done[oldest_ctx];
+  assign second_done = row_enable & (age_count_reg > {{(CTX_CNT_W - 1) {1'b0}}, 1'b1}) &
+      ctx_done[second_ctx];
 
   assign port_room = ~out_valid_reg[UPD_RATE-1:0] | m_upd_ready[UPD_RATE-1:0];
 
-  // Fill the row ports that have room, first pick first
+  // Send the oldest rows in turn over the row ports. The y buffer's frontier
+  // needs rising rows on every port, so a finished row waits behind an older one.
   always @(*) begin
     send = {UPD_RATE{1'b0}};
     send_ctx = {(UPD_RATE * CTX_W) {1'b0}};
     if (UPD_RATE == 1) begin
-      send[0] = row_found[0] & port_room[0];
-      send_ctx[0+:CTX_W] = row_ctx[0+:CTX_W];
-    end else if (port_room[0]) begin
-      send[0] = row_found[0];
-      send_ctx[0+:CTX_W] = row_ctx[0+:CTX_W];
-      send[UPD_RATE-1] = row_found[1] & port_room[UPD_RATE-1];
-      send_ctx[(UPD_RATE-1)*CTX_W+:CTX_W] = row_ctx[CTX_W+:CTX_W];
+      send[0] = oldest_done & port_room[0];
+      send_ctx[0+:CTX_W] = oldest_ctx;
+    end else if (port_turn_reg) begin
+      send[UPD_RATE-1] = oldest_done & port_room[UPD_RATE-1];
+      send_ctx[(UPD_RATE-1)*CTX_W+:CTX_W] = oldest_ctx;
+      send[0] = send[UPD_RATE-1] & second_done & port_room[0];
+      send_ctx[0+:CTX_W] = second_ctx;
     end else begin
-      send[UPD_RATE-1] = row_found[0] & port_room[UPD_RATE-1];
-      send_ctx[(UPD_RATE-1)*CTX_W+:CTX_W] = row_ctx[0+:CTX_W];
+      send[0] = oldest_done & port_room[0];
+      send_ctx[0+:CTX_W] = oldest_ctx;
+      send[UPD_RATE-1] = send[0] & second_done & port_room[UPD_RATE-1];
+      send_ctx[(UPD_RATE-1)*CTX_W+:CTX_W] = second_ctx;
+    end
+  end
+
+  assign age_pop = {1'b0, send[0]} + {1'b0, send[UPD_RATE-1] & (UPD_RATE > 1)};
+
+  // Queue new contexts at the tail, retire sent ones from the head
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      age_head_reg  <= {CTX_W{1'b0}};
+      age_tail_reg  <= {CTX_W{1'b0}};
+      age_count_reg <= {CTX_CNT_W{1'b0}};
+      port_turn_reg <= 1'b0;
+    end else begin
+      age_head_reg <= age_head_reg + {{(CTX_W - 2) {1'b0}}, age_pop};
+      age_tail_reg <= age_tail_reg + {{(CTX_W - 2) {1'b0}}, free_take};
+      age_count_reg <= age_count_reg + {{(CTX_CNT_W - 2) {1'b0}}, free_take} -
+          {{(CTX_CNT_W - 2) {1'b0}}, age_pop};
+      if (token_launch) begin
+        port_turn_reg <= 1'b0;
+      end else if (UPD_RATE > 1 && age_pop == 2'd1) begin
+        port_turn_reg <= ~port_turn_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_first) begin
+      age_ctx_reg[age_tail_reg] <= free_first;
+    end
+    if (new_second) begin
+      age_ctx_reg[age_tail_next] <= free_second;
     end
   end
 

@@ -8,51 +8,54 @@ module mw_comb_chk #(
     parameter int ADDERS   = 2,
     parameter int UPD_RATE = 2
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic [                   LANES-1:0] s_upd_valid,
-    input logic [                   LANES-1:0] s_upd_ready,
-    input logic [          LANES*`MW_FP_W-1:0] s_upd_data,
-    input logic [         LANES*`MW_ROW_W-1:0] s_upd_row,
-    input logic [                   LANES-1:0] s_upd_tile_end,
-    input logic                                s_order_valid,
-    input logic                                s_order_ready,
-    input logic [                   LANES-1:0] s_order_mask,
-    input logic [                   LANES-1:0] s_order_start,
-    input logic [         LANES*`MW_ROW_W-1:0] s_order_row,
-    input logic                                s_order_tile_end,
-    input logic [                   LANES-1:0] m_upd_valid,
-    input logic [                   LANES-1:0] m_upd_ready,
-    input logic [          LANES*`MW_FP_W-1:0] m_upd_data,
-    input logic [         LANES*`MW_ROW_W-1:0] m_upd_row,
-    input logic [                   LANES-1:0] m_upd_tile_end,
-    input logic                                job_fmt,
-    input logic                                abort,
-    input logic                                idle,
-    input logic [                   LANES-1:0] ticket_push,
-    input logic [                   LANES-1:0] ticket_room,
-    input logic [LANES*$clog2(LANES+1)-1:0]    ticket_push_pos,
-    input logic [                        31:0] free_count,
-    input logic [                         1:0] free_take,
-    input logic                                new_first,
-    input logic                                new_second,
-    input logic [        $clog2(CONTEXTS)-1:0] free_first,
-    input logic [        $clog2(CONTEXTS)-1:0] free_second,
-    input logic                                close_valid,
-    input logic [         $clog2(LANES+1)-1:0] close_count,
-    input logic                                orphan,
-    input logic [                CONTEXTS-1:0] ctx_alloc,
-    input logic [                CONTEXTS-1:0] ctx_busy,
-    input logic [               `MW_ROW_W-1:0] ctx_row               [CONTEXTS],
-    input logic [                  ADDERS-1:0] s2_merge,
-    input logic [                  ADDERS-1:0] s2_load,
-    input logic [ADDERS*$clog2(CONTEXTS)-1:0]  s2_merge_ctx,
-    input logic [ADDERS*$clog2(CONTEXTS)-1:0]  s2_load_ctx,
-    input logic [        ADDERS*`MW_ROW_W-1:0] merge_value_row,
-    input logic [        ADDERS*`MW_ROW_W-1:0] load_value_row,
-    input logic [                  ADDERS-1:0] add_done,
-    input logic [ADDERS*$clog2(CONTEXTS)-1:0]  add_done_ctx,
-    input logic [                         1:0] ahead
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [                    LANES-1:0] s_upd_valid,
+    input logic [                    LANES-1:0] s_upd_ready,
+    input logic [           LANES*`MW_FP_W-1:0] s_upd_data,
+    input logic [          LANES*`MW_ROW_W-1:0] s_upd_row,
+    input logic [                    LANES-1:0] s_upd_tile_end,
+    input logic                                 s_order_valid,
+    input logic                                 s_order_ready,
+    input logic [                    LANES-1:0] s_order_mask,
+    input logic [                    LANES-1:0] s_order_start,
+    input logic [          LANES*`MW_ROW_W-1:0] s_order_row,
+    input logic                                 s_order_tile_end,
+    input logic [                    LANES-1:0] m_upd_valid,
+    input logic [                    LANES-1:0] m_upd_ready,
+    input logic [           LANES*`MW_FP_W-1:0] m_upd_data,
+    input logic [          LANES*`MW_ROW_W-1:0] m_upd_row,
+    input logic [                    LANES-1:0] m_upd_tile_end,
+    input logic                                 job_fmt,
+    input logic                                 abort,
+    input logic                                 idle,
+    input logic [                    LANES-1:0] ticket_push,
+    input logic [                    LANES-1:0] ticket_room,
+    input logic [    LANES*$clog2(LANES+1)-1:0] ticket_push_pos,
+    input logic [                         31:0] free_count,
+    input logic [                          1:0] free_take,
+    input logic                                 new_first,
+    input logic                                 new_second,
+    input logic [         $clog2(CONTEXTS)-1:0] free_first,
+    input logic [         $clog2(CONTEXTS)-1:0] free_second,
+    input logic                                 close_valid,
+    input logic [          $clog2(LANES+1)-1:0] close_count,
+    input logic                                 orphan,
+    input logic [                 CONTEXTS-1:0] ctx_alloc,
+    input logic [                 CONTEXTS-1:0] ctx_busy,
+    input logic [                `MW_ROW_W-1:0] ctx_row         [CONTEXTS],
+    input logic [                   ADDERS-1:0] s2_merge,
+    input logic [                   ADDERS-1:0] s2_load,
+    input logic [  ADDERS*$clog2(CONTEXTS)-1:0] s2_merge_ctx,
+    input logic [  ADDERS*$clog2(CONTEXTS)-1:0] s2_load_ctx,
+    input logic [         ADDERS*`MW_ROW_W-1:0] merge_value_row,
+    input logic [         ADDERS*`MW_ROW_W-1:0] load_value_row,
+    input logic [                   ADDERS-1:0] add_done,
+    input logic [  ADDERS*$clog2(CONTEXTS)-1:0] add_done_ctx,
+    input logic [                          1:0] ahead,
+    input logic [                 UPD_RATE-1:0] send,
+    input logic [UPD_RATE*$clog2(CONTEXTS)-1:0] send_ctx,
+    input logic                                 token_launch
 );
   localparam int ROW_W = `MW_ROW_W;
   localparam int FP_W = `MW_FP_W;
@@ -77,6 +80,45 @@ module mw_comb_chk #(
       ended <= '0;
     end else begin
       ended <= ended | token_fire;
+    end
+  end
+
+  // Rows loaded into the ports in the tile, and the last of them
+  logic [31:0] loaded;
+  logic [ROW_W-1:0] loaded_row;
+  logic [ROW_W-1:0] turn_row;
+  logic [ROW_W-1:0] other_row;
+  int turn;
+  int other;
+  logic pair_sent;
+
+  assign turn = int'(loaded % UPD_RATE);
+  assign other = (turn + 1) % UPD_RATE;
+  assign turn_row = ctx_row[send_ctx[turn*CTX_W+:CTX_W]];
+  assign other_row = ctx_row[send_ctx[other*CTX_W+:CTX_W]];
+  assign pair_sent = $countones(send) > 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || token_launch) begin
+      loaded <= '0;
+    end else if (send != '0) begin
+      loaded <= loaded + 32'($countones(send));
+      loaded_row <= pair_sent ? other_row : turn_row;
+    end
+  end
+
+  // Rows taken from each port in the tile, and the last of them
+  logic [31:0] port_rows[UPD_RATE];
+  logic [ROW_W-1:0] port_last[UPD_RATE];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < UPD_RATE; p++) begin
+      if (!rst_n || abort || !block || (ended | token_fire) == {LANES{1'b1}}) begin
+        port_rows[p] <= '0;
+      end else if (row_fire[p]) begin
+        port_rows[p] <= port_rows[p] + 1;
+        port_last[p] <= m_upd_row[p*ROW_W+:ROW_W];
+      end
     end
   end
 
@@ -140,6 +182,35 @@ module mw_comb_chk #(
   a_row_ports :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       block |-> (m_upd_valid & ~m_upd_tile_end) >> UPD_RATE == '0);
+
+  // Rows of a tile are loaded oldest first, in increasing row order, in turn over the ports
+  a_send_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) send != '0 |-> send[turn]);
+
+  a_send_rising :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      send != '0 && loaded != '0 |-> turn_row > loaded_row);
+
+  a_send_pair_rising :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) pair_sent |-> other_row > turn_row);
+
+  a_send_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) !(token_launch && send != '0));
+
+  // Every row port delivers its rows in increasing order, none more than one row behind
+  generate
+    for (l = 0; l < UPD_RATE; l = l + 1) begin : g_port
+      a_port_rising :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          block && row_fire[l] && port_rows[l] != '0 |->
+          m_upd_row[l*ROW_W+:ROW_W] > port_last[l]);
+
+      a_port_balance :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          block && token_fire != '0 && ended == '0 |->
+          port_rows[0] == port_rows[l] || port_rows[0] == port_rows[l] + 1);
+    end
+  endgenerate
 
   a_no_row_in_tile_end :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
@@ -246,5 +317,8 @@ bind mw_comb mw_comb_chk #(
     .load_value_row  (load_value_row),
     .add_done        (add_done),
     .add_done_ctx    (add_done_ctx),
-    .ahead           (ahead_reg)
+    .ahead           (ahead_reg),
+    .send            (send),
+    .send_ctx        (send_ctx),
+    .token_launch    (token_launch)
 );

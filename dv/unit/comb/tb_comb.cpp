@@ -126,6 +126,7 @@ struct Segment {
 struct Tile {
   std::map<unsigned, uint64_t> expected;
   std::map<unsigned, unsigned> merges;
+  std::vector<unsigned> rows;
   unsigned segments = 0;
 };
 
@@ -356,6 +357,7 @@ class Bench {
         ++tile.merges[segment.row];
       }
     }
+    for (const auto &row : tile.expected) tile.rows.push_back(row.first);
     total_segments_ += segments.size();
     total_rows_ += tile.expected.size();
     tiles_.push_back(tile);
@@ -403,6 +405,7 @@ class Bench {
     current_tile_ = 0;
     received_.clear();
     ended_ = 0;
+    for (int port = 0; port < kUpdRate; ++port) port_rows_[port] = 0;
     time_base_ = 0;
     for (int tile = 0; tile < profile.tiles; ++tile) deal_tile(profile, b32);
     ideal_cycles_ = time_base_ + kLatency;
@@ -522,6 +525,7 @@ class Bench {
         ++current_tile_;
         ended_ = 0;
         received_.clear();
+        for (int row_port = 0; row_port < kUpdRate; ++row_port) port_rows_[row_port] = 0;
       }
       return true;
     }
@@ -533,6 +537,16 @@ class Bench {
       return fail("unexpected row");
     }
     if (received_.count(out_row_[port])) return fail("row sent twice");
+
+    // Row k of the tile in increasing order goes out on port k mod the update rate
+    const unsigned index = port_rows_[port] * kUpdRate + port;
+    if (index >= tile.rows.size() || tile.rows[index] != out_row_[port]) {
+      std::printf("comb: tile %zu port %d sent row %u as its row %u, want row %u\n", current_tile_,
+                  port, out_row_[port], port_rows_[port],
+                  index < tile.rows.size() ? tile.rows[index] : ~0u);
+      return fail("row out of order");
+    }
+    ++port_rows_[port];
     received_.insert({out_row_[port], true});
     merges_out_ += tile.merges[out_row_[port]];
     ++rows_out_;
@@ -591,6 +605,7 @@ class Bench {
   std::map<unsigned, bool> received_;
   size_t current_tile_ = 0;
   unsigned ended_ = 0;
+  unsigned port_rows_[kUpdRate] = {};
   unsigned total_segments_ = 0;
   unsigned total_rows_ = 0;
   bool order_holding_ = false;
