@@ -378,11 +378,11 @@ The combiner folds the segment sums of each row in the order given by the
 combiner order port and sends one update per row on output ports 0 to
 ``UPD_RATE`` − 1. The rows of a tile leave in increasing row order, which is
 their global order, and the rows alternate over those ports: row ``k`` of the
-tile in that order goes to port ``k mod UPD_RATE``. When every row of a tile has been sent and
-every lane's tile-end token of that tile has been taken, it offers a tile-end
-token on all ``LANES`` output ports at once, and no row of the next tile is
-sent until all of those tokens have been accepted. The fold uses ``mw_fp_add``
-in the job precision, so a row's update is bit-identical to
+tile in that order goes to port ``k mod UPD_RATE``. When every row of a tile
+has been sent and every lane's tile-end token of that tile has been taken, it
+offers a tile-end token on all ``LANES`` output ports at once, and no row of
+the next tile is sent until all of those tokens have been accepted. The fold
+uses ``mw_fp_add`` in the job precision, so a row's update is bit-identical to
 ((s0 ⊕ s1) ⊕ s2) ⊕ … whatever the latency and backpressure. A row with one
 segment is sent as that segment's sum, unchanged.
 
@@ -449,23 +449,25 @@ because its window is being changed. Successive merges of one row therefore
 start ``MW_FP_ADD_LAT`` + 1 cycles apart, and other rows use the adders in
 between.
 
-A context is finished when it is closed, its next position equals its
-segment count and its sum is not busy. Every allocated context is also queued
-in allocation order, up to two per cycle, and only the head of that queue and
-the context behind it can be sent. A turn register names the port of the
-next row. The head goes to that port when it is finished and the port's
-output register has room, and in the same cycle the context behind it goes to
-the other port if it is finished too and that port has room. A sent context
-leaves the queue and returns to the free list. The turn is set to port 0 when
-the end tokens are launched, so every tile starts on port 0. A finished row
-behind an unfinished one waits, and the contexts are sized so that a long row
-rarely holds up the order stream.
+A context is finished when it is closed, its next position equals its segment
+count and its sum is not busy. Every allocated context is also queued in
+allocation order, up to two per cycle, and only the head of that queue and the
+context behind it can be sent. A turn register names the port of the next row.
+The head goes to that port when it is finished and the port's output register
+has room, and in the same cycle the context behind it goes to the other port
+if it is finished too and that port has room. A sent context leaves the queue
+and returns to the free list. The turn is set to port 0 when the end tokens
+are launched, so every tile starts on port 0. A finished row behind an
+unfinished one waits, and the contexts are sized so that a long row rarely
+holds up the order stream.
 
 The order is required by the y buffer. Its frontier records, for each update
-port, the last row taken from it, and passes every row group below the lowest
-of those rows. A row sent out of order would let the frontier pass a row
-whose update has not arrived, and a port that stopped taking rows would hold
-the frontier back. The end tokens are launched when the expander has passed that tile's tile-end
+port, the last row taken from it, and it does not pass a row group above the
+last row taken from a port that still owes rows. A row sent out of order would
+let the frontier pass a row whose update has not arrived, and a port that
+stopped taking rows would hold the frontier back.
+
+The end tokens are launched when the expander has passed that tile's tile-end
 entry, no context of the tile is left, every lane's value FIFO head is a
 tile-end token and every output register is empty. The tokens are popped from
 the value FIFOs in that cycle.
@@ -564,26 +566,24 @@ because entries enter the window in lane order.
 
 R is the head of the allocation queue, because contexts are queued in global
 order and every older one has been sent. If R is closed, all of its tickets
-have been pushed, so R folds position by position and is sent without any
-help from the expander. The finished rows behind R wait, but nothing that R
-needs waits on them. If R is still open,
-it is the newest row, and it is then the only context in use because any
-later row would have closed it. Every ticket FIFO then holds at most R's one
-ticket, so none of them is full and a context is free, and the expander can
-go on until a start or the tile end closes R. The tile's end tokens follow
-once its last row has gone, because each lane's token is the next item in
-that lane.
+have been pushed, so R folds position by position and is sent without any help
+from the expander. The finished rows behind R wait, but nothing that R needs
+waits on them. If R is still open, it is the newest row, and it is then the
+only context in use because any later row would have closed it. Every ticket
+FIFO then holds at most R's one ticket, so none of them is full and a context
+is free, and the expander can go on until a start or the tile end closes R.
+The tile's end tokens follow once its last row has gone, because each lane's
+token is the next item in that lane.
 
 The expander therefore waits only on conditions that the oldest row clears,
 which needs ``CONTEXTS`` and ``TICKET_DEPTH`` to be at least 2. The checker
 asserts that no ticket is pushed into a full FIFO, that a context is taken
-only from the free list, that the free count and the allocated contexts
-always add up to ``CONTEXTS``, and that every consumed segment sum carries
-the row of its context. It also asserts that the rows of a tile are loaded
-into the ports in increasing row order and in turn starting at port 0, that
-each port delivers its rows in increasing order, and that at the tile end
-port 0 has taken the same number of rows as every other row port or one
-more.
+only from the free list, that the free count and the allocated contexts always
+add up to ``CONTEXTS``, and that every consumed segment sum carries the row of
+its context. It also asserts that the rows of a tile are loaded into the ports
+in increasing row order and in turn starting at port 0, that each port
+delivers its rows in increasing order, and that at the tile end port 0 has
+taken the same number of rows as every other row port or one more.
 
 Abort and idle
 ^^^^^^^^^^^^^^
@@ -603,15 +603,15 @@ rows, single-block rows, rows spanning every lane and tiles with no segment,
 gives every segment a random sum in the job precision (NaN with payloads,
 infinities, signed zeros, subnormals and values near overflow included), cuts
 the global order into entries with lanes rising inside each, and feeds the
-lanes with random gaps against random output backpressure. Every row is checked
-bit for bit against a left-to-right fold on the host, every tile's rows
-must arrive before its end tokens, and row ``k`` of a tile in increasing row
-order must arrive on port ``k mod UPD_RATE`` as that port's row
-``k div UPD_RATE``. It also checks the row-format pass-through,
-an abort in mid tile followed by a clean job, the merge rate on rows of three
-segments with everything ready, and the time taken when every segment sum
-arrives at the time the lanes would produce it on a matrix where one row holds
-a quarter of the nonzeros and the others have 8 to 48.
+lanes with random gaps against random output backpressure. Every row is
+checked bit for bit against a left-to-right fold on the host, every tile's
+rows must arrive before its end tokens, and row ``k`` of a tile in increasing
+row order must arrive on port ``k mod UPD_RATE`` as that port's row
+``k div UPD_RATE``. It also checks the row-format pass-through, an abort in
+mid tile followed by a clean job, the merge rate on rows of three segments with
+everything ready, and the time taken when every segment sum arrives at the
+time the lanes would produce it on a matrix where one row holds a quarter of
+the nonzeros and the others have 8 to 48.
 
 .. list-table::
    :header-rows: 1
