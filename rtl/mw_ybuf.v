@@ -661,8 +661,10 @@ module mw_ybuf #(
   wire yold_req_valid;
   assign m_yold_req_valid = yold_req_valid && rst_n;
 
+  // Size y_old staging for 256 cycles at the writeback rate
   mw_ybuf_wb #(
-      .WB_ROWS(WB_ROWS)
+      .WB_ROWS   (WB_ROWS),
+      .YOLD_DEPTH(WB_ROWS * 64)
   ) u_wb (
       .clk             (clk),
       .rst_n           (rst_n),
