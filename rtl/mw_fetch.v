@@ -133,7 +133,9 @@ module mw_fetch #(
   localparam integer VAL_BEATS = 96;
   localparam integer IDX_BEATS = 32;
   localparam integer STR_BEATS = 32;
-  localparam integer XLD_BEATS = 128;
+  // Hold a port's whole share of a half-tile x load in the small build, where
+  // the loads of short tiles follow one another with nothing to hide them
+  localparam integer XLD_BEATS = (RD_PORTS > 2) ? 128 : 256;
   // Size y_old staging for 200 cycles at the writeback rate: one beat per
   // cycle over eight ports in the large build, half a beat over two in the small
   localparam integer YOLD_BEATS = (RD_PORTS > 2) ? 32 : 64;

@@ -49,7 +49,8 @@ module mw_fetch_chunk #(
   localparam integer CHUNK_W = BEAT_ADDR_W + 4 + `MW_XADDR_W + 7;
   localparam integer CHUNK_DEPTH = 2;
   localparam integer TRACK_W = `MW_XADDR_W + 7;
-  localparam integer TRACK_DEPTH = 16;
+  // Track as many full chunks as the staging buffer has room for
+  localparam integer TRACK_DEPTH = (DEPTH > 128) ? DEPTH / 8 : 16;
   localparam integer SIDE_W = (XLOAD != 0) ? `MW_XADDR_W + 4 : 2;
   localparam integer STAGE_W = `MW_AXI_DATA_W + SIDE_W;
   localparam integer ROOM_W = $clog2(DEPTH + 1);
