@@ -285,6 +285,7 @@ mw_fetch and mw_rd_mgr
               m_str_data[LANES*64]  (entry 0 in bits 15:0)
               s_str_pop[LANES*3]    (entries taken this cycle, at most count)
    read error: m_rd_err_valid, m_rd_err_port[3:0], m_rd_err_addr[47:0]
+   lanes_idle (every lane's idle, from the top level)
    job_prec, axi_attr, abort, idle (no read outstanding, FIFOs empty)
 
 The table client keeps up to eight bursts in flight, each with its return
@@ -293,6 +294,13 @@ one memory round trip; the descriptor client keeps one. Lane ``l`` is served
 by port ``l / 2``. Port 0 also carries descriptors and
 tables. x loads and y_old reads are cut into 256-byte chunks dealt round robin
 over all ports. Binary32 values are delivered in the low 32 bits.
+
+Each read manager serves the descriptor and table clients first and the
+others round robin. In the cycle after ``lanes_idle`` is high, the x load
+client is also served ahead of the streams, because idle lanes wait for the
+next tile's x and the streams have room to spare. The x staging of a port
+holds 256 beats in the small build and 128 in the large one, so a half-tile
+load of the small build is issued in one memory round trip.
 
 mw_decode
 ~~~~~~~~~

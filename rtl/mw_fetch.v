@@ -112,6 +112,7 @@ module mw_fetch #(
     output wire [`MW_AXI_ADDR_W-1:0] m_rd_err_addr,
 
     input  wire        job_prec,
+    input  wire        lanes_idle,
     input  wire [31:0] axi_attr,
     /* verilator lint_off SYMRSVDWORD */
     input  wire        abort,
@@ -144,6 +145,7 @@ module mw_fetch #(
   localparam integer LAST_PORT_INT = RD_PORTS - 1;
   localparam [PORT_W-1:0] LAST_PORT = LAST_PORT_INT[PORT_W-1:0];
   localparam [CLIENT_W-1:0] CL_DSC_ID = CL_DSC[CLIENT_W-1:0];
+  localparam [CLIENTS-1:0] XLD_ONLY = 1 << CL_XLD;
   localparam integer BEAT_ADDR_W = `MW_AXI_ADDR_W - 5;
   localparam integer ENTRY_W = `MW_XADDR_W;
 
@@ -197,6 +199,15 @@ module mw_fetch #(
   assign s_lane_ready   = rst_n;
   assign s_credit_ready = rst_n;
 
+  // Serve x chunks first while every lane waits. The lanes then need the
+  // next tile's x, and the streams they left have slack.
+  reg xld_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) xld_first_reg <= 1'b0;
+    else xld_first_reg <= lanes_idle;
+  end
+
   genvar p, k;
   generate
     for (p = 0; p < RD_PORTS; p = p + 1) begin : g_port
@@ -219,6 +230,7 @@ module mw_fetch #(
           .s_req_ready     (req_ready[p*CLIENTS+:CLIENTS]),
           .s_req_addr      (req_addr[p*CLIENTS*`MW_AXI_ADDR_W+:CLIENTS*`MW_AXI_ADDR_W]),
           .s_req_beats     (req_beats[p*CLIENTS*4+:CLIENTS*4]),
+          .s_req_first     (xld_first_reg ? XLD_ONLY : {CLIENTS{1'b0}}),
           .m_axi_rd_arvalid(m_axi_rd_arvalid[p]),
           .m_axi_rd_arready(m_axi_rd_arready[p]),
           .m_axi_rd_araddr (m_axi_rd_araddr[p*`MW_AXI_ADDR_W+:`MW_AXI_ADDR_W]),

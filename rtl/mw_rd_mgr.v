@@ -15,6 +15,7 @@ module mw_rd_mgr #(
     output wire [               CLIENTS-1:0] s_req_ready,
     input  wire [CLIENTS*`MW_AXI_ADDR_W-1:0] s_req_addr,
     input  wire [             CLIENTS*4-1:0] s_req_beats,
+    input  wire [               CLIENTS-1:0] s_req_first,
 
     // AXI4 read channels
     output wire                      m_axi_rd_arvalid,
@@ -69,7 +70,7 @@ module mw_rd_mgr #(
   reg r_last_reg;
 
   // Round robin with priority clients
-  wire [CLIENTS-1:0] req_prio = s_req_valid & PRIO_MASK;
+  wire [CLIENTS-1:0] req_prio = s_req_valid & (PRIO_MASK | s_req_first);
   wire [CLIENTS-1:0] req_norm = s_req_valid & ~PRIO_MASK;
   wire [CLIENTS-1:0] above_last = ~(({{(CLIENTS - 1) {1'b0}}, 1'b1} << last_grant_reg << 1) - 1'b1);
   wire [CLIENTS-1:0] req_above = req_norm & above_last;

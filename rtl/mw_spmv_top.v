@@ -585,6 +585,7 @@ module mw_spmv_top #(
       .m_rd_err_port   (rd_err_port),
       .m_rd_err_addr   (rd_err_addr),
       .job_prec        (job_prec),
+      .lanes_idle      (&lane_idle),
       .axi_attr        (axi_attr),
       .abort           (abort),
       .idle            (fetch_idle)
