@@ -65,6 +65,7 @@ module mw_ybuf #(
   localparam Y_BANKS = LARGE ? 8 : 4;
   localparam UPD_RATE = LARGE ? 2 : 1;
   localparam WB_ROWS = LARGE ? 4 : 2;
+  localparam YOLD_BEATS = LARGE ? 256 : 128;
   localparam FP_W = `MW_FP_W;
   localparam ROW_W = `MW_ROW_W;
   localparam ENTRY_W = $clog2(TILE_ENTRIES);
@@ -664,7 +665,7 @@ module mw_ybuf #(
   // Size y_old staging for 256 cycles at the writeback rate
   mw_ybuf_wb #(
       .WB_ROWS   (WB_ROWS),
-      .YOLD_DEPTH(WB_ROWS * 64)
+      .YOLD_DEPTH(YOLD_BEATS)
   ) u_wb (
       .clk             (clk),
       .rst_n           (rst_n),
