@@ -74,6 +74,7 @@ module mw_ybuf #(
   localparam Y_BANKS = LARGE ? 8 : 4;
   localparam UPD_RATE = LARGE ? 2 : 1;
   localparam WB_ROWS = LARGE ? 4 : 2;
+  localparam YOLD_BEATS = LARGE ? 256 : 128;
   localparam FP_W = `MW_FP_W;
   localparam ROW_W = `MW_ROW_W;
   localparam BANK_W = $clog2(Y_BANKS);
@@ -639,8 +640,10 @@ module mw_ybuf #(
   wire yold_req_valid;
   assign m_yold_req_valid = yold_req_valid && rst_n;
 
+  // Size y_old staging for 256 cycles at the writeback rate
   mw_ybuf_wb #(
-      .WB_ROWS(WB_ROWS)
+      .WB_ROWS   (WB_ROWS),
+      .YOLD_DEPTH(YOLD_BEATS)
   ) u_wb (
       .clk             (clk),
       .rst_n           (rst_n),
