@@ -52,7 +52,8 @@ names it.
      - High
      - Empty-run structure entry and a 512-entry structure FIFO.
      - ``make test-decode`` (runs of 1 and 16,383 rows at tile and lane
-       edges); top-level ``empty_runs``; block throughput *not yet run*
+       edges); top-level ``empty_runs``; block throughput in ``make
+       throughput`` (misses its target, see the README)
    * - R4
      - The completion frontier could not tell a row that gets no update in
        the last column tile from one still in flight, giving an early write
@@ -86,7 +87,8 @@ names it.
      - A burst is assembled whole and checked before its address is issued.
      - Top-level ``rresp_y_old``; ``make test-ybuf`` (a double-bit word in
        a row of a burst under assembly: one report of its row, no burst
-       offered); top-level double-bit injection *not yet run*
+       offered); top-level ``secded_y`` and ``secded_y_block`` (double-bit
+       flips read by the read-modify-write and by the writeback)
    * - R8
      - A doorbell in the cycle the quiescence request is seen, or a resume
        after acceptance, starts a descriptor fetch in the stopped state.
@@ -133,7 +135,11 @@ names it.
      - High
      - Writeback at 4 rows per cycle (large) and 2 (small), y_old spread
        over all ports.
-     - Block throughput *not yet run* (combiner not in the RTL)
+     - Block throughput in ``make throughput``. The writeback first ran at
+       about 0.3 beats per cycle because its y_old staging covered a third
+       of the 200-cycle latency; it is now 256 beats (large) and 128
+       (small), which cut the large build's tail from about 3,200 to about
+       700 cycles
    * - S1
      - Two column tiles; a long row is its lane's last entry of tile 0 and
        tile 1 is empty. Tile 0 ends at the decoder while the lane still works
