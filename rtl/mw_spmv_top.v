@@ -762,7 +762,6 @@ module mw_spmv_top #(
       .s_xld_entry     (xld_entry),
       .s_xld_count     (xld_count),
       .m_xload_done    (xload_done),
-      // Tie off SECDED until the command processor is connected
       .ecc_inject      (xecc_inject),
       .ecc_inject_bit0 (ecc_inject_bit0),
       .ecc_inject_bit1 (ecc_inject_bit1),
