@@ -126,5 +126,5 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | Unit area | `mw_fetch` (large build) is about 432,000 cells, `mw_ybuf` about 313,000, `mw_xbuf` about 355,000, `mw_comb` about 278,000 and `mw_racc` about 63,000 per lane; `doc/timing.rst` gives the breakdowns, and no cut was made beyond the stream fetch |
 | The elaboration check skips the clock gate exception | `mw_clk_gate` is not instantiated yet, so any latch fails `make elab` |
 | Mutants not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy). Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Seven rows of the second draw survive their unit test and have no new test or proof yet: M31 (combiner output room), M35 (combiner allocation of two rows per cycle, a rate change only), M38 (a loop bound past the last adder), M43 (y buffer idle), M44 and M47 (x load beat acceptance) and M48 (reset value of an injection bit position) |
-| CI takes longer than its ten-minute aim | `.ci/run` took 37 minutes in a clean clone on 8 cores that other builds shared (load average 15 to 26), before the block-format tests and 17 mutants joined CI. The large build dominates: its harness took about 20 minutes to verilate, compile and run, and its elaboration took 17 minutes under that load (2.4 minutes on a lightly loaded machine) |
+| CI takes longer than its ten-minute aim | `.ci/run` took 17.6 minutes in a clean clone on 8 cores with an empty HOME and an empty compiler cache: lint, elab and test 661 s, then the 42 mutants 388 s. The large build's harness compile and elaboration dominate |
 | Coverage, formal and `make pnr` | Not run |
