@@ -19,6 +19,7 @@ FETCH_SRC := \
 	dv/models/fakeregfile_32x46.v \
 	dv/chk/mw_fetch_chk.sv \
 	dv/chk/mw_rd_mgr_chk.sv \
+	dv/chk/mw_rd_mgr_axi_chk.sv \
 	$(wildcard dv/chk/mw_fifo_chk.sv dv/chk/mw_ram_1r1w_chk.sv)
 FETCH_VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --top-module mw_fetch -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"

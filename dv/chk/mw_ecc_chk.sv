@@ -1,0 +1,123 @@
+// SECDED checker
+
+`include "mw_defs.vh"
+
+module mw_ecc_chk #(
+    parameter int WIDTH = 72
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             en,
+    input logic             we,
+    input logic [WIDTH-1:0] wdata
+);
+
+  localparam int CODE_W = `MW_ECC_W;
+  localparam int FP_W = `MW_FP_W;
+
+  // Draw two distinct bit positions of the code word every cycle
+  int unsigned position0;
+  int unsigned position1;
+
+  always_ff @(posedge clk) begin
+    position0 <= $urandom_range(CODE_W - 1);
+    position1 <= (position0 + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+  end
+
+  logic [CODE_W-1:0] word;
+  logic [CODE_W-1:0] single_word;
+  logic [CODE_W-1:0] double_word;
+
+  always_comb begin
+    word = wdata[CODE_W-1:0];
+    single_word = word;
+    single_word[position0] = !word[position0];
+    double_word = single_word;
+    double_word[position1] = !word[position1];
+  end
+
+  // Decode the written word as it is and with one and two flips
+  logic [FP_W-1:0] clean_data;
+  logic            clean_corrected;
+  logic            clean_uncorrectable;
+  logic [FP_W-1:0] single_data;
+  logic            single_corrected;
+  logic            single_uncorrectable;
+  logic [FP_W-1:0] double_data;
+  logic            double_corrected;
+  logic            double_uncorrectable;
+
+  mw_ecc_dec u_clean (
+      .data         (word[FP_W-1:0]),
+      .check        (word[CODE_W-1:FP_W]),
+      .data_out     (clean_data),
+      .corrected    (clean_corrected),
+      .uncorrectable(clean_uncorrectable)
+  );
+
+  mw_ecc_dec u_single (
+      .data         (single_word[FP_W-1:0]),
+      .check        (single_word[CODE_W-1:FP_W]),
+      .data_out     (single_data),
+      .corrected    (single_corrected),
+      .uncorrectable(single_uncorrectable)
+  );
+
+  mw_ecc_dec u_double (
+      .data         (double_word[FP_W-1:0]),
+      .check        (double_word[CODE_W-1:FP_W]),
+      .data_out     (double_data),
+      .corrected    (double_corrected),
+      .uncorrectable(double_uncorrectable)
+  );
+
+  logic code_write;
+
+  // Skip the words written with an injected flip
+  assign code_write = en && we && !clean_corrected && !clean_uncorrectable;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Check every outcome on the written words
+  a_clean :
+  assert property (code_write |-> clean_data == word[FP_W-1:0])
+  else $error("mw_ecc_chk %m: clean word %h decoded as %h", word, clean_data);
+  a_single :
+  assert property (code_write |->
+      single_corrected && !single_uncorrectable && single_data == word[FP_W-1:0])
+  else $error("mw_ecc_chk %m: flip of bit %0d in %h not corrected", position0, word);
+  a_double :
+  assert property (code_write |-> double_uncorrectable && !double_corrected)
+  else
+    $error(
+        "mw_ecc_chk %m: flips of bits %0d and %0d in %h not detected", position0, position1, word
+    );
+
+  c_code_write :
+  cover property (code_write);
+
+endmodule
+
+// The y word is checked in its 72-bit code part, bits 71:0
+bind mw_xbuf_bank mw_ecc_chk #(
+    .WIDTH(WIDTH)
+) u_mw_ecc_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (en),
+    .we   (we),
+    .wdata(wdata)
+);
+
+bind mw_ybuf_bank mw_ecc_chk #(
+    .WIDTH(WIDTH)
+) u_mw_ecc_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (en),
+    .we   (we),
+    .wdata(wdata)
+);

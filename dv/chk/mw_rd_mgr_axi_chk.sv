@@ -1,0 +1,79 @@
+// Read manager AXI checker
+
+module mw_rd_mgr_axi_chk #(
+    parameter int OUTSTANDING = 32
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        arvalid,
+    input logic        arready,
+    input logic [47:0] araddr,
+    input logic [ 7:0] arlen,
+    input logic [ 2:0] arsize,
+    input logic [ 1:0] arburst,
+    input logic [ 3:0] arid,
+    input logic [ 3:0] arcache,
+    input logic [ 2:0] arprot,
+    input logic        arlock,
+    input logic [ 3:0] arqos,
+    input logic        rvalid,
+    input logic        rready,
+    input logic        rlast
+);
+
+  // Count the bursts between AR and the last R beat
+  int unsigned outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding <= 0;
+    else outstanding <= outstanding + 32'(arvalid && arready) - 32'(rvalid && rready && rlast);
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Check that the memory returns data only for bursts it was given
+  a_r_expected :
+  assert property (rvalid |-> outstanding != 0)
+  else $error("mw_rd_mgr_axi_chk %m: read data with no burst outstanding");
+
+  // Check the address handshake and the outstanding limit
+  a_ar_held :
+  assert property (arvalid && !arready |=> arvalid && $stable(
+      {araddr, arlen, arsize, arburst, arid, arcache, arprot, arlock, arqos}
+  ))
+  else $error("mw_rd_mgr_axi_chk %m: AR dropped or changed before ARREADY");
+  a_limit :
+  assert property (outstanding <= OUTSTANDING)
+  else $error("mw_rd_mgr_axi_chk %m: %0d bursts outstanding", outstanding);
+  a_issue_room :
+  assert property (arvalid && arready |-> outstanding < OUTSTANDING)
+  else $error("mw_rd_mgr_axi_chk %m: burst issued with %0d outstanding", outstanding);
+
+  c_full :
+  cover property (outstanding == OUTSTANDING);
+
+endmodule
+
+bind mw_rd_mgr mw_rd_mgr_axi_chk #(
+    .OUTSTANDING(OUTSTANDING)
+) u_mw_rd_mgr_axi_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .arvalid(m_axi_rd_arvalid),
+    .arready(m_axi_rd_arready),
+    .araddr (m_axi_rd_araddr),
+    .arlen  (m_axi_rd_arlen),
+    .arsize (m_axi_rd_arsize),
+    .arburst(m_axi_rd_arburst),
+    .arid   (m_axi_rd_arid),
+    .arcache(m_axi_rd_arcache),
+    .arprot (m_axi_rd_arprot),
+    .arlock (m_axi_rd_arlock),
+    .arqos  (m_axi_rd_arqos),
+    .rvalid (m_axi_rd_rvalid),
+    .rready (m_axi_rd_rready),
+    .rlast  (m_axi_rd_rlast)
+);

@@ -1,0 +1,19 @@
+[tasks]
+contexts6
+contexts4
+
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+contexts6: read_slang -G CONTEXTS=6 -G RETIRES=2 mw_comb_free.v mw_comb_free_formal.sv --top mw_comb_free_formal
+contexts4: read_slang -G CONTEXTS=4 -G RETIRES=1 mw_comb_free.v mw_comb_free_formal.sv --top mw_comb_free_formal
+prep -top mw_comb_free_formal
+
+[files]
+rtl/mw_comb_free.v
+dv/formal/mw_comb_free_formal.sv
