@@ -901,3 +901,163 @@ failed. A
 survivor that no test can reach is checked with ``dv/mutants/equiv.sh <id>
 <module> [PARAM=value ...]``, which proves the mutated RTL equivalent to the
 original with eqy.
+
+Formal proofs
+-------------
+
+``make formal`` proves, with SymbiYosys, the properties that simulation
+misses most easily: that no word is lost, duplicated or reordered, that no
+context is owned twice, and that the handshakes keep their rules. Each
+proof has a wrapper in ``dv/formal/`` that instantiates the unit at small
+parameters, constrains its inputs with assumptions and states the properties
+as immediate assertions, because Yosys takes neither implications nor
+sequences. The same properties are written as concurrent SVA in the bound
+checkers of ``dv/chk/`` and run in the Verilator tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and parameters
+     - Properties
+     - Engine
+   * - ``mw_ecc_x``
+     - ``mw_ecc_enc``, a two-row ``mw_xbuf_bank`` and ``mw_ecc_dec``
+     - For every 64-bit value, a word with no flip reads back unchanged,
+       every single flip in bits 71:0 is corrected and every double flip is
+       flagged uncorrectable
+     - ``abc bmc3``, depth 8
+   * - ``mw_ecc_y-value``
+     - The y word as ``mw_ybuf_store`` writes it, in a two-row
+       ``mw_ybuf_bank``, flips in bits 71:0
+     - For every value and every pair of row tile tags, a word of the
+       current row tile reads back right after one flip and is failed after
+       two, and a word of an earlier row tile is never used
+     - ``abc bmc3``, depth 8
+   * - ``mw_ecc_y-word``
+     - As ``mw_ecc_y-value``, flips anywhere in bits 80:0
+     - The same properties over the whole word
+     - ``abc bmc3``, depth 8, known to fail
+   * - ``mw_fifo-reg``
+     - ``mw_fifo``, ``WIDTH`` 4, ``DEPTH`` 4 (register array)
+     - Words leave in push order, ``count`` equals pushes minus pops, no
+       push when full, no pop when empty, ready whenever there is room,
+       nothing moves during a flush, valid within three cycles of a held
+       word, and the output held while stalled
+     - ``abc pdr``, prove
+   * - ``mw_fifo-ram``
+     - ``mw_fifo``, ``WIDTH`` 1,025, ``DEPTH`` 4, so that the RAM and output
+       stage branch is built on the ``fakeregfile`` models
+     - As ``mw_fifo-reg``, with the data compared in bits 3:0
+     - ``abc pdr``, prove
+   * - ``mw_comb_free-contexts6``
+     - ``mw_comb_free``, 6 contexts, 2 retire ports
+     - A context handed out is never held already, the two handed out in
+       one cycle differ, and the free count plus the held contexts always
+       equals the context count
+     - ``abc pdr``, prove
+   * - ``mw_comb_free-contexts4``
+     - ``mw_comb_free``, 4 contexts, 1 retire port
+     - As above
+     - ``abc pdr``, prove
+   * - ``mw_pwr``
+     - ``mw_pwr`` with ``LANES`` 4
+     - ``qaccept_n`` falls only during a request, from the run state, after a
+       deciding cycle with ``quiet`` set and no register write, and rises
+       only after the request is withdrawn. ``qdeny`` rises only during a
+       request while ``qaccept_n`` is high and falls only after the
+       withdrawal. Never accept and deny together, the run state after
+       reset, an answer within three cycles of a request and the run state
+       within three cycles of a withdrawal, no start allowed unless the
+       synchronized request is high and the channel runs, and ``qactive``
+       equal to the registered pending work or ``s_apb_psel``
+     - ``abc pdr``, prove
+   * - ``mw_rd_mgr``
+     - ``mw_rd_mgr``, 3 clients, 32 bursts outstanding
+     - ``arvalid`` held until ``arready`` with every AR field stable, no AR
+       and no ``rready`` in reset, ``rready`` high outside reset, at most 32
+       bursts between AR and the last R beat, and one granted client at most,
+       a requesting one
+     - ``abc pdr``, prove
+   * - ``mw_wr_mgr``
+     - ``mw_wr_mgr``, ``MAX_OUT`` 4
+     - ``awvalid`` and ``wvalid`` held until ready with every AW and W field
+       stable, no AW, W or ``bready`` in reset, ``bready`` high after it, and
+       at most ``MAX_OUT`` writes between AW and B
+     - ``abc pdr``, prove
+
+The wrappers assume that reset is asserted in the first cycle and that the
+other side keeps its own rules. In the Q-channel proof the controller holds
+``qreq_n`` high in reset, lowers it only in the run state and raises it only
+once the request is accepted or denied, as the AMBA Low Power Interface
+specification's Q-channel section requires. The memory side of ``mw_rd_mgr``
+returns data only while a burst is outstanding, and that of ``mw_wr_mgr``
+responds only to a write whose address and last beat it has taken. The
+combiner takes no more contexts than are free and retires only contexts it
+holds, each once. The FIFO, the free list and the managers are proved
+unbounded by ``abc pdr``. ``mw_wr_mgr`` is proved with ``MAX_OUT`` 4 because
+the proof at 32 did not finish in 300 s; the limit is enforced by the
+tracking FIFO of ``MAX_OUT`` entries in either case.
+
+The SECDED proofs are bounded. K-induction with yices did not finish the x
+word in 300 s, ``abc pdr`` did not finish the y word in 300 s and took from
+28 s on the x word in one run and 169 s in another at a higher load, while a
+bounded check with ``abc bmc3`` decides either in seconds. The wrapper writes one word to row 0 of the bank and reads it back
+in alternate cycles from the first cycle. Every value, tag and flip position
+is a constant chosen by the solver, so from the fourth cycle the state
+repeats every two cycles, and a depth of 8 reaches every state the wrapper
+can reach. The bounded proof is therefore complete for the wrapper.
+
+On main the y word holds the value in bits 63:0, its Hsiao check bits in bits
+71:64, the row tile tag in bits 79:72 and one parity bit over the tag in bit
+80. ``mw_ecc_y-word`` fails, and is listed as a known issue, because a flip
+in the tag is detected but not corrected and two flips in the tag change it
+with good parity. A word of the current row tile then reads as one of an
+earlier row tile and its partial sum is dropped, or a word of an earlier row
+tile is used. For example, with tag 0xFE written and current, flips of bits
+73 and 76 leave tag 0xEC with good parity, and with tag 0xCC written and
+0xC9 current, flips of bits 72 and 74 make the old word match.
+``mw_ecc_y-value`` passes. When the y word gets a code of its
+own, you point the "y word code" block of ``mw_ecc_y_formal.sv`` at the new
+encoder and set the word width, and ``mw_ecc_y-word`` should then pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Concurrent SVA
+     - Run in
+   * - ``mw_ecc_x``, ``mw_ecc_y-value``
+     - ``mw_ecc_chk`` on ``mw_xbuf_bank`` and ``mw_ybuf_bank``: every written
+       word that decodes clean is decoded again with one and two flips at
+       random positions of bits 71:0
+     - ``make test-top-small``, ``make test-top-large``
+   * - ``mw_fifo-reg``, ``mw_fifo-ram``
+     - ``mw_fifo_chk``: the scoreboard, count, full, empty, flush, valid and
+       hold properties
+     - ``make test-fifo`` and every test of a unit with a FIFO
+   * - ``mw_comb_free-*``
+     - ``mw_comb_free_chk``, and the free count and allocation properties of
+       ``mw_comb_chk``
+     - ``make test-comb``, ``make test-top-small``, ``make test-top-large``
+   * - ``mw_pwr``
+     - ``mw_pwr_q_chk``, which also checks the controller rules that the
+       testbench must keep, and ``mw_pwr_chk``
+     - ``make test-pwr`` (no request is made there), ``make test-top-small``,
+       ``make test-top-large`` (the ``qchannel`` and ``qidle`` runs)
+   * - ``mw_rd_mgr``
+     - ``mw_rd_mgr_axi_chk`` and ``mw_rd_mgr_chk``
+     - ``make test-fetch``, ``make test-top-small``, ``make test-top-large``
+   * - ``mw_wr_mgr``
+     - ``mw_wr_mgr_chk``
+     - ``make test-top-small``, ``make test-top-large``
+
+Every proof has a time-out of 300 s in its ``.sby`` file.
+``dv/formal/run.sh`` prints each proof as it starts and its verdict with the
+mode and time as it ends. A proof that fails, errors, times out or ends
+without a verdict fails ``make formal``, which runs every proof before it
+fails. A proof in ``FORMAL_KNOWN`` of ``dv/formal/formal.mk`` is printed as
+``KNOWN`` with its reason and the failing assertions when it fails, and as
+``UNEXPECTED PASS`` when it passes, and you should then remove it from the
+list. You can run one proof with ``make formal-mw_fifo-ram``, and find its
+log and any counterexample trace under ``$(BUILD)/formal/``.

@@ -6,7 +6,7 @@ FORMAL_PROOFS := mw_ecc_x mw_ecc_y-value mw_ecc_y-word mw_fifo-reg mw_fifo-ram \
 
 # A listed proof runs and prints its counterexample as KNOWN without failing the target
 FORMAL_KNOWN := mw_ecc_y-word
-FORMAL_KNOWN_mw_ecc_y-word := the row tile tag has parity only, so a flip in it is not corrected and two flips in it are not detected
+FORMAL_KNOWN_mw_ecc_y-word := the row tile tag has parity only, so one flip in it fails the word and two flips in it go unnoticed
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 

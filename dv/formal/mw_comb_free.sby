@@ -13,6 +13,7 @@ abc pdr
 contexts6: read_slang -G CONTEXTS=6 -G RETIRES=2 mw_comb_free.v mw_comb_free_formal.sv --top mw_comb_free_formal
 contexts4: read_slang -G CONTEXTS=4 -G RETIRES=1 mw_comb_free.v mw_comb_free_formal.sv --top mw_comb_free_formal
 prep -top mw_comb_free_formal
+memory_map
 
 [files]
 rtl/mw_comb_free.v
