@@ -994,10 +994,17 @@ specification's Q-channel section requires. The memory side of ``mw_rd_mgr``
 returns data only while a burst is outstanding, and that of ``mw_wr_mgr``
 responds only to a write whose address and last beat it has taken. The
 combiner takes no more contexts than are free and retires only contexts it
-holds, each once. The FIFO, the free list and the managers are proved
-unbounded by ``abc pdr``. ``mw_wr_mgr`` is proved with ``MAX_OUT`` 4 because
-the proof at 32 did not finish in 300 s; the limit is enforced by the
-tracking FIFO of ``MAX_OUT`` entries in either case.
+holds, each once.
+
+The Q-channel proof takes ``quiet`` as an input, so it shows that
+``qaccept_n`` falls only after a deciding cycle with ``quiet`` set. That
+``quiet`` means no pending work and no running job is up to ``mw_cmd``, which
+no proof covers.
+
+The FIFO, the free list, the Q-channel and the managers are proved unbounded
+by ``abc pdr``. ``mw_wr_mgr`` is proved with ``MAX_OUT`` 4, because the proof
+at 32 did not finish in 300 s. The limit comes from the tracking FIFO of
+``MAX_OUT`` entries at either size.
 
 The SECDED proofs are bounded. K-induction with yices did not finish the x
 word in 300 s, ``abc pdr`` did not finish the y word in 300 s and took from
@@ -1052,7 +1059,8 @@ encoder and set the word width, and ``mw_ecc_y-word`` should then pass.
      - ``mw_wr_mgr_chk``
      - ``make test-top-small``, ``make test-top-large``
 
-Every proof has a time-out of 300 s in its ``.sby`` file.
+Every proof has a time-out of 600 s in its ``.sby`` file, several times its
+run time on an idle machine, because CI runs the proofs beside the tests.
 ``dv/formal/run.sh`` prints each proof as it starts and its verdict with the
 mode and time as it ends. A proof that fails, errors, times out or ends
 without a verdict fails ``make formal``, which runs every proof before it

@@ -15,14 +15,23 @@ module mw_ecc_chk #(
   localparam int CODE_W = `MW_ECC_W;
   localparam int FP_W = `MW_FP_W;
 
-  // Draw two distinct bit positions of the code word every cycle
+  // Draw two distinct bit positions of the code word at every write
+  // Take both modulo the width and the second as an offset from the first,
+  // so that they are distinct even in the random state before the first write.
+  int unsigned draw;
+  int unsigned offset;
   int unsigned position0;
   int unsigned position1;
 
   always_ff @(posedge clk) begin
-    position0 <= $urandom_range(CODE_W - 1);
-    position1 <= (position0 + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+    if (en && we) begin
+      draw   <= $urandom_range(CODE_W - 1);
+      offset <= $urandom_range(CODE_W - 2);
+    end
   end
+
+  assign position0 = draw % CODE_W;
+  assign position1 = (position0 + 1 + offset % (CODE_W - 1)) % CODE_W;
 
   logic [CODE_W-1:0] word;
   logic [CODE_W-1:0] single_word;

@@ -19,14 +19,17 @@ module mw_pwr_q_chk (
   endclocking
 
   // Check the controller side, which the testbench drives
+  // The channel outputs are registered, so the controller may answer them in
+  // the cycle they change, and the unit's outputs follow the request of the
+  // cycle before.
   a_request_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> qreq_n)
   else $error("mw_pwr_q_chk %m: qreq_n low in reset");
   a_request_from_run :
-  assert property (disable iff (!rst_n) $fell(qreq_n) |-> $past(qaccept_n && !qdeny))
+  assert property (disable iff (!rst_n) $fell(qreq_n) |-> qaccept_n && !qdeny)
   else $error("mw_pwr_q_chk %m: request outside the run state");
   a_release_after_answer :
-  assert property (disable iff (!rst_n) $rose(qreq_n) |-> $past(qaccept_n == qdeny))
+  assert property (disable iff (!rst_n) $rose(qreq_n) |-> qaccept_n == qdeny)
   else $error("mw_pwr_q_chk %m: request withdrawn before an answer");
 
   // Check the channel after reset
@@ -36,7 +39,7 @@ module mw_pwr_q_chk (
 
   // Check entry to and exit from the stopped and denied states
   a_accept_entry :
-  assert property (disable iff (!rst_n) $fell(qaccept_n) |-> !qreq_n && $past(!qreq_n && !qdeny))
+  assert property (disable iff (!rst_n) $fell(qaccept_n) |-> $past(!qreq_n && !qdeny))
   else $error("mw_pwr_q_chk %m: accept without a request");
   a_accept_quiet :
   assert property (disable iff (!rst_n) $fell(
@@ -46,13 +49,13 @@ module mw_pwr_q_chk (
   ))
   else $error("mw_pwr_q_chk %m: accept decided while busy or on a register write");
   a_accept_exit :
-  assert property (disable iff (!rst_n) $rose(qaccept_n) |-> qreq_n && $past(qreq_n))
+  assert property (disable iff (!rst_n) $rose(qaccept_n) |-> $past(qreq_n))
   else $error("mw_pwr_q_chk %m: accept dropped while the request is held");
   a_deny_entry :
-  assert property (disable iff (!rst_n) $rose(qdeny) |-> !qreq_n && $past(!qreq_n && qaccept_n))
+  assert property (disable iff (!rst_n) $rose(qdeny) |-> $past(!qreq_n && qaccept_n))
   else $error("mw_pwr_q_chk %m: deny without a request");
   a_deny_exit :
-  assert property (disable iff (!rst_n) $fell(qdeny) |-> qreq_n && $past(qreq_n))
+  assert property (disable iff (!rst_n) $fell(qdeny) |-> $past(qreq_n))
   else $error("mw_pwr_q_chk %m: deny dropped while the request is held");
 
   // Check the answer and the exit within the synchronizer delay

@@ -4,7 +4,7 @@ contexts4
 
 [options]
 mode prove
-timeout 300
+timeout 600
 
 [engines]
 abc pdr

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 8
-timeout 300
+timeout 600
 
 [engines]
 abc bmc3

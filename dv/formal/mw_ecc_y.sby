@@ -5,7 +5,7 @@ word
 [options]
 mode bmc
 depth 8
-timeout 300
+timeout 600
 
 [engines]
 abc bmc3

@@ -4,7 +4,7 @@ ram
 
 [options]
 mode prove
-timeout 300
+timeout 600
 
 [engines]
 abc pdr

@@ -91,12 +91,13 @@ module mw_pwr_formal #(
 
   // Follow the controller rules of the Q-channel
   // The request is high in reset, falls only from the run state and
-  // rises only once it has been accepted or denied.
+  // rises only once it has been accepted or denied. The channel outputs are
+  // registered, so the controller may answer them in the cycle they change.
   always_comb begin
     if (initial_cycle) assume (!rst_n);
     if (!rst_n) assume (qreq_n);
-    if (!initial_cycle && past_qreq_n && !qreq_n) assume (past_qaccept_n && !past_qdeny);
-    if (!initial_cycle && !past_qreq_n && qreq_n) assume (past_qaccept_n == past_qdeny);
+    if (!initial_cycle && past_qreq_n && !qreq_n) assume (qaccept_n && !qdeny);
+    if (!initial_cycle && !past_qreq_n && qreq_n) assume (qaccept_n == qdeny);
   end
 
   logic accept_fell;
@@ -116,11 +117,11 @@ module mw_pwr_formal #(
     end
     if (!initial_cycle && past_rst_n && rst_n) begin
       a_accept_deny : assert (qaccept_n || !qdeny);
-      a_accept_entry : assert (!accept_fell || (!past_qreq_n && !qreq_n && !past_qdeny));
+      a_accept_entry : assert (!accept_fell || (!past_qreq_n && !past_qdeny));
       a_accept_quiet : assert (!accept_fell || past_decide_ok);
-      a_accept_exit : assert (!accept_rose || (past_qreq_n && qreq_n));
-      a_deny_entry : assert (!deny_rose || (!past_qreq_n && !qreq_n && past_qaccept_n));
-      a_deny_exit : assert (!deny_fell || (past_qreq_n && qreq_n));
+      a_accept_exit : assert (!accept_rose || past_qreq_n);
+      a_deny_entry : assert (!deny_rose || (!past_qreq_n && past_qaccept_n));
+      a_deny_exit : assert (!deny_fell || past_qreq_n);
       a_answer : assert (request_age != 2'd3 || !qaccept_n || qdeny);
       a_release : assert (release_age != 2'd3 || (qaccept_n && !qdeny));
       a_no_start : assert (!run_allowed || (qaccept_n && !qdeny && !accepted && seen_qreq_n));

@@ -128,6 +128,10 @@ module mw_rd_mgr_formal #(
       a_r_ready : assert (rready);
       a_limit : assert (32'(outstanding) <= OUTSTANDING);
       a_issue_room : assert (!ar_fire || 32'(outstanding) < OUTSTANDING);
+      // State the tracking count as an invariant, so the solver need not find it
+      a_tracked :
+      assert (32'(u_rd_mgr.u_track.cnt) == 32'(outstanding) + 32'(u_rd_mgr.ar_valid_reg) +
+          32'(u_rd_mgr.r_valid_reg && u_rd_mgr.r_last_reg));
       a_grant :
       assert ((s_req_ready & (s_req_ready - 1'b1)) == '0 && (s_req_ready & ~s_req_valid) == '0);
     end

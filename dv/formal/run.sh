@@ -28,7 +28,8 @@ fi
 mkdir -p "$build/formal"
 echo "formal: $proof running ($what)"
 start=$(date +%s)
-sby -f -d "$dir" "dv/formal/$unit.sby" $task > "$log" 2>&1
+# The outer limit only catches a stage that the .sby time-out does not cover
+timeout 900 sby -f -d "$dir" "dv/formal/$unit.sby" $task > "$log" 2>&1
 seconds=$(($(date +%s) - start))
 
 # Read the verdict from the last DONE line

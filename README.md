@@ -145,6 +145,6 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | `rtl/mw_ybuf.v` over 600 lines | 707 lines; not split yet |
 | Mutants not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy), and M35 for the small build's parameters only (the large-build proof did not finish in 1,800 s). Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Six have no test or proof yet: M38 and M68 run a loop one past the last adder or stage, which Verilator reads as zero and Yosys drops, so no simulation can kill them (M38's text also occurs six times in `mw_comb.v`, so `run.sh` cannot place it); M47 changes a default that the loop overwrites in every bit (eqy did not finish); M48 changes the reset value of an injection bit position, seen only in the first cycle after reset; M62 widens the buffers' job start to `job_valid \| job_ready`, which only moves the cycle where `SLEEP_EN` is sampled; M65 runs the gate loop one past the last unit, which adds a gate that drives nothing |
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
-| y word tag not covered by SECDED | `make formal-mw_ecc_y-word` fails: the row tile tag has one parity bit, so one flip in it fails the word instead of being corrected, and two flips go unnoticed, which drops a row's partial sum or uses a word of an earlier row tile (counterexamples in `doc/verification.rst`); the proof is listed as known and does not fail `make formal` |
-| Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers; `mw_wr_mgr` is proved with 4 writes outstanding, not 32, because the proof at 32 did not finish in 300 s; the FIFO's RAM branch is compared in 4 of its 1,025 data bits |
+| y word tag not covered by SECDED | `make formal-mw_ecc_y-word` fails. The row tile tag has one parity bit, so one flip in it fails the word instead of being corrected, and two flips go unnoticed, which drops a row's partial sum or uses a word of an earlier row tile (examples in `doc/verification.rst`). The proof is listed as known and does not fail `make formal` |
+| Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. `mw_wr_mgr` is proved with 4 writes outstanding, not 32, because the proof at 32 did not finish in 300 s. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Coverage and `make pnr` | Not run |
