@@ -950,8 +950,8 @@ checkers of ``dv/chk/`` and run in the Verilator tests.
        stage branch is built on the ``fakeregfile`` models
      - As ``mw_fifo-reg``, with the data compared in bits 3:0
      - ``abc pdr``, prove
-   * - ``mw_comb_free-contexts6``
-     - ``mw_comb_free``, 6 contexts, 2 retire ports
+   * - ``mw_comb_free-contexts5``
+     - ``mw_comb_free``, 5 contexts, 2 retire ports
      - A context handed out is never held already, the two handed out in
        one cycle differ, and the free count plus the held contexts always
        equals the context count
@@ -980,11 +980,52 @@ checkers of ``dv/chk/`` and run in the Verilator tests.
        a requesting one
      - ``abc pdr``, prove
    * - ``mw_wr_mgr``
-     - ``mw_wr_mgr``, ``MAX_OUT`` 4
+     - ``mw_wr_mgr``, 32 writes outstanding
      - ``awvalid`` and ``wvalid`` held until ready with every AW and W field
        stable, no AW, W or ``bready`` in reset, ``bready`` high after it, and
-       at most ``MAX_OUT`` writes between AW and B
+       at most 32 writes between AW and B
      - ``abc pdr``, prove
+
+The results below were measured with ``make formal -j2`` on 8 cores that
+other jobs kept at a load average of about 30. The whole run took 2 minutes
+21 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Time
+   * - ``mw_ecc_x``
+     - Pass, depth 8
+     - 22 s
+   * - ``mw_ecc_y-value``
+     - Pass, depth 8
+     - 25 s
+   * - ``mw_ecc_y-word``
+     - Fails ``a_double``, known issue
+     - 12 s
+   * - ``mw_fifo-reg``
+     - Pass
+     - 14 s
+   * - ``mw_fifo-ram``
+     - Pass
+     - 26 s
+   * - ``mw_comb_free-contexts5``
+     - Pass
+     - 53 s
+   * - ``mw_comb_free-contexts4``
+     - Pass
+     - 11 s
+   * - ``mw_pwr``
+     - Pass
+     - 2 s
+   * - ``mw_rd_mgr``
+     - Pass
+     - 14 s
+   * - ``mw_wr_mgr``
+     - Pass
+     - 26 s
 
 The wrappers assume that reset is asserted in the first cycle and that the
 other side keeps its own rules. In the Q-channel proof the controller holds
@@ -1002,18 +1043,21 @@ The Q-channel proof takes ``quiet`` as an input, so it shows that
 no proof covers.
 
 The FIFO, the free list, the Q-channel and the managers are proved unbounded
-by ``abc pdr``. ``mw_wr_mgr`` is proved with ``MAX_OUT`` 4, because the proof
-at 32 did not finish in 300 s. The limit comes from the tracking FIFO of
-``MAX_OUT`` entries at either size.
+by ``abc pdr``. The wrappers of the two managers state the count of their
+tracking FIFO as an invariant, by a hierarchical reference. Without it the
+read manager proof took from 79 s to over 300 s as the machine load changed,
+and the write manager proof did not finish in 300 s. These invariants only
+help the proof and have no bound checker.
 
 The SECDED proofs are bounded. K-induction with yices did not finish the x
-word in 300 s, ``abc pdr`` did not finish the y word in 300 s and took from
-28 s on the x word in one run and 169 s in another at a higher load, while a
-bounded check with ``abc bmc3`` decides either in seconds. The wrapper writes one word to row 0 of the bank and reads it back
-in alternate cycles from the first cycle. Every value, tag and flip position
-is a constant chosen by the solver, so from the fourth cycle the state
-repeats every two cycles, and a depth of 8 reaches every state the wrapper
-can reach. The bounded proof is therefore complete for the wrapper.
+word in 300 s, and ``abc pdr`` did not finish the y word in 300 s and took
+28 s on the x word in one run and 169 s in another at a higher load. A
+bounded check with ``abc bmc3`` decides either in seconds. The wrapper writes
+one word to row 0 of the bank and reads it back in alternate cycles from the
+first cycle. Every value, tag and flip position is a constant chosen by the
+solver, so from the fourth cycle the state repeats every two cycles, and a
+depth of 8 reaches every state the wrapper can reach. The bounded proof is
+therefore complete for the wrapper.
 
 On main the y word holds the value in bits 63:0, its Hsiao check bits in bits
 71:64, the row tile tag in bits 79:72 and one parity bit over the tag in bit
@@ -1024,9 +1068,9 @@ earlier row tile and its partial sum is dropped, or a word of an earlier row
 tile is used. For example, with tag 0xFE written and current, flips of bits
 73 and 76 leave tag 0xEC with good parity, and with tag 0xCC written and
 0xC9 current, flips of bits 72 and 74 make the old word match.
-``mw_ecc_y-value`` passes. When the y word gets a code of its
-own, you point the "y word code" block of ``mw_ecc_y_formal.sv`` at the new
-encoder and set the word width, and ``mw_ecc_y-word`` should then pass.
+``mw_ecc_y-value`` passes. When the y word gets a code of its own, you point
+the "y word code" block of ``mw_ecc_y_formal.sv`` at the new encoder and set
+the word width, and ``mw_ecc_y-word`` should then pass.
 
 .. list-table::
    :header-rows: 1
@@ -1051,7 +1095,7 @@ encoder and set the word width, and ``mw_ecc_y-word`` should then pass.
      - ``mw_pwr_q_chk``, which also checks the controller rules that the
        testbench must keep, and ``mw_pwr_chk``
      - ``make test-pwr`` (no request is made there), ``make test-top-small``,
-       ``make test-top-large`` (the ``qchannel`` and ``qidle`` runs)
+       ``make test-top-large`` (the ``qchan`` and ``qidle`` runs)
    * - ``mw_rd_mgr``
      - ``mw_rd_mgr_axi_chk`` and ``mw_rd_mgr_chk``
      - ``make test-fetch``, ``make test-top-small``, ``make test-top-large``

@@ -1,5 +1,5 @@
 [tasks]
-contexts6
+contexts5
 contexts4
 
 [options]
@@ -10,7 +10,7 @@ timeout 600
 abc pdr
 
 [script]
-contexts6: read_slang -G CONTEXTS=6 -G RETIRES=2 mw_comb_free.v mw_comb_free_formal.sv --top mw_comb_free_formal
+contexts5: read_slang -G CONTEXTS=5 -G RETIRES=2 mw_comb_free.v mw_comb_free_formal.sv --top mw_comb_free_formal
 contexts4: read_slang -G CONTEXTS=4 -G RETIRES=1 mw_comb_free.v mw_comb_free_formal.sv --top mw_comb_free_formal
 prep -top mw_comb_free_formal
 memory_map

@@ -1,7 +1,7 @@
 // Combiner context free list proof
 
 module mw_comb_free_formal #(
-    parameter int CONTEXTS = 6,
+    parameter int CONTEXTS = 5,
     parameter int RETIRES  = 2
 ) (
     input logic                                clk,

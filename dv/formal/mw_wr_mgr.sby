@@ -6,7 +6,7 @@ timeout 600
 abc pdr
 
 [script]
-read_slang -I . -G MAX_OUT=4 mw_fifo.v mw_ram_1r1w.v mw_wr_mgr.v mw_wr_mgr_formal.sv --top mw_wr_mgr_formal
+read_slang -I . mw_fifo.v mw_ram_1r1w.v mw_wr_mgr.v mw_wr_mgr_formal.sv --top mw_wr_mgr_formal
 prep -top mw_wr_mgr_formal
 flatten
 memory_map

@@ -173,6 +173,8 @@ module mw_wr_mgr_formal #(
       a_aw_held : assert (!aw_stalled || (awvalid && aw_payload == aw_stalled_payload));
       a_w_held : assert (!w_stalled || (wvalid && w_payload == w_stalled_payload));
       a_b_ready : assert (!past_rst_n || bready);
+      // State the tracking count as an invariant, so the solver need not find it
+      a_tracked : assert (32'(u_wr_mgr.trk_count) == 32'(outstanding) + 32'(u_wr_mgr.aw_valid_q));
       a_limit : assert (32'(outstanding) <= MAX_OUT);
       a_issue_room : assert (!aw_fire || 32'(outstanding) < MAX_OUT);
     end
