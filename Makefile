@@ -20,7 +20,7 @@ MODELS     := $(sort $(wildcard dv/models/*.v))
 CHECKERS   := $(sort $(wildcard dv/chk/*.sv))
 RTL_FORMAT := $(sort $(wildcard rtl/*.v rtl/*.vh))
 UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-comb test-decode test-fetch test-xbuf test-ybuf test-pwr test-cnt
-TOP_TESTS  := test-top-large test-top-small
+TOP_TESTS  := test-top-large test-top-small regress-ci-large regress-ci-small
 
 .PHONY: all lint lint-format elab test unit-tests top-tests throughput synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

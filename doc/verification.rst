@@ -105,6 +105,11 @@ as extra.
    * - ``lane_nnz`` (extra)
      - Nonzeros the packer dealt to each lane over the whole job, in lane
        order, for the lane counters
+   * - ``beats`` (extra)
+     - Beats the job moves over the bus when it completes: descriptor,
+       lane table, tile table, every lane's three streams, x once per row
+       tile, y_old when β is not zero, y and the record, for the completion
+       bound
 
 The testbench programs the rings, writes ``ENABLE``, rings the doorbell with
 the number of jobs and reads the completions. After a record with a status
@@ -210,9 +215,11 @@ block-interleaved jobs keeps its name and carries the tag as well.
    * - ``plant``
      - One error, below
    * - ``inject``
-     - Responses to inject: ``kind``, ``resp``, ``target`` (``value``,
-       ``index``, ``structure``, ``lane_table``, ``tile_table``, ``x``,
-       ``y``), ``lane`` and ``element`` (a number, ``middle`` or ``last``)
+     - Responses to inject: ``kind``, ``resp``, ``target`` (``descriptor``,
+       ``value``, ``index``, ``structure``, ``lane_table``, ``tile_table``,
+       ``x``, ``y``), ``lane`` and ``element`` (a number, ``middle``,
+       ``last`` or a fraction of the target below 1.0). A descriptor
+       element is one of its four beats.
    * - ``expect_status``, ``or_discarded``
      - Override the expected status
    * - ``ecc``
@@ -245,6 +252,17 @@ block-interleaved jobs keeps its name and carries the tag as well.
      - One row of 50,000 nonzeros over N = 65,536 columns, other rows of 8
        to 48 in column tile r mod the tile count, W = half the tile entries,
        H = tile entries
+   * - ``mixed``
+     - Runs of ``rows`` as [class, count] over ``n`` columns in column
+       tiles of ``w``. The classes are ``zero``, ``single``, ``block`` (2 to
+       8 nonzeros in one column tile), ``blocks`` (9 to 40), ``lanes`` (more
+       blocks of eight in one column tile than the build has lanes),
+       ``span`` (a nonzero in every column tile), ``empty_run`` and
+       ``singles`` (long runs of zero-length or one-nonzero rows) and
+       ``zeros`` (values of +0 and −0 only). A fraction ``specials`` of the
+       values and ``x_specials`` entries of x are replaced by NaN, ±inf,
+       ±0, 0.75 of the largest finite value, a value whose square
+       overflows, or a value whose products are subnormal.
    * - ``combiner_specials``
      - One row per named kind, each of ``blocks`` blocks of eight, with
        every special at the start of its own block, so that the segments of
@@ -357,6 +375,11 @@ memory and writes a y dump::
 
    mw_ref_main --build small --img case.img --out case.model.y.bin 0x10000 0x10080
 
+With ``--products FILE`` it also lists every product it forms as the job, the
+y row, the column of x and the raw bits of the value. ``mw_check.py
+--accounting`` compares that list with the CSR matrix of every job the model
+completes.
+
 Result checks
 -------------
 
@@ -377,18 +400,24 @@ values, the x entries it uses, α, and β and y_old when β is not zero).
 
    * - Row
      - Rule
-   * - Every input finite, Σ\|terms\| not above the largest finite value
+   * - Every input finite, Σ\|terms\| and Σ\|a\ :sub:`ij`·x\ :sub:`j`\| not
+       above the largest finite value
      - \|y − ŷ\| ≤ γ\ :sub:`n` Σ\|terms\| + n·η
    * - Every input finite, Σ\|terms\| exactly 0
      - y is a zero, and where every product is a signed zero its sign is the
        one IEEE 754 gives for any order
-   * - Every input finite, Σ\|terms\| above the largest finite value
+   * - Every input finite, Σ\|terms\| or Σ\|a\ :sub:`ij`·x\ :sub:`j`\|
+       above the largest finite value
      - If every term has one sign and \|ŷ\|(1 − γ\ :sub:`n`) exceeds the
        largest finite value, y is the infinity of that sign. Otherwise the
        row is counted as exempt.
    * - An input NaN or infinite
      - y has the class (NaN, +inf or −inf) of the exact evaluation in the
-       extended reals, with S formed before α is applied
+       extended reals, with S formed before α is applied. Where the finite
+       part of the row (Σ\|a\ :sub:`ij`·x\ :sub:`j`\| over finite pairs,
+       scaled by α, or β·y_old) exceeds the largest finite value, an
+       overflow can meet the infinities in either order, and a row whose y
+       is not finite but of another class is counted as exempt.
 
 The terms are α·a\ :sub:`ij`·x\ :sub:`j` and β·y_old, ŷ is their exact sum, n
 is the row length plus 2, γ\ :sub:`n` = nu/(1 − nu) with u = 2\ :sup:`−53` or
@@ -401,8 +430,9 @@ bound by γ\ :sub:`n+1` Σ\|terms\| + n·2\ :sup:`−1075` for SciPy's own round
 The exact check takes ŷ and Σ\|terms\| as ``fractions.Fraction`` and applies the
 bound as written. It runs on every job with at most 5,000 nonzeros
 (``--exact-limit``). The checks print, per job, how many rows each rule
-covered and the largest error as a fraction of its bound. The committed
-cases contain no exempt rows.
+covered and the largest error as a fraction of its bound. The directed cases
+contain no exempt rows, whereas the random regression draws values that
+overflow and can have some.
 
 Test cases
 ----------
@@ -785,6 +815,156 @@ counter cannot pass 2\ :sup:`32` within a simulation of this length, so the
 latch of the high half is checked only in that the pairs read low half first
 stay consistent. No test observes a clock enable or a macro sleep input
 directly.
+
+Random regression
+-----------------
+
+The random regression draws whole cases from a seed. ``dv/packer/mw_regress.py``
+turns a build and a seed into a case definition of two to four jobs of one
+stream format, packs it with the packer and keeps the definition next to the
+packed files. ``dv/tb/run_regress.py`` checks the model on it, runs the
+testbench with the harness settings drawn from the same seed and checks the
+dumped y. Each job draws the items below, independently.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Drawn from
+   * - Precision, and α and β
+     - binary64 or binary32; α and β ordinary, ±0, NaN, ±inf, subnormal or
+       near the largest finite value
+   * - Tile shape
+     - One column tile; two column tiles with W above half the tile
+       entries; W of 64 to 512 with two to five column tiles and several
+       row tiles, so that the buffer halves alternate; H of 32 to 128 over
+       two to five row tiles; W and H of 32 to 128 (narrow, ``SLEEP_EN``
+       set)
+   * - Rows
+     - Runs of the ``mixed`` classes, held under a nonzero budget of
+       2,500 (small) or 5,000 (large) per job, with every empty-run policy
+       and shuffled stream order
+   * - Values
+     - Uniform or small integers, with special values in A and x in some
+       jobs
+   * - Flags
+     - ``FENCE``, ``IRQ`` and the reserved bits
+   * - Error
+     - None in 55% of the jobs. Otherwise one of: a planted structure error
+       in a random tile; an invalid descriptor field; SLVERR or DECERR on a
+       descriptor, lane table, tile table, value, index, structure, x or
+       y_old read at a random element; SLVERR or DECERR on a y write at the
+       first, middle, last or a random burst; a single or double SECDED flip
+       in x (on either load with buffer halves) or y, in a job of one row
+       tile
+   * - Harness
+     - A completion ring of two to eight slots, ``SLEEP_EN`` (always set
+       with a narrow job), latency of 50 to 400 cycles per burst and, in 80%
+       of the seeds, backpressure on every ready and valid
+
+A write error on the last y burst is followed, when the next job draws no
+error of its own, by a job that expects ``PRIOR_WRITE_ERROR`` or, if it had
+not started, ``OK``. A descriptor or lane table read that fails after the
+previous job failed may belong to a fetch that the halt discarded, so that
+job may also end with ``OK``. A draw that the packer refuses, for example
+a column range plant in a tile without nonzeros, is drawn again from a
+derived seed, and the log says so. ``TIMEOUT`` is not drawn, because the
+cycle in which a job stops making progress depends on the latency draws;
+the ``delay`` runs of the CI suite cover it.
+
+Checks
+~~~~~~
+
+Every seed is checked in three steps. The model runs first, and its status
+for every job must equal the expected status (``OK`` for an injected error),
+its y must pass the SciPy and exact checks, and its products must match the
+CSR matrix (below). The testbench then runs the case and checks every record,
+y bit for bit against the model and every rule of the monitors. Last, the
+dumped y goes through the SciPy and exact checks again. A seed passes when
+all three pass.
+
+The three job-level invariants are checked as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Check
+   * - Every nonzero reaches exactly one y element exactly once
+     - For every job that the model completes, the model forms exactly one
+       product for every nonzero (i, j, a) of the CSR matrix, in y row i,
+       with x entry j and the bits of a, and no other product. For every
+       ``OK`` record, the record's nonzero count equals the CSR count, every
+       byte of the job's y rows is written exactly once, and y equals the
+       model bit for bit.
+   * - No y element outside the job's range is written
+     - Every AW address must fall in the y rows of a posted job without a
+       record, in increasing order within the job, or be the next record's
+       completion slot with one beat. Every strobed byte must lie in the
+       job's y rows. After an injected error response, ``awvalid`` of the
+       job's y bursts (and of the next job's, after a write error) may rise
+       only within four cycles of it. The testbench cannot see when a
+       planted or SECDED error is detected, so those jobs get only the
+       range checks.
+   * - Every accepted descriptor completes or reports an error within the
+       bound
+     - The record's write response must come within the bound below,
+       counted from the latest of the doorbell write that posted the job,
+       the write response of the previous job's record, the last
+       ``RESUME`` and, with a short completion ring, the ``CRING_RD`` write
+       that freed the job's slot.
+
+The bound of a job with T tiles, R beats (``beats``), P nonzeros on its
+busiest lane and M rows is
+
+   8,000 + 1,000·T + 16·R + 2·P + 4·M cycles
+
+plus any delay the testbench adds on purpose (``+bresp_hold``,
+``+record_delay``, ``+slow_reader`` and slow reads). The terms follow from
+the specification and the memory model:
+
+* 8,000 covers the dependent reads before the first product (descriptor,
+  lane table, tile table and the first stream and x beats, four round trips
+  of at most 400 cycles plus backpressure), the 256-cycle y tag sweep and
+  the record's write and response.
+* 1,000 per tile covers the tile table entry and, without buffer halves,
+  the x load at each tile boundary, two round trips that need not overlap
+  the previous tile.
+* 16 per beat holds even if every beat of the job used one port. A read
+  manager keeps at most 32 bursts in flight, so at 400 cycles of latency a
+  port still returns a burst every 12.5 cycles, and the memory model's
+  backpressure (ready in 70% of the cycles, a gap in 20% of the beats) adds
+  less than the rest.
+* 2 per nonzero on the busiest lane covers one multiply per cycle at the x
+  buffer's lowest lane rate of 0.97, and 4 per row covers the combiner and
+  the writeback.
+
+The bound is far below the watchdog that every run keeps, and each run
+prints the largest share of its bound that a job used.
+
+Running the regression
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make regress SEEDS=N`` runs seeds 1 to N on each build (200 by default,
+or the list in ``REGRESS_SEEDS``),
+``TB_JOBS`` at a time, and prints ``PASS`` or ``FAIL`` per seed as it
+finishes and then the passed and failed count of the build. It runs both
+builds and fails at the end when either has a failure. ``regress-large``
+and ``regress-small`` run one build. ``make test`` runs seeds 1 to 4 of
+each build (``regress-ci-large``, ``regress-ci-small``,
+``REGRESS_CI_SEEDS``). To reproduce a seed or look at what it draws::
+
+   python3 dv/packer/mw_regress.py small 17 --print
+   make regress-small REGRESS_SEEDS=17
+
+A seed that fails is kept: ``REGRESS_FLAGS=--save`` adds the failing
+definitions to ``dv/tests/cases/regress_<build>.json`` as
+``<build>_regress_<seed>``, with the harness settings of the seed in the
+case's ``plusargs`` key, which the top-level runner appends to the plain
+run. The case is then listed in ``dv/tests/known_issues.txt`` with its
+reason until the RTL is fixed. The regression reports a listed seed as
+``KNOWN`` and not as a failure, and a listed seed that passes as
+``UNEXPECTED PASS``.
 
 Running
 -------

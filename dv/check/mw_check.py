@@ -181,9 +181,27 @@ class JobCheck:
             result = ext_sum([result, ext_scale(self.beta, ext_value(self.y0[row]))])
         expected = result if not isinstance(result, Fraction) else "finite"
         got = value_class(self.y[row])
+
+        # A finite part that can overflow meets the infinities in an order the exact evaluation ignores
+        if expected != got and got != "finite" and self.finite_part_overflows(row, a, x):
+            self.counts["exempt"] += 1
+            return
         self.counts["special"] += 1
         if expected != got:
             self.fail(row, f"expected {expected}, got {float(self.y[row])!r}")
+
+    def finite_part_overflows(self, row, a, x):
+        with np.errstate(all="ignore"):
+            a = a.astype(np.float64)
+            x = x.astype(np.float64)
+            finite = np.isfinite(a) & np.isfinite(x)
+            part = float(np.sum(np.abs(a[finite] * x[finite])))
+            sizes = [part]
+            if np.isfinite(self.alpha):
+                sizes.append(abs(float(self.alpha)) * part)
+            if self.use_old and np.isfinite(self.beta) and np.isfinite(self.y0[row]):
+                sizes.append(abs(float(self.beta) * float(self.y0[row])))
+        return max(sizes) > self.largest
 
     def exact_terms(self, row):
         a, x = self.row_terms(row)
@@ -237,7 +255,9 @@ class JobCheck:
             scale64 = (lengths + 1) * float(U64) / (1 - (lengths + 1) * float(U64))
             bound = (scale + scale64) * total + lengths * (float(self.eta) + float(ETA64))
             error = abs(y - reference)
-        overflow = ~special & ~(total <= self.largest)
+        # S is formed before α is applied, so a row whose products alone exceed the range can overflow
+        # even when α brings the terms back into it
+        overflow = ~special & ~((total <= self.largest) & (magnitude <= self.largest))
         zero = ~special & ~overflow & (total == 0)
         normal = ~special & ~overflow & ~zero
         bad = normal & ~(error <= bound)
@@ -323,12 +343,48 @@ def check_case(setup_path, dump_path, model_run, exact_limit):
     return passed
 
 
+# Per-nonzero accounting of the model
+
+def check_accounting(setup_path, products_path):
+    """Every nonzero of A is formed by the model exactly once, in its own row and column, with its own value."""
+    setup = json.loads(Path(setup_path).read_text())
+    npz = np.load(Path(setup_path).parent / setup["npz"])
+    records = read_dump(setup_path.with_suffix(".model.y.bin"))
+    formed = {}
+    for line in Path(products_path).read_text().splitlines():
+        job, row, column, bits = line.split()
+        formed.setdefault(int(job), []).append((int(row), int(column), int(bits, 16)))
+    name = Path(setup_path).stem
+    passed = True
+    for index, record in enumerate(records):
+        if record["status"] != ST_OK:
+            continue
+        matrix = load_job(npz, index)[0]
+        rows = np.repeat(np.arange(matrix.shape[0]), np.diff(matrix.indptr))
+        unsigned = np.uint64 if matrix.dtype == np.float64 else np.uint32
+        bits = matrix.data.view(unsigned).astype(np.uint64)
+        expected = sorted(zip(rows.tolist(), matrix.indices.tolist(), bits.tolist()))
+        got = sorted(formed.get(index, []))
+        if got == expected:
+            print(f"[check] {name} job {index}: each of {len(expected)} nonzeros formed once in its row")
+            continue
+        passed = False
+        missing = sorted(set(expected) - set(got))
+        extra = sorted(set(got) - set(expected))
+        first = (missing or extra or [None])[0]
+        print(f"[check] {name} job {index}: FAIL, the model formed {len(got)} products for {len(expected)} nonzeros "
+              f"({len(missing)} missing, {len(extra)} unknown, first {first})")
+    return passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check Mweru-SpMV y results against SciPy and exact sums")
     parser.add_argument("setup", nargs="+", type=Path, help="case setup files (<case>.json)")
     parser.add_argument("--y", type=Path, help="y dump to check (one setup only)")
     parser.add_argument("--run-model", type=Path, metavar="BIN", help="run the reference model driver first")
     parser.add_argument("--exact-limit", type=int, default=5000, help="largest job checked with fractions")
+    parser.add_argument("--accounting", action="store_true",
+                        help="with --run-model, check that the model forms every nonzero once in its row")
     args = parser.parse_args()
     if args.y and len(args.setup) != 1:
         parser.error("--y takes one setup")
@@ -344,12 +400,17 @@ def main():
             dump = setup_path.with_suffix(".model.y.bin")
             command = [str(args.run_model), "--build", setup["build"], "--img", str(setup_path.with_suffix(".img")),
                        "--out", str(dump)] + [str(job["desc_addr"]) for job in setup["jobs"]]
+            products = setup_path.with_suffix(".products.txt")
+            if args.accounting:
+                command[1:1] = ["--products", str(products)]
             print(f"[check] {name}: running the reference model", flush=True)
             run = subprocess.run(command)
             if run.returncode:
                 print(f"[check] {name}: FAIL, the model exited with {run.returncode}")
                 passed = False
                 continue
+            if args.accounting:
+                passed &= check_accounting(setup_path, products)
         passed &= check_case(setup_path, dump, bool(args.run_model), args.exact_limit)
     print("[check] PASS" if passed else "[check] FAIL", flush=True)
     return 0 if passed else 1

@@ -9,7 +9,7 @@
 #include "mw_ref_model.h"
 
 static void usage() {
-  std::fprintf(stderr, "usage: mw_ref_main --build large|small --img FILE --out FILE DESC_ADDR...\n");
+  std::fprintf(stderr, "usage: mw_ref_main --build large|small --img FILE --out FILE [--products FILE] DESC_ADDR...\n");
   std::exit(2);
 }
 
@@ -17,11 +17,13 @@ int main(int argc, char **argv) {
   std::string build;
   std::string img;
   std::string out;
+  std::string products_path;
   std::vector<uint64_t> jobs;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
-    if ((arg == "--build" || arg == "--img" || arg == "--out") && i + 1 < argc) {
+    if ((arg == "--build" || arg == "--img" || arg == "--out" || arg == "--products") && i + 1 < argc) {
       std::string value = argv[++i];
+      if (arg == "--products") products_path = value;
       if (arg == "--build") build = value;
       if (arg == "--img") img = value;
       if (arg == "--out") out = value;
@@ -57,9 +59,27 @@ int main(int argc, char **argv) {
     return 1;
   }
 
+  FILE *products_file = nullptr;
+  if (!products_path.empty()) {
+    products_file = std::fopen(products_path.c_str(), "w");
+    if (!products_file) {
+      std::fprintf(stderr, "mw_ref_main: cannot write %s\n", products_path.c_str());
+      return 1;
+    }
+  }
+
   // Run the jobs in ring order and dump each y region
   for (size_t index = 0; index < jobs.size(); index++) {
-    MwJobResult result = mw_ref_run_job(mem, jobs[index], lanes, tile_entries);
+    std::vector<MwProduct> products;
+    MwJobResult result = mw_ref_run_job(mem, jobs[index], lanes, tile_entries, products_file ? &products : nullptr);
+
+    // List every product as job, row, column and value bits
+    if (products_file) {
+      for (const auto &product : products)
+        std::fprintf(products_file, "%zu %llu %llu %llx\n", index, static_cast<unsigned long long>(product.row),
+                     static_cast<unsigned long long>(product.column),
+                     static_cast<unsigned long long>(product.value_bits));
+    }
     uint32_t count = result.status == MW_ST_OK ? result.m : 0;
     uint8_t header[32] = {};
     std::memcpy(header, "MWY1", 4);
@@ -79,5 +99,6 @@ int main(int argc, char **argv) {
                 static_cast<unsigned long long>(result.nnz), count);
   }
   std::fclose(dump);
+  if (products_file) std::fclose(products_file);
   return 0;
 }

@@ -242,7 +242,8 @@ struct LaneStreams {
 };
 
 template <typename T>
-MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult result) {
+MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult result,
+                    std::vector<MwProduct> *products) {
   const uint64_t size = sizeof(T);
   const bool block_format = (desc.control >> 9) & 1;
 
@@ -369,6 +370,8 @@ MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult r
           uint64_t column = mem.read_le(stream.index_addr + 2 * position, 2);
           if (column >= width) return fail(MW_ST_COLUMN_RANGE);
           T a = load<T>(mem, stream.value_addr + size * position);
+          if (products != nullptr)
+            products->push_back({row, column_start + column, mem.read_le(stream.value_addr + size * position, size)});
           T x = load<T>(mem, desc.x_addr + size * (column_start + column));
           open[lane].add(fp_mul<T>(a, x));
           consumed[lane]++;
@@ -421,7 +424,8 @@ MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult r
 
 }  // namespace
 
-MwJobResult mw_ref_run_job(MwMem &mem, uint64_t desc_addr, int lanes, int tile_entries) {
+MwJobResult mw_ref_run_job(MwMem &mem, uint64_t desc_addr, int lanes, int tile_entries,
+                           std::vector<MwProduct> *products) {
   Descriptor desc;
   desc.control = static_cast<uint32_t>(mem.read_le(desc_addr + 0x00, 4));
   desc.tag = static_cast<uint32_t>(mem.read_le(desc_addr + 0x04, 4));
@@ -444,6 +448,6 @@ MwJobResult mw_ref_run_job(MwMem &mem, uint64_t desc_addr, int lanes, int tile_e
     result.status = MW_ST_DESC_INVALID;
     return result;
   }
-  if (result.b32) return run_job<float>(mem, desc, lanes, result);
-  return run_job<double>(mem, desc, lanes, result);
+  if (result.b32) return run_job<float>(mem, desc, lanes, result, products);
+  return run_job<double>(mem, desc, lanes, result, products);
 }

@@ -48,6 +48,14 @@ struct MwJobResult {
   bool b32;
 };
 
-MwJobResult mw_ref_run_job(MwMem &mem, uint64_t desc_addr, int lanes, int tile_entries);
+// One product as the model formed it: y row, column of x and the raw bits of the value
+struct MwProduct {
+  uint64_t row;
+  uint64_t column;
+  uint64_t value_bits;
+};
+
+MwJobResult mw_ref_run_job(MwMem &mem, uint64_t desc_addr, int lanes, int tile_entries,
+                           std::vector<MwProduct> *products = nullptr);
 
 #endif  // MW_REF_MODEL_H

@@ -244,7 +244,30 @@ def scalar_bytes(value, prec):
 
 # Job packing
 
-def pack_job(job, job_index, image, allocator, build, rng_seed):
+def beats_of(address, size):
+    if size <= 0:
+        return 0
+    return (address + size - 1) // BEAT - address // BEAT + 1
+
+
+def job_beats(lanes, stream_addr, lane_table_addr, tile_table_addr, tile_count, x_addr, y_addr,
+              size, m, n, h, w, beta):
+    """Beats a job moves over the bus: descriptor, tables, streams, x per row tile, y_old, y and record."""
+    beats = DESC_BYTES // BEAT + beats_of(lane_table_addr, LANE_ENTRY_BYTES * lanes)
+    beats += beats_of(tile_table_addr, 8 * lanes * tile_count)
+    for lane in range(lanes):
+        for kind, count in zip(("value", "index", "structure"), stream_addr[lane]["counts"]):
+            beats += beats_of(stream_addr[lane][kind], count * (size if kind == "value" else 2))
+    for row_start in range(0, m, h):
+        rows = min(m, row_start + h) - row_start
+        for column_start in range(0, n, w):
+            beats += beats_of(x_addr + size * column_start, size * (min(n, column_start + w) - column_start))
+        y_beats = beats_of(y_addr + size * row_start, size * rows)
+        beats += y_beats * (2 if beta != 0 else 1)
+    return beats + 1
+
+
+def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
     lanes = BUILDS[build]["lanes"]
     tile_limit = BUILDS[build]["tile_entries"]
     prec = job.get("prec", "b64")
@@ -377,7 +400,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed):
     else:
         expect = ST_OK
     regions = {"lane_table": lane_table_addr, "tile_table": tile_table_addr,
-               "x": x_addr, "y": y_addr}
+               "x": x_addr, "y": y_addr, "descriptor": desc_addr}
     inject = []
     for item in job.get("inject", []):
         address = inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count)
@@ -387,7 +410,9 @@ def pack_job(job, job_index, image, allocator, build, rng_seed):
 
     setup = {"tag": tag, "prec": prec, "fmt": fmt, "m": m, "y_addr": y_addr,
              "expect_status": expect, "inject": inject, "n": n, "h": h, "w": w,
-             "nnz": int(matrix.nnz), "tiles": tile_count, "lane_nnz": lane_nnz}
+             "nnz": int(matrix.nnz), "tiles": tile_count, "lane_nnz": lane_nnz,
+             "beats": job_beats(lanes, stream_addr, lane_table_addr, tile_table_addr, tile_count, x_addr, y_addr,
+                                size, m, n, h, w, beta)}
     if job.get("or_discarded"):
         setup["or_discarded"] = True
     if job.get("write_detail"):
@@ -524,12 +549,16 @@ def inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count):
         step, limit, base = 8 * lanes, tile_count, regions[target]
     elif target == "lane_table":
         step, limit, base = LANE_ENTRY_BYTES, lanes, regions[target]
+    elif target == "descriptor":
+        step, limit, base = BEAT, DESC_BYTES // BEAT, regions[target]
     else:
         step, limit, base = size, (n if target == "x" else m), regions[target]
     if element == "last":
         element = limit - 1
     elif element == "middle":
         element = limit // 2
+    elif isinstance(element, float):
+        element = int(element * limit)
     if not 0 <= element < limit:
         raise ValueError(f"injection element {element} outside {target}")
     address = base + element * step
@@ -556,8 +585,8 @@ def pack_case(name, definition, out_dir):
         print(f"[pack] {name}: job {index} ({job['matrix']['recipe']}, {job.get('prec', 'b64')}, "
               f"{job.get('fmt', 'row')})", flush=True)
         allocator = Allocator(job_base + index * job_stride, np.random.default_rng([seed, index, 7]))
-        descriptor, setup, job_arrays = pack_job(job, index, image, allocator, build, seed)
         desc_addr = dring_base + DESC_BYTES * index
+        descriptor, setup, job_arrays = pack_job(job, index, image, allocator, build, seed, desc_addr)
         image.put(desc_addr, descriptor, f"descriptor {index}")
         setup = {"desc_addr": desc_addr, **setup}
         setup_jobs.append(setup)

@@ -333,6 +333,81 @@ def build_combiner_specials(rng, recipe, prec):
     return csr_from_rows(rows, len(rows), n, dtype), x
 
 
+# Random row classes with special values, for the random regression
+
+def special_value(rng, dtype, kind):
+    info = np.finfo(dtype)
+    tiny = 2.0 ** (-1030 if dtype == np.float64 else -130)
+    values = {
+        "nan": np.nan, "inf": np.inf, "ninf": -np.inf, "pzero": 0.0, "nzero": -0.0,
+        "big": float(info.max) * 0.75, "nbig": -float(info.max) * 0.75,
+        "huge": 2.0 ** (info.maxexp // 2 + 4), "tiny": tiny * float(rng.uniform(0.5, 1.0)),
+    }
+    return dtype(values[kind])
+
+
+SPECIAL_KINDS = ["nan", "inf", "ninf", "pzero", "nzero", "big", "nbig", "huge", "tiny"]
+
+
+def build_mixed(rng, recipe, prec, build):
+    """Runs of row classes over a tile grid, with special values sprinkled into A and x.
+
+    Each run is [class, rows]. A row of class lanes fills more blocks than there are
+    lanes inside one column tile, and a row of class span has a nonzero in every column tile.
+    """
+    dtype = FLOAT_TYPES[prec]
+    lanes = BUILDS[build]["lanes"]
+    n = recipe["n"]
+    width = recipe.get("w", n)
+    tiles = (n + width - 1) // width
+    values_kind = recipe.get("values", "uniform")
+    rows = []
+
+    def tile_span(tile):
+        low = tile * width
+        return low, min(n, low + width)
+
+    def in_one_tile(length):
+        low, high = tile_span(int(rng.integers(0, tiles)))
+        return draw_columns(rng, length, n, low, high)
+
+    for kind, count in recipe["rows"]:
+        for _ in range(count):
+            if kind in ("zero", "empty_run"):
+                columns = np.zeros(0, dtype=np.int64)
+            elif kind in ("single", "singles"):
+                columns = draw_columns(rng, 1, n)
+            elif kind == "block":
+                columns = in_one_tile(int(rng.integers(2, 9)))
+            elif kind == "blocks":
+                columns = draw_columns(rng, int(rng.integers(9, 41)), n)
+            elif kind == "lanes":
+                columns = in_one_tile(int(rng.integers(8 * lanes + 1, 8 * lanes + 25)))
+            elif kind == "span":
+                picks = [int(rng.integers(*tile_span(tile))) for tile in range(tiles)]
+                extra = draw_columns(rng, int(rng.integers(0, 24)), n)
+                columns = np.unique(np.concatenate([np.array(picks, dtype=np.int64), extra]))
+            elif kind == "zeros":
+                columns = draw_columns(rng, int(rng.integers(1, 20)), n)
+            else:
+                raise ValueError(f"unknown row class {kind}")
+            values = draw_values(rng, len(columns), values_kind, prec)
+            if kind == "zeros":
+                values = np.where(rng.integers(0, 2, size=len(columns)) == 1, -0.0, 0.0).astype(dtype)
+            rows.append((columns, values))
+
+    # Sprinkle special values into A and x
+    special = recipe.get("specials", 0.0)
+    if special:
+        for columns, values in rows:
+            for position in np.flatnonzero(rng.random(len(values)) < special).tolist():
+                values[position] = special_value(rng, dtype, SPECIAL_KINDS[int(rng.integers(0, len(SPECIAL_KINDS)))])
+    x = draw_values(rng, n, values_kind, prec)
+    for column in rng.integers(0, n, size=recipe.get("x_specials", 0)).tolist():
+        x[column] = special_value(rng, dtype, SPECIAL_KINDS[int(rng.integers(0, len(SPECIAL_KINDS)))])
+    return csr_from_rows(rows, len(rows), n, dtype), x
+
+
 def build_matrix(rng, recipe, prec, build):
     """Return (A, x or None, shape overrides) for one job."""
     kind = recipe["recipe"]
@@ -349,5 +424,8 @@ def build_matrix(rng, recipe, prec, build):
         return matrix, x, {}
     if kind == "combiner_specials":
         matrix, x = build_combiner_specials(rng, recipe, prec)
+        return matrix, x, {}
+    if kind == "mixed":
+        matrix, x = build_mixed(rng, recipe, prec, build)
         return matrix, x, {}
     raise ValueError(f"unknown recipe {kind}")

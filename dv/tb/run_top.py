@@ -122,8 +122,10 @@ def plan(suite, build, definitions, chosen, seed):
             runs.append(Run(f"counters {name}", name, ["+mode=counters", "+latency=random", "+bp=1",
                                                        f"+seed={seed}"] + extra, True))
             continue
-        runs.append(Run(f"run {name}", name, ["+latency=random", "+bp=1", f"+seed={seed}"] + extra, True))
-        if suite != "ci":
+        # A random regression case carries the harness settings of its seed
+        runs.append(Run(f"run {name}", name, ["+latency=random", "+bp=1", f"+seed={seed}"] + extra
+                        + definition.get("plusargs", []), True))
+        if suite != "ci" or "regress" in tags:
             continue
         if "resume" in tags:
             runs.append(Run(f"qchan {name}", name, ["+mode=qchan", f"+seed={seed}"] + extra, False))

@@ -89,3 +89,26 @@ throughput: tb-large tb-small $(MW_THROUGHPUT_CASES:%=$(MW_CASE_OUT)/%.img)
 		-j 2 --suite throughput
 	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/top-small \
 		-j 2 --suite throughput
+
+# Random regression: seeds 1 to SEEDS on each build, and the fixed seeds that CI runs
+SEEDS ?= 200
+REGRESS_SEEDS ?= 1-$(SEEDS)
+REGRESS_CI_SEEDS ?= 1-4
+REGRESS_RUN = $(PYTHON) $(TB_DIR)/run_regress.py --model $(MW_MODEL) --python $(PYTHON) -j $(TB_JOBS) $(REGRESS_FLAGS)
+
+.PHONY: regress regress-large regress-small regress-ci regress-ci-large regress-ci-small
+
+# Run both builds even when the first fails, and fail at the end
+regress: tb-large tb-small $(MW_MODEL)
+	@status=0; for build in large small; do \
+	  $(REGRESS_RUN) --build $$build --bin $(BUILD)/tb-$$build/Vmw_spmv_top --out $(BUILD)/regress-$$build \
+	    --seeds "$(REGRESS_SEEDS)" || status=1; \
+	done; exit $$status
+
+regress-large regress-small: regress-%: tb-% $(MW_MODEL)
+	$(REGRESS_RUN) --build $* --bin $(BUILD)/tb-$*/Vmw_spmv_top --out $(BUILD)/regress-$* --seeds "$(REGRESS_SEEDS)"
+
+regress-ci: regress-ci-large regress-ci-small
+
+regress-ci-large regress-ci-small: regress-ci-%: tb-% $(MW_MODEL)
+	$(REGRESS_RUN) --build $* --bin $(BUILD)/tb-$*/Vmw_spmv_top --out $(BUILD)/regress-ci-$* --seeds "$(REGRESS_CI_SEEDS)"

@@ -74,6 +74,10 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
       for (const auto &item : entry.at("lane_nnz").items) job.lane_nnz.push_back(static_cast<uint64_t>(item.as_int()));
     }
 
+    // Traffic and tiles for the completion bound
+    if (entry.has("beats")) job.beats = static_cast<uint64_t>(entry.at("beats").as_int());
+    if (entry.has("tiles")) job.tiles = static_cast<uint64_t>(entry.at("tiles").as_int());
+
     // Descriptor fields the monitors need
     uint32_t control = static_cast<uint32_t>(setup.image.read_le(job.desc_addr, 4));
     job.fence = (control >> 10) & 1U;

@@ -48,6 +48,8 @@ struct JobInfo {
   bool write_detail = false;
   std::vector<SlowRegion> slow_reads;
   std::vector<uint64_t> lane_nnz;
+  uint64_t beats = 0;
+  uint64_t tiles = 0;
 
   // Fields of the descriptor
   bool fence = false;
@@ -64,6 +66,11 @@ struct JobInfo {
   int element_bytes() const { return b32 ? 4 : 8; }
   uint64_t y_bytes() const { return static_cast<uint64_t>(m) * element_bytes(); }
   bool y_contains(uint64_t addr) const { return addr >= y_addr && addr < y_addr + y_bytes(); }
+  uint64_t busiest_lane_nnz() const {
+    uint64_t most = 0;
+    for (uint64_t count : lane_nnz) most = count > most ? count : most;
+    return most;
+  }
 };
 
 struct CaseSetup {

@@ -16,7 +16,7 @@ namespace {
 
 const char *kUsage =
     "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|ecc_regs|qchan|lost|delay|rewrite|\n"
-    "  sleep|qidle|reset_idle|counters|cnt_regs] [+sleep=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
+    "  sleep|qidle|reset_idle|counters|cnt_regs] [+sleep=0|1] [+bound=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
     "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+grace=CYCLES]\n"
     "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2]\n";
 
@@ -64,6 +64,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.timeout = static_cast<uint32_t>(std::stoul(value));
     } else if (key == "sleep") {
       options.sleep = value != "0";
+    } else if (key == "bound") {
+      options.spec_bound = value != "0";
     } else if (key == "target") {
       options.target = std::stod(value);
     } else if (key == "help") {
@@ -140,6 +142,10 @@ void check_reset_values(Sim &sim) {
 }
 
 
+std::string dump_path(const Options &options, const CaseSetup &setup) {
+  return options.dump_dir.empty() ? "" : options.dump_dir + "/" + setup.name + ".y.bin";
+}
+
 std::unique_ptr<Sim> fresh_sim(const Options &options, const CaseSetup *setup, uint32_t salt = 0) {
   std::unique_ptr<Sim> sim(new Sim(axi_config(options, setup), options.seed * 7919U + salt, options.rand_reset));
   if (setup != nullptr) sim->memory = setup->image;
@@ -153,17 +159,7 @@ void test_run(const Options &options, const CaseSetup &setup) {
   auto sim = fresh_sim(options, &setup);
   CaseRun run(*sim, setup, options);
   if (options.sleep) run.set_ctrl_bits(kCtrlSleepEnable);
-  run.start();
-
-  // Dump y even after a failure so that the SciPy check can tell which side is wrong
-  std::string dump = options.dump_dir.empty() ? "" : options.dump_dir + "/" + setup.name + ".y.bin";
-  try {
-    run.finish();
-  } catch (const TestFailure &) {
-    if (!dump.empty()) run.write_dump(dump);
-    throw;
-  }
-  if (!dump.empty()) run.write_dump(dump);
+  run.run_to_end(dump_path(options, setup));
 
   if (options.mode == "throughput") {
     uint64_t cycles = run.irq_rise_cycle() - run.doorbell_cycle();
@@ -226,8 +222,7 @@ void test_reset(const Options &options, const CaseSetup &setup) {
     sim->memory = setup.image;
     sim->note("fresh run after reset");
     CaseRun run(*sim, setup, options);
-    run.start();
-    run.finish();
+    run.run_to_end();
     sim->hold_reset(4);
     sim->release_reset();
   }
@@ -426,8 +421,7 @@ void test_qchannel(const Options &options, const CaseSetup &setup) {
     sim->note("request " + std::to_string(offset) + " cycles from the resume access phase");
     CaseRun run(*sim, setup, options);
     run.set_resume_request(offset);
-    run.start();
-    run.finish();
+    run.run_to_end();
   }
 }
 
@@ -481,8 +475,7 @@ void test_lost(const Options &options, const CaseSetup &setup) {
     run.expect_fatal();
     sim->note("dropping the read burst at " + hex(addr) + " of job " +
               std::to_string(index) + ", TIMEOUT " + std::to_string(options.timeout));
-    run.start();
-    run.finish();
+    run.run_to_end();
     if (!sim->axi.stall_taken()) sim->fail("the read burst to drop was never issued");
     if (!run.fatal_seen()) sim->fail("no fatal stop");
     sim->note("fatal stop at cycle " + std::to_string(sim->cycle()));
@@ -526,8 +519,7 @@ void test_lost(const Options &options, const CaseSetup &setup) {
   sim->note("fresh run after reset");
   sim->memory = lost.image;
   CaseRun run(*sim, lost, options);
-  run.start();
-  run.finish();
+  run.run_to_end();
 }
 
 // Delayed read response: the job fails with TIMEOUT, its drain ends when the data arrive
@@ -657,8 +649,7 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
     for (uint64_t i = 0; i < y_span; i++) sim->memory.write(new_y + i, sim->memory.read(old_y + i));
     for (int i = 0; i < kDescBytes; i++) sim->memory.write(entry + i, descriptor[i]);
   });
-  run.start();
-  run.finish();
+  run.run_to_end();
   if (!done) sim->fail("the ring never halted for the rewrite");
 
   // The old y region is left as packed
@@ -671,19 +662,11 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
 // Run a case twice, with SLEEP_EN set and then clear, each against the reference model
 void test_sleep(const Options &options, const CaseSetup &setup) {
   auto sim = fresh_sim(options, &setup);
-  std::string dump = options.dump_dir.empty() ? "" : options.dump_dir + "/" + setup.name + ".y.bin";
   {
     sim->note("run with CTRL.SLEEP_EN set");
     CaseRun run(*sim, setup, options);
     run.set_ctrl_bits(kCtrlSleepEnable);
-    run.start();
-    try {
-      run.finish();
-    } catch (const TestFailure &) {
-      if (!dump.empty()) run.write_dump(dump);
-      throw;
-    }
-    if (!dump.empty()) run.write_dump(dump);
+    run.run_to_end(dump_path(options, setup));
   }
 
   // Disable the ring so that programming it again starts from index 0
@@ -691,8 +674,7 @@ void test_sleep(const Options &options, const CaseSetup &setup) {
   sim->memory = setup.image;
   sim->note("run with CTRL.SLEEP_EN clear");
   CaseRun run(*sim, setup, options);
-  run.start();
-  run.finish();
+  run.run_to_end();
 }
 
 // Wait for the engine to finish every transaction and clear STATUS.BUSY
@@ -737,8 +719,7 @@ void test_qchannel_idle(const Options &options, const CaseSetup &setup) {
   {
     CaseRun run(*sim, setup, options);
     run.set_ctrl_bits(kCtrlSleepEnable);
-    run.start();
-    run.finish();
+    run.run_to_end();
   }
   accept_when_idle(*sim, kGatedIdleCycles);
 
@@ -773,8 +754,7 @@ void test_reset_idle(const Options &options, const CaseSetup &setup) {
   {
     CaseRun run(*sim, setup, options);
     run.set_ctrl_bits(kCtrlSleepEnable);
-    run.start();
-    run.finish();
+    run.run_to_end();
   }
   wait_engine_idle(*sim, "after the last record");
   sim->steps(kGatedIdleCycles);
@@ -807,8 +787,7 @@ void test_reset_idle(const Options &options, const CaseSetup &setup) {
   sim->note("fresh run after the reset in mid-traffic");
   CaseRun run(*sim, setup, options);
   run.set_ctrl_bits(kCtrlSleepEnable);
-  run.start();
-  run.finish();
+  run.run_to_end();
 }
 
 // Counters
@@ -1048,15 +1027,7 @@ void test_counters(const Options &options, const CaseSetup &setup) {
     }
   });
 
-  std::string dump = options.dump_dir.empty() ? "" : options.dump_dir + "/" + setup.name + ".y.bin";
-  run.start();
-  try {
-    run.finish();
-  } catch (const TestFailure &) {
-    if (!dump.empty()) run.write_dump(dump);
-    throw;
-  }
-  if (!dump.empty()) run.write_dump(dump);
+  run.run_to_end(dump_path(options, setup));
   sim->note(std::to_string(samples) + " counter samples during the jobs");
 
   // Counters restart from zero after a reset

@@ -3,6 +3,7 @@
 #ifndef TB_RUN_H
 #define TB_RUN_H
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -35,7 +36,15 @@ struct Options {
   int rand_reset = 2;
   bool sleep = false;
   uint32_t timeout = 2000;
+  bool spec_bound = false;
 };
+
+// Completion bound of one job, in cycles from the cycle it may start
+static const uint64_t kBoundFixed = 8000;
+static const uint64_t kBoundPerTile = 1000;
+static const uint64_t kBoundPerBeat = 16;
+static const uint64_t kBoundPerProduct = 2;
+static const uint64_t kBoundPerRow = 4;
 
 inline std::string hex(uint64_t value) {
   std::ostringstream text;
@@ -140,6 +149,7 @@ class CaseRun {
 
   void doorbell_written() {
     if (doorbell_cycle_ == 0) doorbell_cycle_ = sim_.cycle();
+    for (; doorbell_posted_ < posted_; doorbell_posted_++) post_cycle_[doorbell_posted_] = sim_.cycle();
     restart_watchdog();
   }
 
@@ -155,11 +165,25 @@ class CaseRun {
     post();
   }
 
+  // Start, run to the last record and dump y, also when the run fails so that the SciPy check can tell
+  // which side is wrong
+  void run_to_end(const std::string &dump_path = "") {
+    start();
+    try {
+      finish();
+    } catch (const TestFailure &) {
+      write_dump(dump_path);
+      throw;
+    }
+    write_dump(dump_path);
+  }
+
   // Run until every job has its record, or until the expected fatal stop
   void finish() {
     uint64_t last_poll = sim_.cycle();
     uint64_t last_sample = sim_.cycle();
     while (records_read_ < setup_.jobs.size() && !fatal_seen_) {
+      if (options_.spec_bound) check_bounds();
       if (sim_.cycle() - job_start_ > job_bound(records_read_)) {
         std::string state = "STATUS " + hex(sim_.read(kRegStatus)) + ", DRING_CONS " +
                             std::to_string(sim_.read(kRegDringCons)) + ", CRING_WR " +
@@ -182,12 +206,20 @@ class CaseRun {
       }
     }
     if (fatal_seen_) return;
+    if (options_.spec_bound) {
+      check_bounds();
+      char text[120];
+      std::snprintf(text, sizeof(text), "completion bound: the slowest job took %.1f%% of its bound (job %zu)",
+                    100.0 * worst_bound_, worst_bound_job_);
+      sim_.note(text);
+    }
     check_interrupts();
     check_idle();
   }
 
   // Dump every job's y in the format of the SciPy check
   void write_dump(const std::string &path) {
+    if (path.empty()) return;
     std::ofstream file(path, std::ios::binary);
     for (size_t index = 0; index < setup_.jobs.size(); index++) {
       const JobInfo &job = setup_.jobs[index];
@@ -236,6 +268,58 @@ class CaseRun {
   JobMonitor &monitor() { return monitor_; }
 
  private:
+  // Completion bound of a job, stated in the verification document
+  uint64_t spec_bound(size_t index) const {
+    const JobInfo &job = setup_.jobs[index];
+    uint64_t bound = kBoundFixed + kBoundPerTile * job.tiles + kBoundPerBeat * job.beats +
+                     kBoundPerProduct * job.busiest_lane_nnz() + kBoundPerRow * job.m;
+    for (const auto &region : job.slow_reads)
+      bound += static_cast<uint64_t>(region.extra) * ((region.bytes + kBeatBytes - 1) / kBeatBytes);
+    return bound + options_.bresp_hold + 2ULL * options_.record_delay + options_.slow_reader;
+  }
+
+  // First cycle a job may run: posted, its predecessor's record answered, the ring resumed and a slot free
+  uint64_t bound_start(size_t index, uint64_t before) const {
+    uint64_t start = post_cycle_[index];
+    if (index > 0) start = std::max(start, monitor_.trace(index - 1).record_done_cycle);
+    for (uint64_t cycle : resume_cycles_) {
+      if (cycle <= before) start = std::max(start, cycle);
+    }
+    uint64_t reads_needed = index + 2 > setup_.cring_size ? index + 2 - setup_.cring_size : 0;
+    if (reads_needed > 0 && reads_needed <= freed_cycles_.size())
+      start = std::max(start, freed_cycles_[reads_needed - 1]);
+    return start;
+  }
+
+  // Every posted job completes or reports an error within its bound
+  void check_bounds() {
+    if (setup_.jobs[0].beats == 0) sim_.fail("the case file gives no beats for the completion bound");
+    size_t done = static_cast<size_t>(monitor_.records_done());
+    for (; bound_checked_ < done; bound_checked_++) {
+      uint64_t end = monitor_.trace(bound_checked_).record_done_cycle;
+      uint64_t taken = end - std::min(end, bound_start(bound_checked_, end));
+      double share = static_cast<double>(taken) / static_cast<double>(spec_bound(bound_checked_));
+      if (share > worst_bound_) {
+        worst_bound_ = share;
+        worst_bound_job_ = bound_checked_;
+      }
+      if (taken > spec_bound(bound_checked_)) bound_failure(bound_checked_, taken);
+    }
+    if (done < setup_.jobs.size() && done < doorbell_posted_) {
+      uint64_t taken = sim_.cycle() - std::min(sim_.cycle(), bound_start(done, sim_.cycle()));
+      if (taken > spec_bound(done)) bound_failure(done, taken);
+    }
+  }
+
+  void bound_failure(size_t index, uint64_t taken) {
+    const JobInfo &job = setup_.jobs[index];
+    sim_.fail("job " + std::to_string(index) + " (tag " + hex(job.tag) + ") took " + std::to_string(taken) +
+              " cycles to its record response, over its completion bound of " + std::to_string(spec_bound(index)) +
+              " (" + std::to_string(job.tiles) + " tiles, " + std::to_string(job.beats) + " beats, " +
+              std::to_string(job.busiest_lane_nnz()) + " nonzeros on the busiest lane, " + std::to_string(job.m) +
+              " rows)");
+  }
+
   uint64_t job_bound(size_t index) const {
     const JobInfo &job = setup_.jobs[index];
     uint64_t factor = 1;
@@ -275,6 +359,7 @@ class CaseRun {
         sim_.steps(options_.slow_reader);
         sim_.write(kRegCringRd, static_cast<uint32_t>(records_read_ % setup_.cring_size));
         monitor_.set_freed(records_read_);
+        freed_cycles_.resize(records_read_, sim_.cycle());
       }
     }
 
@@ -455,6 +540,7 @@ class CaseRun {
       resume_request_ = kNoRequest;
     }
     monitor_.resumed(sim_.cycle());
+    resume_cycles_.push_back(sim_.cycle());
     if (sim_.read(kRegCtrl) & kCtrlResume) sim_.fail("CTRL.RESUME reads 1");
     halted_ = false;
     restart_watchdog();
@@ -498,7 +584,14 @@ class CaseRun {
   const Options &options_;
   JobMonitor monitor_;
   uint64_t posted_ = 0;
+  uint64_t doorbell_posted_ = 0;
   uint64_t records_read_ = 0;
+  std::vector<uint64_t> post_cycle_ = std::vector<uint64_t>(setup_.jobs.size(), 0);
+  std::vector<uint64_t> resume_cycles_;
+  std::vector<uint64_t> freed_cycles_;
+  size_t bound_checked_ = 0;
+  double worst_bound_ = 0.0;
+  size_t worst_bound_job_ = 0;
   uint64_t doorbell_cycle_ = 0;
   uint64_t irq_rise_cycle_ = 0;
   uint64_t job_start_ = 0;
