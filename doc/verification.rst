@@ -942,6 +942,10 @@ the specification and the memory model:
 The bound is far below the watchdog that every run keeps, and each run
 prints the largest share of its bound that a job used.
 
+The first check has one blind spot: a dropped product and a duplicated
+product with the same bits in the same row leave both the count and y
+unchanged.
+
 Running the regression
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1011,6 +1015,9 @@ named on the same line.
    * - ``throughput``
      - The throughput cases of both builds, without the known issues
      - 1 on any failure
+   * - ``regress``, ``regress-ci-large``, ``regress-ci-small``
+     - Random regression seeds (see Random regression)
+     - 1 on any failure that is not a known issue
 
 The CI suite of each build also runs ``registers``, ``ecc registers`` and
 ``counter registers``, which check the reset values, fields and byte strobes

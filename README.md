@@ -91,7 +91,8 @@ C++ compile goes through it. Other targets:
 |---|---|
 | `make lint` | Checks that every file of `rtl/` equals the output of `verible-verilog-format`, then runs Verilator `-Wall` and slang on each build; waivers in `dv/lint/waivers.vlt` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven and multiply driven nets |
-| `make test` | Unit tests, reference model checks and top-level tests of both builds |
+| `make test` | Unit tests, reference model checks, top-level tests and seeds 1 to 4 of the random regression on both builds |
+| `make regress SEEDS=200` | The random regression, seeds 1 to `SEEDS` on each build, with the passed and failed count per build |
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
 | `make throughput` | The throughput measurement of both builds and formats |
 | `make power` | The throughput runs of both builds and formats with the power figures from the enable probes; fails when a power target is missed |
@@ -114,9 +115,10 @@ Verilator 5.052 with assertions on and random initial state.
 | y buffer SECDED, row tile tags and bank sleep, small build | `make test-ybuf` | Pass; one corrected word, one uncorrectable word with no burst after it, an untagged row reads +0; 7,926 written words identical with sleep off and on; idle low while a row tile is open and high after 32 quiet cycles |
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
-| Reference model against SciPy and exact sums | `make model-check` | Pass, 157 cases |
+| Reference model against SciPy and exact sums | `make model-check` | Pass, 177 cases |
 | Top level, small build | `make test-top-small` | 113 passed, 0 failed (every block-format, SECDED, write-error, bank sleep, idle Q-channel and reset, and counter test included) |
 | Top level, large build | `make test-top-large` | 110 passed, 0 failed (the same tests) |
+| Random regression, 200 seeds per build | `make regress SEEDS=200` | Small 200 passed, 0 failed (20.0 minutes at `TB_JOBS=3`); large 200 passed, 0 failed (26.6 minutes); the slowest job used 26.3% (small) and 22.9% (large) of its completion bound; the four CI seeds took 34 s (small) and 37 s (large) at `TB_JOBS=4` with the machine's load average near 33 |
 | Row-interleaved throughput | `make throughput` | Small 96.3% and large 87.3% of peak (target 85%), met |
 | Block-interleaved throughput | `make throughput` | Small 79.7% and large 72.3% of peak (target 80%), missed (see the known issues) |
 | Datapath enable-cycles with no valid operand, throughput runs | `make power` | Large row 0.000% (42 of 9,093,099), large block 0.002% (154 of 9,485,739), small row 0.000% (14 of 9,099,132), small block 0.003% (262 of 9,473,539) (target below 3%), met |
@@ -143,4 +145,5 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | `rtl/mw_ybuf.v` over 600 lines | 707 lines; not split yet |
 | Mutants not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy), and M35 for the small build's parameters only (the large-build proof did not finish in 1,800 s). Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Six have no test or proof yet: M38 and M68 run a loop one past the last adder or stage, which Verilator reads as zero and Yosys drops, so no simulation can kill them (M38's text also occurs six times in `mw_comb.v`, so `run.sh` cannot place it); M47 changes a default that the loop overwrites in every bit (eqy did not finish); M48 changes the reset value of an injection bit position, seen only in the first cycle after reset; M62 widens the buffers' job start to `job_valid \| job_ready`, which only moves the cycle where `SLEEP_EN` is sampled; M65 runs the gate loop one past the last unit, which adds a gate that drives nothing |
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
+| Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
 | Coverage, formal and `make pnr` | Not run |
