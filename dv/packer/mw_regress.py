@@ -9,11 +9,9 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from mw_pack import PLANT_STATUS, pack_case  # noqa: E402
+from mw_pack import pack_case  # noqa: E402
 from mw_recipes import BUILDS, round_up  # noqa: E402
 
-ST_READ_ERROR = 0x02
-ST_WRITE_ERROR = 0x03
 ST_PRIOR_WRITE_ERROR = 0x08
 
 SHAPES = ["one_tile", "wide", "halves", "row_tiles", "narrow"]
@@ -98,7 +96,7 @@ def draw_rows(rng, m, n, w, build):
     return runs
 
 
-def draw_error(rng, job, index, shape_info, fmt, build, previous_error):
+def draw_error(rng, job, shape_info, fmt, build, previous_error):
     """One error for the job, or none, and where it meets the job."""
     m, n, h, w = shape_info
     row_tiles = (m + h - 1) // h
@@ -161,7 +159,7 @@ def draw_error(rng, job, index, shape_info, fmt, build, previous_error):
     return f"{'double' if double else 'single'}-bit {buffer} flip ({ecc['pick']}, bit {bit0})"
 
 
-def draw_job(rng, index, fmt, build, previous_error):
+def draw_job(rng, fmt, build, previous_error):
     shape, m, n, h, w = draw_shape(rng, build)
     runs = draw_rows(rng, m, n, w, build)
     specials = pick(rng, [0.0, 0.0, 0.002, 0.01, 0.05])
@@ -177,7 +175,7 @@ def draw_job(rng, index, fmt, build, previous_error):
         job["order"] = "shuffled"
     if rng.random() < 0.1:
         job["reserved_bits"] = True
-    error = draw_error(rng, job, index, (m, n, h, w), fmt, build, previous_error)
+    error = draw_error(rng, job, (m, n, h, w), fmt, build, previous_error)
     classes = ", ".join(sorted({kind for kind, _ in runs}))
     summary = f"{shape} M {m} N {n} H {h} W {w}, {job['prec']}, rows {classes}"
     if specials:
@@ -195,7 +193,7 @@ def draw_case(build, seed):
     sleep = rng.random() < 0.5
     previous_error = False
     for index in range(job_count):
-        job, shape, summary, error = draw_job(rng, index, fmt, build, previous_error)
+        job, shape, summary, error = draw_job(rng, fmt, build, previous_error)
         if shape == "narrow":
             sleep = True
 

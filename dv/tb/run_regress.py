@@ -14,6 +14,9 @@ GENERATOR = ROOT / "dv" / "packer" / "mw_regress.py"
 CHECKER = ROOT / "dv" / "check" / "mw_check.py"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 CASE_DIR = ROOT / "dv" / "tests" / "cases"
+
+# Wall-clock limit of one step, far above the slowest seed, so that a hung run fails
+STEP_SECONDS = 1800
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_top import load_known  # noqa: E402
 
@@ -27,11 +30,16 @@ def parse_seeds(text):
 
 
 # Run one step of a seed, appending its output to the seed's log
-def step(log_path, command):
+def step(log_path, command, limit=STEP_SECONDS):
     with open(log_path, "a") as log:
         log.write("$ " + " ".join(str(part) for part in command) + "\n")
         log.flush()
-        result = subprocess.run([str(part) for part in command], stdout=log, stderr=subprocess.STDOUT)
+        try:
+            result = subprocess.run([str(part) for part in command], stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=limit)
+        except subprocess.TimeoutExpired:
+            log.write(f"FAIL: step timed out after {limit} s\n")
+            return 1
     return result.returncode
 
 
