@@ -285,7 +285,8 @@ no later tile reads a shifted stream.
      - One index set to ``at`` (a number, ``width`` or ``last`` for 0xFFFF)
      - ``COLUMN_RANGE``
    * - ``tile_nnz``
-     - Tile table nonzero count of ``lane`` changed by ``delta``
+     - Tile table nonzero count of ``lane`` changed by ``delta``, which
+       must not take it below zero
      - ``LENGTH_MISMATCH``
    * - ``rows_extra``, ``rows_missing``
      - One row start added at the end of the tile, or the last row removed

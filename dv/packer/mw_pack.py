@@ -339,7 +339,12 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
             if tile == plant_tile and plant["kind"] == "tile_nnz":
                 lane = plant.get("lane", 0)
                 delta = plant.get("delta", 1)
-                tile_table[tile, lane] = int(tile_table[tile, lane]) + delta
+                word = int(tile_table[tile, lane])
+                count = (word & 0xFFFFFFFF) + delta
+                if count < 0:
+                    raise ValueError(f"lane {lane} has {word & 0xFFFFFFFF} nonzeros in tile {tile}, "
+                                     f"too few for a change of {delta}")
+                tile_table[tile, lane] = (word & ~0xFFFFFFFF) | count
             tile += 1
 
     # Place the tables and streams
