@@ -91,7 +91,8 @@ C++ compile goes through it. Other targets:
 |---|---|
 | `make lint` | Checks that every file of `rtl/` equals the output of `verible-verilog-format`, then runs Verilator `-Wall` and slang on each build; waivers in `dv/lint/waivers.vlt` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven and multiply driven nets |
-| `make test` | Unit tests, reference model checks and top-level tests of both builds |
+| `make test` | Unit tests, reference model checks, top-level tests and seeds 1 to 4 of the random regression on both builds |
+| `make regress SEEDS=200` | The random regression, seeds 1 to `SEEDS` on each build, with the passed and failed count per build |
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
 | `make throughput` | The throughput measurement of both builds and formats |
 | `make power` | The throughput runs of both builds and formats with the power figures from the enable probes; fails when a power target is missed |
@@ -115,9 +116,10 @@ Verilator 5.052 with assertions on and random initial state.
 | y buffer SECDED, row tile tags and bank sleep, small build | `make test-ybuf` | Pass; one corrected word, one uncorrectable word with no burst after it, an untagged row reads +0; 7,926 written words identical with sleep off and on; idle low while a row tile is open and high after 32 quiet cycles |
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
-| Reference model against SciPy and exact sums | `make model-check` | Pass, 157 cases |
+| Reference model against SciPy and exact sums | `make model-check` | Pass, 177 cases |
 | Top level, small build | `make test-top-small` | 113 passed, 0 failed (every block-format, SECDED, write-error, bank sleep, idle Q-channel and reset, and counter test included) |
 | Top level, large build | `make test-top-large` | 110 passed, 0 failed (the same tests) |
+| Random regression, 200 seeds per build | `make regress SEEDS=200` | Small 200 passed, 0 failed (20.0 minutes at `TB_JOBS=3`); large 200 passed, 0 failed (26.6 minutes); the slowest job used 26.3% (small) and 22.9% (large) of its completion bound; the four CI seeds took 34 s (small) and 37 s (large) at `TB_JOBS=4` with the machine's load average near 33 |
 | Row-interleaved throughput | `make throughput` | Small 96.3% and large 87.3% of peak (target 85%), met |
 | Block-interleaved throughput | `make throughput` | Small 79.7% and large 72.3% of peak (target 80%), missed (see the known issues) |
 | Datapath enable-cycles with no valid operand, throughput runs | `make power` | Large row 0.000% (42 of 9,093,099), large block 0.002% (154 of 9,485,739), small row 0.000% (14 of 9,099,132), small block 0.003% (262 of 9,473,539) (target below 3%), met |
@@ -147,4 +149,5 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
 | y word tag not covered by SECDED | `make formal-mw_ecc_y-word` fails. The row tile tag has one parity bit, so one flip in it fails the word instead of being corrected, and two flips go unnoticed, which drops a row's partial sum or uses a word of an earlier row tile (examples in `doc/verification.rst`). The proof is listed as known and does not fail `make formal` |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
+| Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
 | Coverage and `make pnr` | Not run |
