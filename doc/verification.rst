@@ -1123,9 +1123,9 @@ checkers of ``dv/chk/`` and run in the Verilator tests.
        two, and a word of an earlier row tile is never used
      - ``abc bmc3``, depth 8
    * - ``mw_ecc_y-word``
-     - As ``mw_ecc_y-value``, flips anywhere in bits 80:0
-     - The same properties over the whole word
-     - ``abc bmc3``, depth 8, known to fail
+     - As ``mw_ecc_y-value``, flips anywhere in bits 79:0
+     - The same properties over the whole word, tag included
+     - ``abc bmc3``, depth 8
    * - ``mw_fifo-reg``
      - ``mw_fifo``, ``WIDTH`` 4, ``DEPTH`` 4 (register array)
      - Words leave in push order, ``count`` equals pushes minus pops, no
@@ -1191,8 +1191,8 @@ other jobs kept at a load average of about 30. The whole run took 2 minutes
      - Pass, depth 8
      - 25 s
    * - ``mw_ecc_y-word``
-     - Fails ``a_double``, known issue
-     - 12 s
+     - Pass, depth 8
+     - 13 s
    * - ``mw_fifo-reg``
      - Pass
      - 14 s
@@ -1247,18 +1247,13 @@ solver, so from the fourth cycle the state repeats every two cycles, and a
 depth of 8 reaches every state the wrapper can reach. The bounded proof is
 therefore complete for the wrapper.
 
-On main the y word holds the value in bits 63:0, its Hsiao check bits in bits
-71:64, the row tile tag in bits 79:72 and one parity bit over the tag in bit
-80. ``mw_ecc_y-word`` fails, and is listed as a known issue, because a flip
-in the tag is detected but not corrected and two flips in the tag change it
-with good parity. A word of the current row tile then reads as one of an
-earlier row tile and its partial sum is dropped, or a word of an earlier row
-tile is used. For example, with tag 0xFE written and current, flips of bits
-73 and 76 leave tag 0xEC with good parity, and with tag 0xCC written and
-0xC9 current, flips of bits 72 and 74 make the old word match.
-``mw_ecc_y-value`` passes. When the y word gets a code of its own, you point
-the "y word code" block of ``mw_ecc_y_formal.sv`` at the new encoder and set
-the word width, and ``mw_ecc_y-word`` should then pass.
+The y word holds the value in bits 63:0, the check bits in bits 71:64 and
+the row tile tag in bits 79:72, under one Hsiao code over the value and the
+tag. The wrapper encodes the word as ``mw_ybuf_store`` does and decodes it
+through ``mw_ybuf_bank``. With the tag under one parity bit, as the y word was
+first built, ``mw_ecc_y-word`` failed: two flips in the tag could leave a
+good parity (tag 0xFE written and current, flips of bits 73 and 76 read as
+0xEC), so a current word was dropped or a word of an earlier row tile used.
 
 .. list-table::
    :header-rows: 1
@@ -1266,10 +1261,10 @@ the word width, and ``mw_ecc_y-word`` should then pass.
    * - Proof
      - Concurrent SVA
      - Run in
-   * - ``mw_ecc_x``, ``mw_ecc_y-value``
+   * - ``mw_ecc_x``, ``mw_ecc_y-value``, ``mw_ecc_y-word``
      - ``mw_ecc_chk`` on ``mw_xbuf_bank`` and ``mw_ybuf_bank``: every written
        word that decodes clean is decoded again with one and two flips at
-       random positions of bits 71:0
+       random positions of the whole stored word, the y word's tag included
      - ``make test-top-small``, ``make test-top-large``
    * - ``mw_fifo-reg``, ``mw_fifo-ram``
      - ``mw_fifo_chk``: the scoreboard, count, full, empty, flush, valid and

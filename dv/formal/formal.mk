@@ -5,8 +5,7 @@ FORMAL_PROOFS := mw_ecc_x mw_ecc_y-value mw_ecc_y-word mw_fifo-reg mw_fifo-ram \
 	mw_comb_free-contexts5 mw_comb_free-contexts4 mw_pwr mw_rd_mgr mw_wr_mgr
 
 # A listed proof runs and prints its counterexample as KNOWN without failing the target
-FORMAL_KNOWN := mw_ecc_y-word
-FORMAL_KNOWN_mw_ecc_y-word := the row tile tag has parity only, so one flip in it fails the word and two flips in it go unnoticed
+FORMAL_KNOWN :=
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -12,7 +12,7 @@ abc bmc3
 
 [script]
 value: read_slang -I . -G FLIP_LIMIT=72 mw_ecc_enc.v mw_ecc_dec.v mw_ram_sp.v mw_ram_stack.v mw_ybuf_bank.v mw_ecc_y_formal.sv --top mw_ecc_y_formal
-word: read_slang -I . -G FLIP_LIMIT=81 mw_ecc_enc.v mw_ecc_dec.v mw_ram_sp.v mw_ram_stack.v mw_ybuf_bank.v mw_ecc_y_formal.sv --top mw_ecc_y_formal
+word: read_slang -I . -G FLIP_LIMIT=80 mw_ecc_enc.v mw_ecc_dec.v mw_ram_sp.v mw_ram_stack.v mw_ybuf_bank.v mw_ecc_y_formal.sv --top mw_ecc_y_formal
 prep -top mw_ecc_y_formal
 
 [files]

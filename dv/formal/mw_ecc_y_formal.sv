@@ -3,13 +3,13 @@
 `include "mw_defs.vh"
 
 module mw_ecc_y_formal #(
-    parameter int FLIP_LIMIT = 81
+    parameter int FLIP_LIMIT = 80
 ) (
     input logic clk
 );
 
   localparam int TAG_W = 8;
-  localparam int WORD_W = `MW_ECC_W + TAG_W + 1;
+  localparam int WORD_W = `MW_ECC_W + TAG_W;
 
   // Hold the stimulus for the whole trace
   // Registers without a reset start at any value in the proof, so each
@@ -46,19 +46,20 @@ module mw_ecc_y_formal #(
   end
 
   // y word code
-  // The y buffer builds the word inline, so these lines follow the write
-  // path of mw_ybuf_store. Point them at the y word encoder when it is a
-  // module of its own.
+  // The y buffer encodes inline, so these lines follow the write path of
+  // mw_ybuf_store: one code over the sum and its tag.
   logic [`MW_ECC_CHECK_W-1:0] check;
   logic [         WORD_W-1:0] word;
   logic [         WORD_W-1:0] mask;
 
-  mw_ecc_enc u_enc (
-      .data (value),
+  mw_ecc_enc #(
+      .DATA_W(`MW_FP_W + TAG_W)
+  ) u_enc (
+      .data ({tag_write, value}),
       .check(check)
   );
 
-  assign word = {^tag_write, tag_write, check, value};
+  assign word = {tag_write, check, value};
 
   always_comb begin
     mask = '0;
