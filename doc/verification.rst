@@ -829,8 +829,9 @@ named on the same line.
      - Only the known issues, on both builds
      - 0 whatever the results
    * - ``throughput``
-     - The throughput cases of both builds, without the known issues
-     - 1 on any failure
+     - The throughput cases of both builds, known issues included, then
+       ``dv/tb/throughput_report.py``
+     - 1 on any failure, and on a missed target that is not a known issue
 
 The CI suite of each build also runs ``registers``, ``ecc registers`` and
 ``counter registers``, which check the reset values, fields and byte strobes
@@ -863,8 +864,10 @@ as the runner prints it, then ``#`` and the reason, and lines that begin with
 
    run small_tiles_block # block-interleaved format needs the cross-lane combiner, not yet in the RTL
 
-The CI and throughput suites skip a listed test and print it with its reason
-as ``KNOWN <test>: <reason>``, so every skip appears in the log. The runner
+The CI suite skips a listed test and prints it with its reason as ``KNOWN
+<test>: <reason>``, so every skip appears in the log. The throughput suite
+runs every throughput case, and its report prints a missed target that is
+listed as ``MISS (known issue)``. The runner
 fails if a line has no reason or names a test that exists in neither build.
 
 ``make test-known`` runs exactly the listed tests. A listed test that fails is

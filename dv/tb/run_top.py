@@ -212,8 +212,9 @@ def main():
     if stale:
         return 1
 
-    # Skip the known issues in the regression suites, and run only them in the known suite
-    if args.suite in ("ci", "throughput"):
+    # Skip the known issues in the regression suite, and run only them in the known suite
+    # A throughput run that misses its target still runs, and the throughput report marks it known.
+    if args.suite == "ci":
         for run in runs:
             if run.label in known:
                 print(f"[top] KNOWN {run.label}: {known[run.label]}", flush=True)

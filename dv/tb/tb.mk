@@ -84,8 +84,11 @@ test-known-small: tb-small
 		-j $(TB_JOBS) --suite known
 
 # Throughput against the targets: 85% row-interleaved, 80% block-interleaved
+# Both builds run before the report judges the figures and prints the cycle account.
 throughput: tb-large tb-small $(MW_THROUGHPUT_CASES:%=$(MW_CASE_OUT)/%.img)
-	$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/top-large \
+	@rm -rf $(BUILD)/throughput-large/logs $(BUILD)/throughput-small/logs
+	-$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/throughput-large \
 		-j 2 --suite throughput
-	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/top-small \
+	-$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/throughput-small \
 		-j 2 --suite throughput
+	$(PYTHON) $(TB_DIR)/throughput_report.py large=$(BUILD)/throughput-large small=$(BUILD)/throughput-small

@@ -180,6 +180,22 @@ void test_run(const Options &options, const CaseSetup &setup) {
       line += text;
     }
     std::printf("%s\n", line.c_str());
+
+    // Sum the lane cycle classes of the job from the engine's counters
+    uint64_t busy = 0, nonzero = 0, stall_x = 0, stall_stream = 0, stall_y = 0;
+    for (int lane = 0; lane < Sim::kLanes; lane++) {
+      sim->write(kRegCntLaneSel, static_cast<uint32_t>(lane));
+      busy += sim->read(kRegCntLaneBusy);
+      nonzero += sim->read(kRegCntLaneNnz);
+      stall_x += sim->read(kRegCntLaneStallX);
+      stall_stream += sim->read(kRegCntLaneStallStream);
+      stall_y += sim->read(kRegCntLaneStallY);
+    }
+    std::printf("THRU_CYCLES doorbell=%" PRIu64 " irq=%" PRIu64 "\n", run.doorbell_cycle(),
+                run.irq_rise_cycle());
+    std::printf("THRU_LANES busy=%" PRIu64 " nonzero=%" PRIu64 " x=%" PRIu64 " stream=%" PRIu64
+                " y=%" PRIu64 "\n",
+                busy, nonzero, stall_x, stall_stream, stall_y);
   }
 }
 
