@@ -11,44 +11,84 @@ module mw_xbuf_bank #(
 ) (
     input  wire              clk,
     input  wire              rst_n,
-    input  wire              en,
-    input  wire              we,
-    input  wire [ ROW_W-1:0] row,
+    input  wire              read_en,
+    input  wire [ ROW_W-1:0] read_row,
+    input  wire              write_en,
+    input  wire [ ROW_W-1:0] write_row,
     input  wire [ WIDTH-1:0] wdata,
     input  wire [SLICES-1:0] sleep,
     output wire [ WIDTH-1:0] rdata,
     output wire [ ROW_W-1:0] rrow
 );
 
-  wire             read_valid;
-  wire [ROW_W-1:0] read_row;
-  wire [WIDTH-1:0] read_word;
-  reg  [WIDTH-1:0] rdata_reg;
-  reg  [ROW_W-1:0] rrow_reg;
+  localparam SLICE_ROW_W = $clog2(SLICE_ROWS);
+  localparam SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
 
-  mw_ram_stack #(
-      .WIDTH     (WIDTH),
-      .ROWS      (ROWS),
-      .SLICE_ROWS(SLICE_ROWS)
-  ) u_stack (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .en        (en),
-      .we        (we),
-      .all       (1'b0),
-      .row       (row),
-      .wdata     (wdata),
-      .sleep     (sleep),
-      .read_valid(read_valid),
-      .read_row  (read_row),
-      .rdata     (read_word)
-  );
+  wire [SLICES*WIDTH-1:0] slice_rdata;
+  wire [     SLICE_W-1:0] read_slice;
+  wire [     SLICE_W-1:0] write_slice;
+  wire [     SLICE_W-1:0] last_slice;
+  reg                     read_valid_reg;
+  reg  [       ROW_W-1:0] read_row_reg;
+  reg  [       WIDTH-1:0] rdata_reg;
+  reg  [       ROW_W-1:0] rrow_reg;
+
+  generate
+    if (SLICES > 1) begin : g_sel
+      assign read_slice  = read_row[ROW_W-1:SLICE_ROW_W];
+      assign write_slice = write_row[ROW_W-1:SLICE_ROW_W];
+      assign last_slice  = read_row_reg[ROW_W-1:SLICE_ROW_W];
+    end else begin : g_one
+      assign read_slice  = 1'b0;
+      assign write_slice = 1'b0;
+      assign last_slice  = 1'b0;
+    end
+  endgenerate
+
+  // Give each slice the write or the read that addresses it
+  // The replica never issues both for one slice in a cycle, so a slice can
+  // be written while another slice of the bank is read.
+  genvar s;
+  generate
+    for (s = 0; s < SLICES; s = s + 1) begin : g_slice
+      wire write_here = write_en && (write_slice == s);
+      wire read_here = read_en && (read_slice == s);
+
+      mw_ram_sp #(
+          .WIDTH(WIDTH),
+          .DEPTH(SLICE_ROWS)
+      ) u_ram (
+          .clk  (clk),
+          .en   (write_here || read_here),
+          .we   (write_here),
+          .addr (write_here ? write_row[SLICE_ROW_W-1:0] : read_row[SLICE_ROW_W-1:0]),
+          .wdata(wdata),
+          .rdata(slice_rdata[s*WIDTH+:WIDTH]),
+          .sleep(sleep[s])
+      );
+    end
+  endgenerate
+
+  // Track the read to the macro output
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= read_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_en) begin
+      read_row_reg <= read_row;
+    end
+  end
 
   // Register the read word and its row
   always @(posedge clk) begin
-    if (read_valid) begin
-      rdata_reg <= read_word;
-      rrow_reg  <= read_row;
+    if (read_valid_reg) begin
+      rdata_reg <= slice_rdata[last_slice*WIDTH+:WIDTH];
+      rrow_reg  <= read_row_reg;
     end
   end
 

@@ -45,6 +45,7 @@ module mw_xbuf_replica #(
   localparam REQ_W = $clog2(REQUESTS);
   localparam ROWS = 1 << ROW_W;
   localparam SLICE_DEPTH = (ROWS > SLICE_ROWS) ? SLICE_ROWS : ROWS;
+  localparam SLICE_ROW_W = $clog2(SLICE_DEPTH);
   localparam WIDTH = `MW_ECC_W;
   localparam FLIP_W = 2 + 2 * `MW_ECC_BIT_W;
   localparam LOAD_W = ROW_W + FLIP_W + `MW_FP_W;
@@ -111,10 +112,12 @@ module mw_xbuf_replica #(
       reg  [          REQ_W-1:0] pointer_reg;
       reg  [          REQ_W-1:0] grant_index;
       reg  [          ROW_W-1:0] grant_row;
-      reg                        cmd_en_reg;
-      reg                        cmd_we_reg;
-      reg  [          ROW_W-1:0] cmd_row_reg;
-      reg  [          WIDTH-1:0] cmd_wdata_reg;
+      reg                        read_en_reg;
+      reg  [          ROW_W-1:0] read_row_reg;
+      reg                        write_en_reg;
+      reg  [          ROW_W-1:0] write_row_reg;
+      reg  [          WIDTH-1:0] write_data_reg;
+      reg                        slice_taken;
       reg  [                1:0] read_valid_reg;
       reg  [       `MW_FP_W-1:0] check_data_reg;
       reg                        check_corrected_reg;
@@ -205,7 +208,26 @@ module mw_xbuf_replica #(
           .flush  (abort)
       );
 
-      assign fifo_pop[b] = fifo_valid[b] && !bank_grant_any[b] && !abort;
+      // Write in any cycle in which no request of the bank addresses the
+      // write's slice
+      // Each slice is a macro of its own, so a load into one half goes on
+      // while the lanes read the other. The test is taken over the requests
+      // rather than the grant to keep the arbiter out of the path.
+      if (SLICES > 1) begin : g_slice_test
+        always @* begin
+          slice_taken = 1'b0;
+          for (r = 0; r < REQUESTS; r = r + 1) begin
+            if (request_vec[r] && (cand_row[r*ROW_W+SLICE_ROW_W+:ROW_W-SLICE_ROW_W] ==
+                                   fifo_data[LOAD_W-1-:ROW_W-SLICE_ROW_W])) begin
+              slice_taken = 1'b1;
+            end
+          end
+        end
+      end else begin : g_bank_test
+        always @* slice_taken = bank_grant_any[b];
+      end
+
+      assign fifo_pop[b] = fifo_valid[b] && !slice_taken && !abort;
       // Take the room from the count, not from s_ready, to keep the abort
       // flush out of the load acceptance path
       assign load_room[b] = (fifo_count != FIFO_FULL);
@@ -228,27 +250,28 @@ module mw_xbuf_replica #(
         end
       end
 
-      // Register the bank command
+      // Register the read and write commands
       always @(posedge clk) begin
         if (!rst_n) begin
-          cmd_en_reg <= 1'b0;
-          cmd_we_reg <= 1'b0;
+          read_en_reg  <= 1'b0;
+          write_en_reg <= 1'b0;
         end else begin
-          cmd_en_reg <= bank_grant_any[b] || fifo_pop[b];
-          cmd_we_reg <= !bank_grant_any[b] && fifo_pop[b];
+          read_en_reg  <= bank_grant_any[b];
+          write_en_reg <= fifo_pop[b];
         end
       end
 
       always @(posedge clk) begin
         if (bank_grant_any[b]) begin
-          cmd_row_reg <= grant_row;
-        end else if (fifo_pop[b]) begin
-          cmd_row_reg   <= fifo_data[LOAD_W-1:LOAD_W-ROW_W];
-          cmd_wdata_reg <= {write_check, write_value} ^ flip;
+          read_row_reg <= grant_row;
+        end
+        if (fifo_pop[b]) begin
+          write_row_reg  <= fifo_data[LOAD_W-1:LOAD_W-ROW_W];
+          write_data_reg <= {write_check, write_value} ^ flip;
         end
       end
 
-      assign bank_write_busy[b] = cmd_en_reg && cmd_we_reg;
+      assign bank_write_busy[b] = write_en_reg;
 
       // Bank macros
       mw_xbuf_bank #(
@@ -256,15 +279,16 @@ module mw_xbuf_replica #(
           .ROWS      (ROWS),
           .SLICE_ROWS(SLICE_DEPTH)
       ) u_bank (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (cmd_en_reg),
-          .we   (cmd_we_reg),
-          .row  (cmd_row_reg),
-          .wdata(cmd_wdata_reg),
-          .sleep(sleep),
-          .rdata(rdata),
-          .rrow (rrow)
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .read_en  (read_en_reg),
+          .read_row (read_row_reg),
+          .write_en (write_en_reg),
+          .write_row(write_row_reg),
+          .wdata    (write_data_reg),
+          .sleep    (sleep),
+          .rdata    (rdata),
+          .rrow     (rrow)
       );
 
       // Follow each read to the registered bank output
@@ -272,7 +296,7 @@ module mw_xbuf_replica #(
         if (!rst_n) begin
           read_valid_reg <= 2'b00;
         end else begin
-          read_valid_reg <= {read_valid_reg[0], cmd_en_reg && !cmd_we_reg};
+          read_valid_reg <= {read_valid_reg[0], read_en_reg};
         end
       end
 

@@ -327,8 +327,8 @@ module mw_xbuf_replica_chk #(
       .WIDTH(3 * BANKS)
   ) u_en_probe (
       .clk  (clk),
-      .en   ({check_load, fifo_pop, bank_grant_any | fifo_pop}),
-      .valid({check_load, fifo_valid, bank_grant_any | fifo_valid})
+      .en   ({check_load, fifo_pop, bank_grant_any}),
+      .valid({check_load, fifo_valid, bank_grant_any})
   );
 
   // Grants on one bank in one cycle share one entry
@@ -449,6 +449,36 @@ bind mw_xbuf_bank mw_en_probe #(
     .WIDTH(2)
 ) u_mw_xbuf_bank_en_probe (
     .clk  (clk),
-    .en   ({read_valid, en && !we}),
-    .valid({read_valid, en && !we})
+    .en   ({read_valid_reg, read_en}),
+    .valid({read_valid_reg, read_en})
+);
+
+// A bank reads and writes one slice at a time
+module mw_xbuf_bank_chk #(
+    parameter int SLICE_W = 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               read_en,
+    input logic               write_en,
+    input logic [SLICE_W-1:0] read_slice,
+    input logic [SLICE_W-1:0] write_slice
+);
+
+  a_slice_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(read_en && write_en && read_slice == write_slice))
+  else $error("mw_xbuf_bank_chk %m: read and write of slice %0d in one cycle", read_slice);
+
+endmodule
+
+bind mw_xbuf_bank mw_xbuf_bank_chk #(
+    .SLICE_W(SLICE_W)
+) u_mw_xbuf_bank_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .read_en    (read_en),
+    .write_en   (write_en),
+    .read_slice (read_slice),
+    .write_slice(write_slice)
 );

@@ -8,7 +8,8 @@ module tb_xbuf_harness #(
     parameter int RD_PORTS = 4,
     parameter int TILE_ENTRIES = 16384,
     parameter int SEED = 1,
-    parameter int RATE_CYCLES = 20000
+    parameter int RATE_CYCLES = 20000,
+    parameter int TILE_CYCLES = 1562
 ) (
     input  logic clk,
     output logic finished,
@@ -210,8 +211,7 @@ module tb_xbuf_harness #(
   // Count the reads of bank 0 in replica 0, the bank of the hot entry
   longint bank_reads;
   always @(posedge clk) begin
-    if (rst_n && u_dut.g_replica[0].u_replica.g_bank[0].cmd_en_reg &&
-        !u_dut.g_replica[0].u_replica.g_bank[0].cmd_we_reg)
+    if (rst_n && u_dut.g_replica[0].u_replica.g_bank[0].read_en_reg)
       bank_reads <= bank_reads + 1;
   end
 
@@ -387,6 +387,40 @@ module tb_xbuf_harness #(
     $display("[%s] lowest lane rate, %s: %0d.%03d requests per cycle (need 0.%0d)", NAME, label,
              min_permille / 1000, min_permille % 1000, MIN_RATE_PERMILLE);
     if (min_permille < MIN_RATE_PERMILLE) fail($sformatf("grant rate below target, %s", label));
+    drain();
+  endtask
+
+  // Load one half while every lane reads the other every cycle
+  // The block benchmark needs one half-tile load per column tile, so the load
+  // must finish within the tile's time while the lanes keep their rate.
+  task automatic measure_load(input int base, input int read_low);
+    longint start_count[LANES];
+    longint start_cycle;
+    longint load_cycles;
+    int min_permille;
+    $display("[%s] load of %0d entries at %0d under reads of the other half, tile time %0d cycles",
+             NAME, HALF, base, TILE_CYCLES);
+    traffic(read_low, HALF, 100, 100);
+    run(200);
+    for (int l = 0; l < LANES; l++) start_count[l] = accepted[l];
+    start_cycle = cycle;
+    load(base, HALF, `MW_PREC_B64);
+    load_cycles = -1;
+    while (cycle - start_cycle < TILE_CYCLES || load_cycles < 0) begin
+      @(posedge clk);
+      if (xload_done && load_cycles < 0) load_cycles = cycle - start_cycle;
+    end
+    min_permille = 1000;
+    for (int l = 0; l < LANES; l++) begin
+      int permille;
+      permille = int'((accepted[l] - start_count[l]) * 1000 / (cycle - start_cycle));
+      if (permille < min_permille) min_permille = permille;
+    end
+    $display("[%s] load done after %0d cycles (need at most %0d); lowest lane rate %0d.%03d (need 0.%0d)",
+             NAME, load_cycles, TILE_CYCLES, min_permille / 1000, min_permille % 1000,
+             MIN_RATE_PERMILLE);
+    if (load_cycles > TILE_CYCLES) fail("half-tile load slower than a tile");
+    if (min_permille < MIN_RATE_PERMILLE) fail("grant rate below target during a load");
     drain();
   endtask
 
@@ -703,6 +737,10 @@ module tb_xbuf_harness #(
     measure_rate("hot column, every lane on entry 0", HOT, 0, 0, TILE_ENTRIES);
     measure_rate("dense column, half the requests on one entry", DENSE,
                  int'($urandom % TILE_ENTRIES), 0, TILE_ENTRIES);
+
+    // Half-tile loads under reads, into each half in turn
+    measure_load(HALF, 0);
+    measure_load(0, HALF);
 
     // SECDED injection
     ecc_checks();
