@@ -169,6 +169,7 @@ module mw_seq #(
   wire                    tbl_error;
   wire [          AW-1:0] tbl_error_addr;
   wire                    job_done;
+  wire                    walk_over;
   wire                    tile_step;
   wire [          TW-1:0] dtile_count;
   wire [    LANES*TW-1:0] lane_tile_count;
@@ -338,23 +339,15 @@ module mw_seq #(
 
   // Mark each lane busy until its last tile end issues
   // The window runs two cycles late, in step with the lane's cycle class after
-  // its register in the lane and its register in the counters. The walk is
-  // over when the decoder tiles of the last column have covered every row.
-  reg              start_late_reg;
-  reg  [ DIMW-1:0] rows_left_reg;
-  reg  [LANES-1:0] lane_busy_reg;
-  wire             dtile_fire = m_dtile_valid && m_dtile_ready;
-  wire             walk_over = (rows_left_reg == {DIMW{1'b0}});
-  wire [ DIMW-1:0] dtile_rows = {{(DIMW - `MW_ROW_W) {1'b0}}, m_dtile_rows};
+  // its register in the lane and its register in the counters.
+  reg             start_late_reg;
+  reg [LANES-1:0] lane_busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       start_late_reg <= 1'b0;
-      rows_left_reg  <= {DIMW{1'b0}};
     end else begin
       start_late_reg <= start_reg;
-      if (start_reg) rows_left_reg <= m_reg;
-      else if (dtile_fire && m_dtile_last_col) rows_left_reg <= rows_left_reg - dtile_rows;
     end
   end
 
@@ -460,6 +453,7 @@ module mw_seq #(
       .s_ytile_issued   (s_ytile_issued),
       .s_lane_tile_done (s_lane_tile_done),
       .job_done         (job_done),
+      .walk_over        (walk_over),
       .tile_step        (tile_step),
       .dtile_count      (dtile_count),
       .lane_tile_count  (lane_tile_count)

@@ -46,6 +46,7 @@ module mw_seq_walk #(
     input  wire                            s_ytile_issued,
     input  wire [               LANES-1:0] s_lane_tile_done,
     output wire                            job_done,
+    output wire                            walk_over,
     output wire                            tile_step,
     output wire [      `MW_TILE_NUM_W-1:0] dtile_count,
     output wire [LANES*`MW_TILE_NUM_W-1:0] lane_tile_count
@@ -236,6 +237,17 @@ module mw_seq_walk #(
     end
   end
 
+  // Note the last decoder tile of the job
+  reg walk_over_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      walk_over_reg <= 1'b0;
+    end else if (dtile_fire && b_last_col_reg && b_last_row_reg) begin
+      walk_over_reg <= 1'b1;
+    end
+  end
+
   // Track row tiles in mw_ybuf
   reg [YPEND_W-1:0] y_pend_reg;
   reg               y_last_sent_reg;
@@ -301,6 +313,7 @@ module mw_seq_walk #(
   assign m_ytile_cols = cols_reg;
   assign m_ytile_last_job = b_last_row_reg;
   assign job_done = y_last_sent_reg && (y_pend_reg == {YPEND_W{1'b0}});
+  assign walk_over = walk_over_reg;
   assign tile_step         = dtile_fire || ytile_fire || s_ytile_issued ||
       s_xload_done || (|s_lane_tile_done);
   assign dtile_count = dtile_count_reg;
