@@ -58,6 +58,10 @@ module mw_decode #(
   localparam JOB_W = `MW_LJOB_W;
   localparam LANE_W = 4;
   localparam SUM_W = ROW_W + 6;
+  localparam [LEN_W-1:0] STEP_1 = 1;
+  localparam [LEN_W-1:0] STEP_2 = 2;
+  localparam [LEN_W-1:0] STEP_4 = 4;
+  localparam [LEN_W-1:0] STEP_8 = 8;
 
   // Per-lane scan payload fields
   localparam PL_BEFORE = 0;
@@ -154,6 +158,18 @@ module mw_decode #(
   wire [LANES-1:0] active_next = lane_active_reg & ~(done & leave);
   wire rec_valid_next = front_run && ((done != {LANES{1'b0}}) || (pop != {(LANES * WIN_W) {1'b0}}));
   wire tile_end_next = front_run && (active_next == {LANES{1'b0}});
+  wire [LANES-1:0] reach_2;
+  wire [LANES-1:0] reach_4;
+  wire [LANES-1:0] reach_8;
+
+  // Skip time while no lane is served
+  // Time jumps by the largest step of 2, 4 or 8 that no active count is
+  // below, so the replay runs ahead of the lanes until their job queues are
+  // full. A halt on the combiner order then costs the lanes nothing while
+  // they work through their queued jobs.
+  wire idle_step = (serve == {LANES{1'b0}});
+  wire [LEN_W-1:0] time_step = (idle_step && (&reach_8)) ? STEP_8 :
+      (idle_step && (&reach_4)) ? STEP_4 : (idle_step && (&reach_2)) ? STEP_2 : STEP_1;
 
   genvar lane;
 
@@ -175,6 +191,9 @@ module mw_decode #(
       );
 
       assign serve[lane] = lane_active_reg[lane] && (count == {LEN_W{1'b0}});
+      assign reach_2[lane] = !lane_active_reg[lane] || (count[LEN_W-1:1] != 0);
+      assign reach_4[lane] = !lane_active_reg[lane] || (count[LEN_W-1:2] != 0);
+      assign reach_8[lane] = !lane_active_reg[lane] || (count[LEN_W-1:3] != 0);
       assign incomplete[lane] = serve[lane] && !found[lane] && !leave[lane];
       assign go[lane] = front_run && serve[lane] && !blocked[lane];
       assign done[lane] = go[lane] && (found[lane] || leave[lane]);
@@ -195,7 +214,7 @@ module mw_decode #(
             count_reg[lane*LEN_W+:LEN_W] <= step_done ?
                 load_len[lane*LEN_W+:LEN_W] - 1'b1 : load_len[lane*LEN_W+:LEN_W];
           end else if (lane_active_reg[lane] && !serve[lane] && step_done) begin
-            count_reg[lane*LEN_W+:LEN_W] <= count - 1'b1;
+            count_reg[lane*LEN_W+:LEN_W] <= count - time_step;
           end
         end
       end
