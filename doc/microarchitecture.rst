@@ -201,10 +201,11 @@ point, the head of its tag queue, and registers it on ``m_cycle_class``.
        nonzero whose x request the x buffer has not yet taken
 
 ``mw_seq`` drives ``m_lane_busy`` two cycles late, in step with the class.
-It opens every lane's window in the job's first datapath cycle. It counts
-the rows of the last-column decoder tiles down from M, and once every row is
-covered it closes a lane's window when the lane's tile count reaches the
-number of decoder tiles, which is the lane's last ``m_tile_done``. The y
+It opens every lane's window in the job's first datapath cycle. Once the
+walk has handed the decoder the last tile of the job (``walk_over`` from
+``mw_seq_walk``), it closes a lane's window when the lane's tile count
+reaches the number of decoder tiles, which is the lane's last
+``m_tile_done``. The y
 buffer can finish the job before the decoder has given every lane its last
 tile end, so a window can close after the job end is reported, but it must
 close before the next job enters the datapath. An abort closes every window,
@@ -403,6 +404,16 @@ prefix of the rows started (``mw_decode_scan``), and the row placement with
 the lane items (``mw_decode_item``). The items wait in ``mw_decode_out``
 until the lanes take them, and the combiner order is queued in
 ``mw_decode_order``.
+
+The front replays finish time with one count per lane, and a lane is served
+when its count is zero. In a cycle that serves a lane, every other count
+drops by one. In a cycle that serves none, every active count drops by the
+largest of 8, 4 and 2 that no active count is below, or by one. The lanes
+that reach zero are then served together in the next cycle, as they would
+be one unit at a time, so only the timing of the decoder's output changes.
+The replay thus runs up to twice the lanes' rate on blocks of eight, until
+the lane job queues are full, and a halt on the combiner order is taken
+out of the queued jobs instead of the lanes' time.
 
 A row mark says that every row below ``upto`` has been dealt and that the
 rows named by ``set`` have a nonzero entry in the tile. ``final`` marks the
@@ -794,9 +805,16 @@ The read data goes to each of those requests, so a column that every lane
 reads costs one bank read per cycle and does not serialize the lanes. A
 16-slot reorder buffer per lane returns the data in request order.
 
-A load write waits in a two-word FIFO per bank and is written in a cycle with
-no read of that bank. The FIFO's output is encoded with ``mw_ecc_enc`` and
-written to every replica.
+A load write waits in a two-word FIFO per bank. The FIFO's output is encoded
+with ``mw_ecc_enc`` and written to every replica. A bank has a read command
+register and a write command register, and each of its 256-row macro slices
+takes whichever of the two addresses it (``mw_xbuf_bank``). The write is
+issued in any cycle in which no request of the bank, granted or not,
+addresses the slice of the FIFO's head word. The two halves of the buffer lie
+in different slices, so a load into one half goes on at one write per bank
+per cycle while the lanes read the other half, and the lanes lose no grant to
+it. The test is taken over the requests rather than the grant, to keep the
+arbiter out of the FIFO's pop path.
 
 A read granted in cycle 0 can be returned in cycle 5, one cycle later than
 without the check.
@@ -838,7 +856,7 @@ counts the uncorrectable words of the same reads in the same way.
 was last high, with the entry in ``m_ecc_err_entry``. The word is not written
 into the reorder buffer, so the lane waits until the sequencer aborts the job.
 
-Every bank is a stack of 256-row macro slices (``mw_ram_stack``). Slice ``s``
+Every bank is a stack of 256-row macro slices. Slice ``s``
 of every bank holds the entries from ``s·256·X_BANKS`` up, so a slice covers
 4,096 entries in the large build and 2,048 in the small one, and the slices
 of the same number sleep together in every bank and replica. ``sleep_en`` is
