@@ -172,6 +172,11 @@ def execute(run, index, args, case_dir):
             failure = next((line for line in check.stdout.splitlines() if "FAIL" in line), "check failed")
     if failure is None and result.returncode != 0:
         failure = f"exit code {result.returncode}"
+
+    # A throughput run that misses its target fails, so that a listed miss stays a known failure
+    if passed:
+        failure = next((f"target missed ({line})" for line in summary if line.endswith(": MISS")), None)
+        passed = failure is None
     return passed, failure, summary, log_path
 
 
