@@ -9,6 +9,15 @@ was changed for each one, and the last column names the test or run that
 covers it in this repository. Rows R1 to R13 come from the first review of the
 plan, S1 to S5 from a second one, and P1 to P12 from a review of the power,
 counter and Q-channel specification before the power manager was built.
+Rows T1 to T21 come from a review of the changes made for the
+block-interleaved throughput (the x bank slice ports, a second x load in
+flight, the end-of-walk flag and the decoder's time skip), done by reading
+the RTL, the checkers and the testbench, with no simulation. The second x
+load in flight was tried and left out of the RTL, so T1 to T3 and the parts
+of T9 and T10 that concern it are kept for when it is built. A row of
+severity *Holds* records a case that the review worked through and found
+correct, and its fix column says why. Row T22 is a weakness shown by the
+cycle account of ``make throughput``.
 
 A covering test marked *not yet run* exists in the test plan but depends on a
 unit or feature that is not in the RTL yet; the README's known issues list
@@ -284,3 +293,176 @@ names it.
      - An injection stays armed until applied, written 0 or reset; a position
        above 71 flips nothing.
      - Not covered by a dedicated test
+   * - T1
+     - A second x load requested while the first runs into the other half
+       fails the sequencer checker: its model keeps one outstanding load and
+       one loading half, so ``a_xload_one`` fails on the offer and
+       ``a_dtile_after_load`` fails on the first tile of every halves job.
+     - Medium
+     - The second load in flight was left out of the RTL. Before it goes in,
+       the checker must keep the outstanding loads as an ordered queue of two
+       halves, with one load outstanding without halves, two with halves and
+       the second into the other half.
+     - Not run; would be the top-level ``small_ping_pong`` case and both block
+       throughput runs
+   * - T2
+     - The sleep paragraph of the x buffer named only a requested or running
+       load among the terms that keep a slice awake, while the RTL with a
+       waiting load also wakes that load's slices.
+     - Low
+     - The waiting load was left out of the RTL, so the paragraph is correct
+       as it stands; it must gain the waiting load's term when the load goes
+       in.
+     - None (document)
+   * - T3
+     - The unit test of two loads in flight covered only a clean pair, with no
+       abort, injection, bank sleep or reset while the second load waits.
+     - Low
+     - Left with the second load in flight, which is not in the RTL.
+     - Not run
+   * - T4
+     - A lane request and the load FIFO head of one bank address the same
+       slice in one cycle.
+     - Holds
+     - The FIFO pops only when no request of the bank, granted or not,
+       addresses its head's slice, and read and write commands are registered
+       from the same cycle. ``mw_xbuf_bank_chk`` asserts that no slice is read
+       and written in one cycle.
+     - ``make test-xbuf``, in every run
+   * - T5
+     - A load into one half of the large build under full-rate reads of the
+       other half.
+     - Holds
+     - Entry e is row e/16 of bank e mod 16, so half 0 is slices 0 and 1 and
+       half 1 is slices 2 and 3; in the small build each half is one slice.
+       The slice test never holds back a load into the free half.
+     - ``make test-xbuf``, half-tile loads into each half
+   * - T6
+     - A lane reads an entry of the half being loaded.
+     - Holds
+     - A half is loaded only after every lane's tile count has passed its last
+       tile, and a lane's tile end issues only after every earlier x return.
+     - Top-level ``small_ping_pong``
+   * - T7
+     - A job without halves, or with one column tile, where a load and reads
+       could share a slice.
+     - Holds
+     - Without halves the load waits for every lane to finish the previous
+       tile, a one-column job loads once before its first tile, and the slice
+       test would serialize a same-slice case.
+     - Top-level ``small_column_range_w``
+   * - T8
+     - The load done pulse against the last bank write of the load.
+     - Holds
+     - Done needs the write command register of every bank of every replica
+       empty, so the pulse comes two cycles after the last write reaches its
+       macro, and the tile that reads the half is offered to the decoder only
+       after it.
+     - ``make test-xbuf``, reads of the loaded entries after each load
+   * - T9
+     - A waiting load starts when the running one is done.
+     - Holds
+     - The waiting load starts on the done edge with its count cleared, and
+       its beats were held until then. Not in the RTL (see T1).
+     - Not run at the top level
+   * - T10
+     - A beat of the second load arrives on one port before the last beat of
+       the first load on another.
+     - Holds
+     - The fetch cuts the second load only after every chunk of the first, and
+       each port returns in order, so a held beat blocks only its own port.
+       Not in the RTL (see T1).
+     - Not run at the top level
+   * - T11
+     - In-order return per lane and same-entry merging with a load write in
+       the same cycle.
+     - Holds
+     - The grant, merge and rotation logic are unchanged, and the read
+       pipeline follows the read command alone.
+     - ``make test-xbuf``, rate and dense-column cases
+   * - T12
+     - An uncorrectable x read while a write goes to another slice of the same
+       bank.
+     - Holds
+     - The reported row and the slice multiplexer both come from the bank's
+       read row register, loaded only with a read.
+     - ``make test-xbuf``, SECDED checks
+   * - T13
+     - ``ECC_ENTRY`` names an entry whose beat is accepted while its bank's
+       FIFO head waits on the slice test.
+     - Holds
+     - The flip bits travel with the FIFO word and are registered with the
+       write row on the same pop, so they land in that entry in every replica.
+     - ``make test-xbuf``, SECDED checks; top-level ``small_secded_x_halves``
+   * - T14
+     - ``SLEEP_EN`` set, a load into a sleeping half while the lanes read the
+       other.
+     - Holds
+     - The request wakes the load's slices in the next cycle and the running
+       load keeps them awake, ahead of the first write, and the extents clear
+       only after every lane has passed the half.
+     - ``make test-xbuf``, bank sleep on; top-level ``small_sleep_halves``
+   * - T15
+     - Abort in mid-load, with a pop in the cycle before the abort.
+     - Holds
+     - Pops and pushes are gated by ``abort`` and the FIFOs flush, and a write
+       popped before the abort lands in the job's own half.
+     - ``make test-xbuf``, abort in mid-traffic; top-level abort cases
+   * - T16
+     - Reset in mid-load.
+     - Holds
+     - Both command enables, the read pipeline, the FIFOs, the load state and
+       the sleep register reset; the row and data registers load only with
+       their enables.
+     - ``make test-xbuf``, reset in mid-load; top-level
+       ``small_reset_long_rows``
+   * - T17
+     - The first load of a job while reads of the previous job could still
+       drain.
+     - Holds
+     - A job ends only after every y row is written, and an aborted job only
+       when every unit is idle.
+     - Top-level ``small_ring`` and the abort cases
+   * - T18
+     - The end-of-walk flag in a job with several row and column tiles.
+     - Holds
+     - The flag is set on the handshake of the decoder tile in the last column
+       of the last row tile, the edge on which the old row count reached zero,
+       and clears on job start, a cycle before the lane windows open.
+     - Top-level ``counters`` runs
+   * - T19
+     - Decoder time skip with active counts 3 and 5 and no lane served.
+     - Holds
+     - The step is 2, then 1 and 1, so both lanes are served at the finish
+       times they had with unit steps. No count crosses zero, tied lanes are
+       served together and a cycle that serves a lane steps by one.
+     - ``make test-decode``; block throughput runs
+   * - T20
+     - Decoder time skip with a zero-length or empty-run entry, a missing
+       structure entry, a length error or an abort.
+     - Holds
+     - Zero-length and empty-run entries are popped in the serve cycle, a
+       missing entry freezes every count, an error stops the replay, and abort
+       and a new tile clear the counts.
+     - ``make test-decode``; top-level ``small_empty_runs_block`` and
+       ``small_long_rows_error_block``
+   * - T21
+     - The decoder's lead after the time skip, against the row marks, the
+       combiner order and the lane job queues.
+     - Holds
+     - The lead is bounded by full lane job or row mark queues and by the
+       combiner order port, so the combiner keeps its storage bound, and the y
+       buffer still waits for every marked row's update.
+     - Top-level block cases, ``small_tile_local_rows_block``
+   * - T22
+     - The cycle account of the small build's block run shows the x loads
+       running one at a time. Each pays a memory round trip before its first
+       write, about 570 cycles in all, while a column tile of the second row
+       tile (1,243 rows) holds about 280 cycles of work per lane, so the lanes
+       wait about 290 cycles at each of its 30 hand-overs. The run reaches
+       79.9% of peak against 80%.
+     - High
+     - None in the RTL yet. A second load in flight into the other half, held
+       in the x buffer until the first is done, hides the round trip; it needs
+       T1 to T3 first.
+     - ``make throughput`` (small block, listed as a known issue)
