@@ -16,8 +16,8 @@ the RTL, the checkers and the testbench, with no simulation. The second x
 load in flight was tried and left out of the RTL, so T1 to T3 and the parts
 of T9 and T10 that concern it are kept for when it is built. A row of
 severity *Holds* records a case that the review worked through and found
-correct, and its fix column says why. Row T22 is a weakness shown by the
-cycle account of ``make throughput``.
+correct, and its fix column says why. Rows T22 and T23 are weaknesses shown
+by the cycle account of ``make throughput``.
 
 A covering test marked *not yet run* exists in the test plan but depends on a
 unit or feature that is not in the RTL yet; the README's known issues list
@@ -466,3 +466,15 @@ names it.
        in the x buffer until the first is done, hides the round trip; it needs
        T1 to T3 first.
      - ``make throughput`` (small block, listed as a known issue)
+   * - T23
+     - The cycle account of the large build's block run shows the decoder
+       halted on the combiner order port for 2,284 cycles, while the x loads
+       are hidden. The replay advances one unit of finish time per cycle, and
+       with sixteen lanes on blocks of eight nearly every cycle serves a lane,
+       so the time skip never acts, the replay never runs ahead and every lane
+       loses each halt. The run reaches 73.0% of peak against 80%.
+     - High
+     - None yet. Either the combiner must take order entries without halting
+       the decoder, or the replay must advance more than one unit in a cycle
+       that serves lanes. Which combiner limit halts it was not measured.
+     - ``make throughput`` (large block, listed as a known issue)

@@ -722,6 +722,293 @@ writeback (``u_ybuf/u_wb``) are two rows of one adder and two multipliers
    * - ``u_wr_mgr``
      - 10,501
 
+Throughput
+----------
+
+The engine is measured with ``make throughput``, which runs the throughput
+cases of both builds and then ``dv/tb/throughput_report.py``. Throughput is
+the nonzeros divided by the cycles from the doorbell write to the interrupt
+and by the lane count, with a fixed 200-cycle memory latency and no
+backpressure. The report fails when a figure misses its target and the miss
+is not listed in ``dv/tests/known_issues.txt``, and it prints a listed miss
+as a miss.
+
+With every figure the report prints a cycle account, which you use to find
+where a run loses time. The lane counts come from the engine's own counters
+(``CNT_LANE_SEL`` and the lane class counters), read after the job. The
+other figures come from ``mw_thru_probe``, which is bound to the top level in
+the testbench and prints its records at the end of the simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - Doorbell to first nonzero
+     - Cycles from the doorbell write to the first value taken by a lane
+   * - Last nonzero to interrupt
+     - Cycles from the last value taken by a lane to the rise of ``irq``
+   * - Lane busy cycles
+     - Summed over the lanes, split into nonzeros, x stalls, empty-stream
+       stalls and y-side stalls
+   * - x stall while a load runs
+     - x stall cycles of the lanes while an x load is between its request
+       and its done pulse, and at other times
+   * - Decoder halts
+     - Cycles in which the decoder has a tile open, and of those the cycles
+       halted on full lane job queues, on the combiner order port and on
+       missing structure entries
+   * - Per column tile
+     - Cycle of the x load request, first and last bank write, load done,
+       decoder tile handshake, the first cycle in which a lane had passed
+       every earlier tile end while the tile was not yet with the decoder
+       (lane wait), and the first and last lane to pass the previous tile's
+       end
+
+The block-interleaved benchmark has 8 column tiles and one row tile in the
+large build, and 32 column tiles and two row tiles in the small build. The
+second row tile of the small build holds 1,243 rows, so each of its column
+tiles has about 280 nonzeros per lane.
+
+Cycle account before the change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first account was taken with ``make throughput`` on the RTL before the
+changes below. Its per-tile lines were lost to a fault in the probe's print
+format, so the table gives the run figures and the lane classes only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, row
+     - Large, block
+     - Small, row
+     - Small, block
+   * - Cycles, doorbell to interrupt
+     - 14,317
+     - 17,301
+     - 51,898
+     - 62,712
+   * - Share of peak (target)
+     - 87.3% (85%)
+     - 72.3% (80%)
+     - 96.3% (85%)
+     - 79.7% (80%)
+   * - Doorbell to first nonzero
+     - 1,291
+     - 1,361
+     - 1,299
+     - 1,069
+   * - Last nonzero to interrupt
+     - 494
+     - 887
+     - 492
+     - 896
+   * - Lane busy cycles, per lane
+     - 13,601
+     - 16,209
+     - 51,202
+     - 61,617
+   * - x stall, per lane
+     - 18
+     - 1,379
+     - 40
+     - 693
+   * - Empty-stream stall, per lane
+     - 1,083
+     - 2,330
+     - 1,163
+     - 10,924
+
+No lane stalled on the y side in any run. ``make test-xbuf`` on the same RTL
+measured a half-tile load, made while every lane reads the other half at
+full rate, at 2,512 and 2,628 cycles in the large build and 1,009 and 1,040
+cycles in the small build. A load wrote a bank only in a cycle with no
+request for that bank, about a third of the cycles, so in the large build a
+load was longer than the tile of about 1,560 cycles it had to hide under.
+
+Changes
+~~~~~~~
+
+Two changes were made, each where the account pointed.
+
+1. An x bank now has a read command and a write command register, and each
+   of its macro slices takes whichever addresses it. A load write waits only
+   while a request of the bank addresses its own slice. The halves lie in
+   different slices, so a load into the free half runs at one write per bank
+   per cycle and takes no grant from the lanes. ``make test-xbuf`` now
+   measures the half-tile load at 520 cycles in the large build and 262 in
+   the small one, with a lowest lane rate of 0.996 and 1.000 during it.
+2. With the loads fast, the large block run still took 17,123 cycles. Its
+   decoder had a tile open for 14,820 cycles and was halted on the combiner
+   order port for 2,280 of them, close to the 2,336 cycles by which the span
+   from first to last nonzero exceeded the lanes' work. The replay advanced
+   one unit of finish time per cycle, the lanes' own rate, so it could never
+   regain a halt. It now skips time in a cycle that serves no lane (see the
+   decoder in the microarchitecture guide), so that where it can skip it
+   runs ahead of the lanes until their job queues are full, and a halt on
+   the combiner order is taken out of the queued jobs.
+
+Cycle account after the change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The account below was taken with ``make throughput`` on the RTL with both
+changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, row
+     - Large, block
+     - Small, row
+     - Small, block
+   * - Cycles, doorbell to interrupt
+     - 14,317
+     - 17,122
+     - 51,889
+     - 62,555
+   * - Share of peak (target)
+     - 87.3% (85%)
+     - 73.0% (80%)
+     - 96.4% (85%)
+     - 79.9% (80%)
+   * - Doorbell to first nonzero
+     - 1,291
+     - 1,361
+     - 1,299
+     - 1,065
+   * - Last nonzero to interrupt
+     - 494
+     - 920
+     - 491
+     - 896
+   * - Lane busy cycles, per lane
+     - 13,601
+     - 15,998
+     - 51,194
+     - 61,460
+   * - x stall, per lane
+     - 18
+     - 1,359
+     - 34
+     - 422
+   * - Empty-stream stall, per lane
+     - 1,083
+     - 2,138
+     - 1,160
+     - 11,037
+   * - Decoder halted on full lane job queues
+     - 2,948
+     - 0
+     - 31,367
+     - 8,833
+   * - Decoder halted on the combiner order
+     - 0
+     - 2,284
+     - 0
+     - 2,775
+
+In the large build every x load of the block run took about 730 cycles
+from request to done and was done about 1,050 cycles before the decoder
+took its tile, and no lane waited for a tile. The run still took 17,122
+cycles. Its decoder had a tile open for 14,793 cycles and was halted on the
+combiner order port for 2,284 of them, and the span from the first to the
+last nonzero, 14,841 cycles, exceeds the lanes' work of 12,532 cycles by
+2,309. The time skip does not act here. With sixteen lanes on blocks of
+eight, the lanes reach the ends of their blocks at different times, so
+nearly every cycle serves a lane, the replay still advances one unit per
+cycle and it is never halted on full lane job queues. Each halt on the
+combiner order is therefore lost by every lane. Which of the combiner's
+limits halts it (two new rows per cycle, its 48 contexts or a lane's ticket
+queue) was not measured. Neither block figure reaches 80% after these two
+attempts at the new design, and both misses are listed as known issues.
+
+The column tiles of the large block run, in cycles from the doorbell:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile
+     - Load request
+     - First write
+     - Last write
+     - Load done
+     - Decoder tile
+     - Last lane past the previous tile
+   * - 0
+     - 448
+     - 673
+     - 1,346
+     - 1,349
+     - 1,350
+     - -
+   * - 1
+     - 1,350
+     - 1,556
+     - 2,082
+     - 2,085
+     - 3,123
+     - 3,138
+   * - 2
+     - 3,141
+     - 3,347
+     - 3,863
+     - 3,866
+     - 4,947
+     - 4,966
+   * - 3
+     - 4,969
+     - 5,176
+     - 5,701
+     - 5,704
+     - 6,804
+     - 6,819
+   * - 4
+     - 6,822
+     - 7,028
+     - 7,561
+     - 7,564
+     - 8,660
+     - 8,677
+   * - 5
+     - 8,680
+     - 8,886
+     - 9,408
+     - 9,411
+     - 10,484
+     - 10,499
+   * - 6
+     - 10,502
+     - 10,708
+     - 11,230
+     - 11,233
+     - 12,309
+     - 12,323
+   * - 7
+     - 12,326
+     - 12,534
+     - 13,048
+     - 13,051
+     - 14,158
+     - 14,171
+
+In the small build every x load of the first row tile took about 840
+cycles from request to done and was done about 400 cycles (326 at least)
+before the decoder took its tile, and no lane waited for a tile. In the
+second row tile a column tile holds about 280 cycles of work per lane, while
+a load takes about 585 cycles, of which about 210 pass before its first
+write. The loads run one at a time, each requested when the one before is
+done, so the lanes waited for the decoder tile at each of the 30 hand-overs
+from tile 34 on, between 257 and 379 cycles and 8,673 cycles in all. That
+is most of the 10,666 cycles by which the block run is longer than the row
+run, and the run misses 80% by 55 cycles. The decoder's halts on full lane
+job queues show that it now runs ahead of the lanes. A second load in flight
+into the other half would hide the round trip, and it is left with the
+review rows T1 to T3 and T22 of the design review.
+
+
 Not covered
 -----------
 

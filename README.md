@@ -50,11 +50,14 @@ read    | mw_rd_mgr |       |mw_decode|------+        | order       | products
 - Eight (large) or two (small) AXI4 read managers with 32 bursts in flight,
   per-lane value, index and structure FIFOs, and one AXI4 write manager.
 - Countdown replay of the dealing rule in the structure decoder, serving
-  every tied lane in one cycle.
+  every tied lane in one cycle and skipping time while no lane is served, so
+  that it runs ahead of the lanes.
 - Banked, replicated x buffer with per-lane lookahead queues, two grants per
   lane per cycle and same-entry merging, used as two halves so that the next
-  column tile's x loads while the lanes compute. A banked y buffer with
-  read-modify-write partial sums, α and β scaling and whole-burst writeback.
+  column tile's x loads while the lanes compute. A load writes one macro
+  slice of a bank while the lanes read another, so it takes no read cycles.
+  A banked y buffer with read-modify-write partial sums, α and β scaling and
+  whole-burst writeback.
 - SECDED (Hsiao 72,64) on every x and y word, with correction, counting and
   injection of single and double flips through `ECC_INJECT` and `ECC_ENTRY`.
 - Errors (invalid descriptor, read and write errors, column range, length
@@ -110,17 +113,18 @@ Verilator 5.052 with assertions on and random initial state.
 | Cross-lane combiner, random block tiles in both precisions and builds | `make test-comb` | Pass, bit exact; 1.88 merges per cycle in the large build (peak 2) and 0.92 in the small build (peak 1) on three-segment rows; 98.7% and 99.7% of the lanes' own time when segment sums arrive as the lanes make them; one-segment rows reach the peak row rate of 2 and 1 per cycle |
 | Structure decoder, both formats | `make test-decode` | Pass; 16 tied lanes take 64 steps in 64 cycles in either format |
 | Stream fetch, 200-cycle latency | `make test-fetch` | Pass; 1.00 values per cycle per lane (need 0.97) |
-| x buffer, lowest lane rate (need 0.97) | `make test-xbuf` | Pass; uniform random columns 0.999 (both builds); hot column, every lane on one entry, 1.000; dense column, half the requests on one entry, 0.993 (large) and 0.999 (small); 0.999 with sleep on and a 1,000-entry extent; single and double flips in both replicas; loads into a sleeping half |
+| x buffer, lowest lane rate (need 0.97) | `make test-xbuf` | Pass; uniform random columns 0.998 (large) and 0.999 (small); hot column, every lane on one entry, 1.000; dense column, half the requests on one entry, 0.994 (large) and 0.999 (small); 0.999 with sleep on and a 1,000-entry extent; single and double flips in both replicas; loads into a sleeping half |
+| x buffer, half-tile load while every lane reads the other half | `make test-xbuf` | Pass; the load takes 520 cycles (large) and 262 (small) against one column tile of the block benchmark, 1,562 cycles; lowest lane rate during it 0.996 (large) and 1.000 (small) |
 | y buffer SECDED, row tile tags and bank sleep, small build | `make test-ybuf` | Pass; one corrected word, one uncorrectable word with no burst after it, an untagged row reads +0; 7,926 written words identical with sleep off and on; idle low while a row tile is open and high after 32 quiet cycles |
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 157 cases |
 | Top level, small build | `make test-top-small` | 113 passed, 0 failed (every block-format, SECDED, write-error, bank sleep, idle Q-channel and reset, and counter test included) |
 | Top level, large build | `make test-top-large` | 110 passed, 0 failed (the same tests) |
-| Row-interleaved throughput | `make throughput` | Small 96.3% and large 87.3% of peak (target 85%), met |
-| Block-interleaved throughput | `make throughput` | Small 79.7% and large 72.3% of peak (target 80%), missed (see the known issues) |
-| Datapath enable-cycles with no valid operand, throughput runs | `make power` | Large row 0.000% (42 of 9,093,099), large block 0.002% (154 of 9,485,739), small row 0.000% (14 of 9,099,132), small block 0.003% (262 of 9,473,539) (target below 3%), met |
-| Last enable after engine idle, throughput runs | `make power` | 3 cycles in all four runs (target at most 32), met |
+| Row-interleaved throughput | `make throughput` | Small 96.4% and large 87.3% of peak (target 85%), met |
+| Block-interleaved throughput | `make throughput` | Small 79.9% (62,555 cycles) and large 73.0% (17,122 cycles) of peak (target 80%), missed (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
+| Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | Large row 0.000% (42 of 9,078,856), large block 0.002% (154 of 9,356,341), small row 0.000% (14 of 9,093,496), small block 0.003% (262 of 9,342,803) (target below 3%), met |
+| Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs (target at most 32), met |
 | Mutants | `make mutants` | 56 of the 68 rows are in CI and killed: 25 of the first draw of 30 (whose row M2 left with its line and was replaced by M55), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, and 11 of the 14 rows drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69); the other twelve are listed in the known issues |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on the RTL before the clock gates, bank sleep, counters and area cuts: 948,836 cells, 207 macros, WNS 0; worst register path 414.5 ps, worst port path 485.9 ps; fetch credit 494.3 ps and structure pop 708.2 ps of slack (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met; the tightest are the port paths of `mw_ybuf` (50.0 ps) and `mw_decode` (158.8 ps after its split) (see `doc/timing.rst`) |
@@ -129,12 +133,13 @@ Verilator 5.052 with assertions on and random initial state.
 ## Known issues
 
 Failing top-level tests are listed with their reason in
-`dv/tests/known_issues.txt`, which is empty now. CI skips a listed test and
-prints it as KNOWN, and `make test-known` runs the listed ones.
+`dv/tests/known_issues.txt`, which lists the block-interleaved throughput runs of both builds. CI skips a listed test
+and prints it as KNOWN, `make throughput` runs a listed throughput case and
+prints its miss as a known issue, and `make test-known` runs the listed ones.
 
 | Issue | Reason |
 |---|---|
-| Block-interleaved throughput below 80% | Small 79.7% and large 72.3% of peak (target 80%), missed after two attempts; the large build's x loads get only the bank cycles the lanes leave free |
+| Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
 | Whole-design synthesis not repeated | The small build was synthesized whole before the clock gates, bank sleep, counters and area cuts went in, and every unit of the large build was timed on its own; neither build has been synthesized whole since, and the large build never whole |
 | Unit area | `mw_xbuf` about 355,000 cells, `mw_ybuf` about 320,000 (its eight writeback multipliers about 219,000), `mw_comb` about 281,000 and `mw_racc` about 63,000 per lane; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
