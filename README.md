@@ -96,7 +96,7 @@ C++ compile goes through it. Other targets:
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven and multiply driven nets |
 | `make test` | Unit tests, reference model checks and top-level tests of both builds |
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
-| `make throughput` | The throughput measurement of both builds and formats |
+| `make throughput` | The throughput measurement of both builds and formats with its cycle account; fails when a target is missed and the miss is not a known issue |
 | `make power` | The throughput runs of both builds and formats with the power figures from the enable probes; fails when a power target is missed |
 | `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI |
 | `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing; `BUILD_KIND=small` builds the small parameters, and `UNIT=mw_spmv_top` the whole top level |
