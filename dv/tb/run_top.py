@@ -174,6 +174,11 @@ def execute(run, index, args, case_dir):
             failure = next((line for line in check.stdout.splitlines() if "FAIL" in line), "check failed")
     if failure is None and result.returncode != 0:
         failure = f"exit code {result.returncode}"
+
+    # A throughput run that misses its target fails, so that a listed miss stays a known failure
+    if passed:
+        failure = next((f"target missed ({line})" for line in summary if line.endswith(": MISS")), None)
+        passed = failure is None
     return passed, failure, summary, log_path
 
 
@@ -214,8 +219,9 @@ def main():
     if stale:
         return 1
 
-    # Skip the known issues in the regression suites, and run only them in the known suite
-    if args.suite in ("ci", "throughput"):
+    # Skip the known issues in the regression suite, and run only them in the known suite
+    # A throughput run that misses its target still runs, and the throughput report marks it known.
+    if args.suite == "ci":
         for run in runs:
             if run.label in known:
                 print(f"[top] KNOWN {run.label}: {known[run.label]}", flush=True)
