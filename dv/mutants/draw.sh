@@ -8,6 +8,8 @@ seed=${2:-mweru-spmv}
 files=${3:-'rtl/mw_*.v'}
 # Draw from both classes, or from control or datapath lines only
 only=${4:-both}
+# Keep only the lines last changed by these commits, when any are named
+commits=${5:-}
 table=dv/mutants/mutants.tsv
 
 # Operators in the order they are tried on a line: old, new
@@ -20,7 +22,20 @@ candidates() {
   # shellcheck disable=SC2086
   grep -n -H -E "( == | != | && | \|\| | >= | > | < | \+ | - | & | \| |1'b[01])" $files |
     grep -v -E ':[0-9]+:\s*(//|`|localparam|parameter|input|output|wire|reg |integer|genvar|module|\$)' |
-    sed -E 's/^([^:]+):([0-9]+):/\1\t\2\t/'
+    sed -E 's/^([^:]+):([0-9]+):/\1\t\2\t/' |
+    if [ -n "$commits" ]; then grep -F -f <(changed_lines); else cat; fi
+}
+
+# List the lines of the named commits as file<TAB>line<TAB>
+changed_lines() {
+  local file ids
+  ids=$(for commit in $commits; do git rev-parse "$commit"; done | tr '\n' ' ')
+  # shellcheck disable=SC2086
+  for file in $files; do
+    git blame -s -l "$file" | awk -v file="$file" -v ids=" $ids" '
+      { sha = $1; sub(/^\^/, "", sha); line = $2; sub(/\).*/, "", line) }
+      index(ids, " " sha " ") { print file "\t" line "\t" }'
+  done
 }
 
 seen=$(mktemp)
