@@ -30,19 +30,9 @@ rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 cp -r rtl "$work/gold/"
 cp -r rtl "$work/gate/"
-python3 - "$work/gate/$file" "$line" "$old" "$new" <<'PY' || { echo "equiv $id: line gone"; exit 2; }
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-# Follow the line by its text when later edits have moved it
-if line > len(lines) or lines[line - 1].strip() != old:
-    matches = [n for n, text in enumerate(lines, 1) if text.strip() == old]
-    if len(matches) != 1:
-        sys.exit(1)
-    line = matches[0]
-lines[line - 1] = lines[line - 1].replace(old, new)
-open(path, "w").write("\n".join(lines))
-PY
+
+# Apply the fault, following its line through later edits
+python3 dv/mutants/apply.py "$id" "$work/gate" || exit 2
 
 # Read every RTL file with the unit on top, macros as black boxes
 files=$(grep '^rtl/' rtl/mw_rtl.f | tr '\n' ' ')

@@ -16,20 +16,8 @@ rm -rf "$work"
 mkdir -p "$work"
 git ls-files -co --exclude-standard | grep -v "^$build/" | tar -cf - -T - | tar -xf - -C "$work"
 
-# Apply the fault to its line, which must still hold the old text
-python3 - "$work/$file" "$line" "$old" "$new" <<'PY' || { echo "mutant $id: line gone"; exit 2; }
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-# Follow the line by its text when later edits have moved it
-if line > len(lines) or lines[line - 1].strip() != old:
-    matches = [n for n, text in enumerate(lines, 1) if text.strip() == old]
-    if len(matches) != 1:
-        sys.exit(1)
-    line = matches[0]
-lines[line - 1] = lines[line - 1].replace(old, new)
-open(path, "w").write("\n".join(lines))
-PY
+# Apply the fault, following its line through later edits
+python3 dv/mutants/apply.py "$id" "$work" || exit 2
 
 # Share the packed case images when the caller names them
 cases=()
