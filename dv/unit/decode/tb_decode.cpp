@@ -1146,7 +1146,9 @@ bool run_fault(uint64_t seed, Fault fault) {
     bench.fail("no error reported");
     return false;
   }
-  if (fault != Fault::kRowsShort && bench.error_lane_seen_ != lane) {
+  // A short row count belongs to no lane, so its record's unit detail is 0
+  if (fault == Fault::kRowsShort) lane = 0;
+  if (bench.error_lane_seen_ != lane) {
     bench.fail("error on lane " + std::to_string(bench.error_lane_seen_) + " want " + std::to_string(lane));
   }
   // Give queued jobs time to appear, then abort
