@@ -876,28 +876,119 @@ the cross-lane combiner.
 Mutants
 -------
 
-The mutants are deliberate test bugs. ``dv/mutants/draw.sh`` drew 30 lines of
-``rtl/mw_*.v`` once with ``shuf``, half of them from lines that name control
-state (valid, ready, state, counts and similar) and half from the rest, and
-gave each line the first fault of a fixed list of operator swaps that
-applies. ``dv/mutants/mutants.tsv`` keeps each row's old text, new text and
-catching test; rows leave it only if they do not build or their line is
+The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
+is a one-line fault with its file, line, class, old text, new text, catching
+test and whether it runs in CI. ``dv/mutants/draw.sh`` draws lines with
+``shuf`` from a fixed seed, half of them from lines that name control state
+(valid, ready, state, counts and similar) and half from the rest, and gives
+each line the first fault of a fixed list of operator swaps that applies. It
+picks the catching test from the file name. The table is committed before any
+of its new rows runs. Rows leave it only if they do not build or their line is
 gone, and later draws only add rows. A row that leaves is replaced by a draw
 of one line from its own class, for example
-``dv/mutants/draw.sh 1 mweru-spmv control``, and the new row gets the next
-free number.
+``dv/mutants/draw.sh 1 mweru-spmv 'rtl/mw_*.v' control``, and the new row gets
+the next free number.
 
-``dv/mutants/run.sh <id>`` applies one row to a copy of the tree, follows the
-line by its text if later edits moved it, and runs the catching test there. A
-failing test kills the mutant; a build error or a wall-clock time-out is no
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Lines drawn from
+   * - M1 to M30 (M2 left with its line, replaced by M55)
+     - Every ``rtl/mw_*.v``
+   * - M31 to M54
+     - The combiner, the decoder's order logic, the SECDED leaves and the x
+       and y buffers
+   * - M56 to M69
+     - The power manager, the unit clock gate wiring and the enable and
+       counter logic
+   * - M70 to M89
+     - The lines last changed by the stream fetch's single head beat
+       (97be8ff), the sequencer's tile entry store (3f47ad6, 4ef05de), the
+       decoder split (740cdf0) and the RAM stack and bank sleep (b6db292)
+
+The fifth argument of ``draw.sh`` keeps only the lines that ``git blame``
+gives to the named commits. The last draw was::
+
+   dv/mutants/draw.sh 20 mweru-spmv 'rtl/mw_fetch_stage.v rtl/mw_fetch_stream.v
+     rtl/mw_seq_store.v rtl/mw_seq_tbl.v rtl/mw_seq_tiles.v rtl/mw_decode.v
+     rtl/mw_decode_item.v rtl/mw_ram_stack.v rtl/mw_ram_sp.v rtl/mw_ram_1r1w.v
+     rtl/mw_xbuf*.v rtl/mw_ybuf*.v' both
+     '97be8ff 3f47ad6 4ef05de 740cdf0 b6db292'
+
+Rows M73, M74, M78, M81, M82 and M86 lie in the RAM branch of
+``mw_seq_store``, which only the large build elaborates, so their catching
+test is ``test-top-large`` instead of the script's ``test-top-small``.
+
+Running a mutant
+~~~~~~~~~~~~~~~~
+
+``dv/mutants/run.sh <id>`` (or ``make mutant-<id>``) applies one row to a copy
+of the tree and runs its catching test there. The fault goes on the recorded
+line while that line still holds the old text. After later edits the line is
+followed through the diff from the file as it stood when the row was
+committed, and only then by its text, which must be unique, so a row whose
+text occurs more than once in its file (M38) still lands on its own line. A
+failing test kills the mutant. A build error or a wall-clock time-out is no
 kill, while the harness's cycle watchdog is. A top-level suite run for a
 mutant stops at its first failure (``--fail-fast``), because one failure
-kills the mutant. ``make mutants`` runs the rows whose ``in_ci`` column is
-``yes``: those of units whose own tests pass. CI runs them in the same make
+kills the mutant.
+
+``make mutants`` runs the rows whose ``in_ci`` column is ``yes``, which are
+the killed rows of units whose own tests pass. CI runs them in the same make
 as the tests, each after its own catching test (or, for a top-level row, after
 the harness build and the packed cases), so that the copies find the objects
 of the unchanged RTL in ccache and a mutant never runs against a test that
-failed. A
-survivor that no test can reach is checked with ``dv/mutants/equiv.sh <id>
-<module> [PARAM=value ...]``, which proves the mutated RTL equivalent to the
-original with eqy.
+failed.
+
+Equivalent mutants
+~~~~~~~~~~~~~~~~~~
+
+A survivor that no test can reach is checked with ``dv/mutants/equiv.sh
+[--passes] <id> <module> [PARAM=value ...]``. It reads an original and a
+mutated copy of the RTL with ``read_slang``, which flattens the module with
+every module below it, so that only the memory macro models are black boxes,
+and it compares the two under the parameters given. Without ``--passes`` eqy
+proves every partition. With ``--passes`` one Yosys run pairs every signal of
+the same name in both copies (``equiv_make``), merges logic that is identical
+in both (``equiv_struct``), proves each pair from its input cone
+(``equiv_simple``) and the remainder by induction (``equiv_induct``), and
+fails unless every pair is proved (``equiv_status -assert``). If the merge
+pairs two signals that differ inside the mutated logic, the run is repeated
+without it. Every output and every register of both copies is a pair, so the
+proof shows that the two copies, started in the same state, never differ. It
+takes minutes on a unit where eqy does not finish: eqy split ``mw_racc`` into
+8,165 partitions and had proved 141 of them after 20 minutes. A proof holds
+for the parameters it was run with. ``--shallow`` keeps the hierarchy
+(``read_slang --keep-hierarchy``) and boxes every module below the unit, which
+is sound only when the mutated line is in the unit's own file.
+
+The rows that no test kills are listed below. The two waivers are the limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Outcome
+   * - M13
+     - Waived. It changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that.
+   * - M21
+     - Waived. It changes the address of a table client that is tied off on every port but port 0.
+   * - M18, M26, M27
+     - Proved equivalent with eqy.
+   * - M35
+     - Proved equivalent with eqy for the small build's parameters and with ``--passes`` for the large build's (``LANES=16 CONTEXTS=48 ORDER_DEPTH=2``). ``free_count >= 2`` and ``free_count > 2`` differ only at 2, where the else branch also gives two starts.
+   * - M38
+     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4``). The large build's run (``LANES=16``) did not finish. In the netlist that slang and Yosys build, the extra loop pass, which reads a pick bit past the last adder, changes nothing.
+   * - M47
+     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default. The large build's parameters were not run.
+   * - M48
+     - Open. By reading the RTL, the reset value of ``inject_bit1_reg`` never reaches an output: the register loads in the same edge as the injection mode, and a flip uses it only with an armed mode, so no test can kill it. This is not proved. eqy and the equiv passes both pair the register itself by name, and its reset value differs.
+   * - M62
+     - Open. Widening the x buffer's job start to ``job_valid | job_ready`` samples ``SLEEP_EN`` in every idle cycle, which only changes the macro sleep inputs. Killing it needs a top-level check that no macro sleeps after ``SLEEP_EN`` is set while idle, before the next job starts.
+   * - M65, M87
+     - Open. Each runs a generate loop one past its end. slang rejects the mutated RTL (an index out of bounds), so ``make lint``, ``make elab``, synthesis and both proofs fail on it, while Verilator's harness build drops the extra instance's connections and every test passes.
+   * - M68
+     - Proved equivalent with ``--passes``. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
+   * - M80
+     - Open. On a y double injection it flips every bit but ``BIT1``, which still reads as uncorrectable. Killing it needs a double injection with ``BIT1`` above 71, which flips nothing, so that the single flip of ``BIT0`` must be corrected.

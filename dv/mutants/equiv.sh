@@ -1,15 +1,20 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equivalent to the RTL with eqy
+# Prove a surviving mutant equivalent to the RTL with eqy or the Yosys equiv passes
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
-# With --shallow every module below the unit is a black box, which is sound only
-# when the mutated file holds the unit itself
+# read_slang flattens the unit unless told to keep its hierarchy. With --shallow
+# the hierarchy is kept and every module below the unit is a black box, which is
+# sound only when the mutated file holds the unit itself. With --passes one Yosys
+# run proves every signal of the same name equal with the equiv passes, instead
+# of eqy's runs per partition, which take hours on the larger units.
 shallow=0
-if [ "${1:-}" = --shallow ]; then
-  shallow=1
+passes=0
+while [ "${1:-}" = --shallow ] || [ "${1:-}" = --passes ]; do
+  [ "$1" = --shallow ] && shallow=1
+  [ "$1" = --passes ] && passes=1
   shift
-fi
+done
 id=$1
 unit=$2
 shift 2
@@ -39,11 +44,58 @@ files=$(grep '^rtl/' rtl/mw_rtl.f | tr '\n' ' ')
 models=$(ls dv/models/*.v | tr '\n' ' ')
 overrides=""
 for p in "${params[@]}"; do overrides="$overrides -G $p"; done
+
+# Read both copies in one Yosys run, compare them signal by signal and
+# require every comparison proved
+if [ $passes -eq 1 ]; then
+  {
+    for side in gold gate; do
+      for m in $models; do echo "read_verilog -lib $(realpath "$m")"; done
+      echo "read_slang -I $work/$side/rtl $(for f in $files; do printf '%s ' "$work/$side/$f"; done) --top $unit $overrides$([ $shallow -eq 1 ] && echo ' --keep-hierarchy')"
+      echo "hierarchy -top $unit"
+      [ $shallow -eq 1 ] && echo "blackbox =A:top %n"
+      echo "prep -top $unit"
+      [ $shallow -eq 0 ] && echo "flatten"
+      echo "memory_map"
+      echo "opt_clean"
+      echo "rename $unit $side"
+      [ $side = gold ] && echo "design -stash gold"
+    done
+    echo "design -copy-from gold -as gold gold"
+    echo "equiv_make gold gate equiv"
+    echo "hierarchy -top equiv"
+    echo "async2sync"
+  } >"$work/equiv.ys"
+
+  # Merge identical logic first, which leaves few cells to prove on a large
+  # unit. The merge can pair two signals that differ inside the mutated logic
+  # and leave that pair unprovable, so a failed run is repeated without it.
+  echo "equiv $id: Yosys equiv passes on $unit ${params[*]}$([ $shallow -eq 1 ] && echo ', modules below it as black boxes')"
+  for merge in "equiv_struct -fwd -icells" ""; do
+    {
+      cat "$work/equiv.ys"
+      [ -n "$merge" ] && echo "$merge"
+      echo "equiv_simple"
+      echo "equiv_induct"
+      echo "equiv_status -assert"
+    } >"$work/run.ys"
+    if (cd "$work" && TMPDIR=/tmp timeout 3600 yosys -q -l equiv.log run.ys >yosys.out 2>&1); then
+      grep -A2 'Found [0-9]* \$equiv cells' "$work/equiv.log" | sed "s/^/equiv $id: /"
+      echo "equiv $id: proved equivalent${merge:+ (identical logic merged first)}"
+      exit 0
+    fi
+    grep -h -E 'Unproven|ERROR|error:' "$work/equiv.log" "$work/yosys.out" | tail -3 | sed "s/^/equiv $id: /"
+  done
+  echo "equiv $id: not proved"
+  exit 1
+fi
+
+# Write the eqy configuration
 {
   for side in gold gate; do
     echo "[$side]"
     for m in $models; do echo "read_verilog -lib $(realpath "$m")"; done
-    echo "read_slang -I $work/$side/rtl $(for f in $files; do printf '%s ' "$work/$side/$f"; done) --top $unit $overrides"
+    echo "read_slang -I $work/$side/rtl $(for f in $files; do printf '%s ' "$work/$side/$f"; done) --top $unit $overrides$([ $shallow -eq 1 ] && echo ' --keep-hierarchy')"
     echo "prep -top $unit"
     [ $shallow -eq 1 ] && echo "blackbox =A:top %n"
     echo
