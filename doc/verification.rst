@@ -986,9 +986,13 @@ The rows that no test kills are listed below. The two waivers are the limit.
      - Open. By reading the RTL, the reset value of ``inject_bit1_reg`` never reaches an output: the register loads in the same edge as the injection mode, and a flip uses it only with an armed mode, so no test can kill it. This is not proved. eqy and the equiv passes both pair the register itself by name, and its reset value differs.
    * - M62
      - Open. Widening the x buffer's job start to ``job_valid | job_ready`` samples ``SLEEP_EN`` in every idle cycle, which only changes the macro sleep inputs. Killing it needs a top-level check that no macro sleeps after ``SLEEP_EN`` is set while idle, before the next job starts.
-   * - M65, M87
+   * - M65, M81, M87
      - Open. Each runs a generate loop one past its end. slang rejects the mutated RTL (an index out of bounds), so ``make lint``, ``make elab``, synthesis and both proofs fail on it, while Verilator's harness build drops the extra instance's connections and every test passes.
    * - M68
      - Proved equivalent with ``--passes``. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
+   * - M73, M78
+     - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. Killing them needs a check that the grants alternate while both readers wait.
+   * - M74
+     - Proved equivalent with ``--passes`` for the large build's parameters (``LANES=16 DEPTH=4``), the only build that elaborates its line. It changes only ``room``, which drives no logic and is read by the bound checker alone.
    * - M80
      - Open. On a y double injection it flips every bit but ``BIT1``, which still reads as uncorrectable. Killing it needs a double injection with ``BIT1`` above 71, which flips nothing, so that the single flip of ``BIT0`` must be corrected.
