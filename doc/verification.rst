@@ -979,7 +979,7 @@ The rows that no test kills are listed below. The two waivers are the limit.
    * - M35
      - Proved equivalent with eqy for the small build's parameters and with ``--passes`` for the large build's (``LANES=16 CONTEXTS=48 ORDER_DEPTH=2``). ``free_count >= 2`` and ``free_count > 2`` differ only at 2, where the else branch also gives two starts.
    * - M38
-     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4``). The large build's run (``LANES=16``) did not finish. In the netlist that slang and Yosys build, the extra loop pass, which reads a pick bit past the last adder, changes nothing.
+     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4``). The large build's run (``LANES=16``) did not finish: the run with the merge reached its one-hour limit, and the run without it, with 60,576 pairs, was stopped. In the netlist that slang and Yosys build, the extra loop pass, which reads a pick bit past the last adder, changes nothing.
    * - M47
      - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default. The large build's parameters were not run.
    * - M48
@@ -987,11 +987,11 @@ The rows that no test kills are listed below. The two waivers are the limit.
    * - M62
      - Open. Widening the x buffer's job start to ``job_valid | job_ready`` samples ``SLEEP_EN`` in every idle cycle, which only changes the macro sleep inputs. Killing it needs a top-level check that no macro sleeps after ``SLEEP_EN`` is set while idle, before the next job starts.
    * - M65, M81, M87
-     - Open. Each runs a generate loop one past its end. slang rejects the mutated RTL (an index out of bounds), so ``make lint``, ``make elab``, synthesis and both proofs fail on it, while Verilator's harness build drops the extra instance's connections and every test passes.
+     - Open. Each runs a generate loop one past its end. slang rejects the mutated RTL (an index out of bounds), so ``make lint``, ``make elab``, synthesis and both proofs fail on it, while Verilator's harness build drops the extra instance's connections. M65 and M87 pass every test of the small build's suite, and M81's run of the large build's suite timed out in its harness compile.
    * - M68
      - Proved equivalent with ``--passes``. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
    * - M73, M78
-     - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. Killing them needs a check that the grants alternate while both readers wait.
+     - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. M73 passes every test of the large build's suite, and M78 was not run. Killing them needs a check that the grants alternate while both readers wait.
    * - M74
      - Proved equivalent with ``--passes`` for the large build's parameters (``LANES=16 DEPTH=4``), the only build that elaborates its line. It changes only ``room``, which drives no logic and is read by the bound checker alone.
    * - M80

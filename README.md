@@ -141,6 +141,6 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | `STATUS.QACCEPTED` reads 0 | `pready` is held low while the Q-channel is accepted, so the bit cannot be read as 1 (review row P11) |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | `rtl/mw_ybuf.v` over 600 lines | 707 lines; not split yet |
-| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18, M26 and M27 with eqy, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output; no proof was run, because both methods pair that register by name and its reset value differs; M62 samples `SLEEP_EN` in idle cycles too, which changes only the macro sleep inputs that no test checks; M65, M81 and M87 run a generate loop one past its end, which slang rejects, so lint, elab and the proofs fail on them while the Verilator harness drops the extra instance; M80 flips every bit but `BIT1` on a y double injection, which still reads as uncorrectable, and needs a double injection with `BIT1` above 71; M73 and M78 keep the large build's tile entry store read turn with one reader, which changes only the order of its reads and needs a check that the grants alternate. The test plan's Mutants section gives each row's outcome |
+| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18, M26 and M27 with eqy, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish in the time given and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output; no proof was run, because both methods pair that register by name and its reset value differs; M62 samples `SLEEP_EN` in idle cycles too, which changes only the macro sleep inputs that no test checks; M65, M81 and M87 run a generate loop one past its end, which slang rejects, so lint, elab and the proofs fail on them while the Verilator harness drops the extra instance; M80 flips every bit but `BIT1` on a y double injection, which still reads as uncorrectable, and needs a double injection with `BIT1` above 71; M73 and M78 keep the large build's tile entry store read turn with one reader, which changes only the order of its reads and needs a check that the grants alternate (M73 passes the large build's suite, M78 was not run; M81's large-build run timed out in its harness compile). The test plan's Mutants section gives each row's outcome |
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
 | Coverage, formal and `make pnr` | Not run |
