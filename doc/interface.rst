@@ -55,6 +55,12 @@ flattened bus occupies bits ``[p*W +: W]`` of a bus of ``RD_PORTS*W`` bits.
      - in
      - 1
      - Synchronous active-low reset
+   * - ``test_en``
+     - in
+     - 1
+     - Test enable of every unit clock gate, which opens the gate while high
+       so that scan test can clock the gated registers. It must be held low
+       in functional use.
    * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
      - in
      - 1
@@ -792,7 +798,8 @@ with its row accumulator, the combiner, the x buffer, the y buffer and the
 write manager. A unit's gate is open in every reset cycle, in every cycle in
 which a valid transfer or an abort is presented to the unit, and while the
 unit holds work. It closes once the unit has reported idle for
-four cycles. Because the gate opens in the cycle the transfer
+four cycles. These rules hold with ``test_en`` low. With ``test_en`` high
+every gate is open. Because the gate opens in the cycle the transfer
 is presented, gating neither loses nor delays a transfer: the wake latency is
 zero cycles, and gating is not visible at the ports.
 

@@ -988,8 +988,9 @@ mw_pwr
 The power manager sits inside ``mw_cmd`` and runs on ``clk``. It holds the
 Q-channel logic and one clock enable per gated unit. The command processor,
 the sequencer, the power manager itself and the APB port stay on ``clk``.
-``mw_spmv_top`` places one ``mw_clk_gate`` per unit, with ``test_en`` tied
-low, and clocks the unit from the gate's ``gclk``. There are
+``mw_spmv_top`` places one ``mw_clk_gate`` per unit, with ``test_en`` driven
+from the top-level port of that name, and clocks the unit from the gate's
+``gclk``. There are
 ``UNITS = LANES + 6`` gates, 22 in the large build and 10 in the small one.
 
 .. list-table::

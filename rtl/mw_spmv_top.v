@@ -15,6 +15,7 @@ module mw_spmv_top #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // APB4 subordinate
     input  wire                      s_apb_psel,
@@ -351,7 +352,7 @@ module mw_spmv_top #(
       mw_clk_gate u_gate (
           .clk    (clk),
           .en     (unit_en[unit]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (unit_clk[unit])
       );
     end

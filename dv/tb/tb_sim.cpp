@@ -17,6 +17,7 @@ Sim::Sim(const AxiConfig &axi_config, uint32_t seed, int rand_reset)
 
   top_->clk = 0;
   top_->rst_n = 0;
+  top_->test_en = 0;
   top_->qreq_n = 1;
   top_->eval();
 }
@@ -64,6 +65,7 @@ void Sim::drive_inputs() {
   top_->s_apb_pprot = apb_prot_;
 
   top_->rst_n = rst_n_;
+  top_->test_en = 0;
   top_->qreq_n = qreq_n_;
 }
 
