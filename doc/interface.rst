@@ -168,8 +168,8 @@ phase (no wait states) except in reset and while the Q-channel is accepted.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``BUSY``, [1] ``HALTED``, [2] ``FATAL``, [3] ``QACCEPTED``,
-       [15:8] status of the last record written
+     - [0] ``BUSY``, [1] ``HALTED``, [2] ``FATAL``, [15:8] status of the
+       last record written
    * - 0x010
      - ``IRQ_STATUS``
      - W1C

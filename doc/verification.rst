@@ -732,7 +732,7 @@ run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
        200 idle cycles and a second request
      - ``qactive`` low while idle, the request accepted within 64 cycles,
        no read and no ``pready`` while accepted, the write completed after
-       the exit, ``STATUS.QACCEPTED`` clear after it, the mid-job request
+       the exit, ``STATUS`` zero outside its fields after it, the mid-job request
        denied, and correct y in both runs
    * - Reset while gated
      - ``reset_idle`` (cases tagged ``power``): the case with ``SLEEP_EN``

@@ -165,11 +165,10 @@ module mw_cmd_regs #(
       `MW_REG_BUILD:         s_apb_prdata = BUILD_VALUE;
       `MW_REG_CTRL:          s_apb_prdata = ctrl_value;
       `MW_REG_STATUS: begin
-        s_apb_prdata[`MW_STAT_BUSY]      = stat_busy;
-        s_apb_prdata[`MW_STAT_HALTED]    = stat_halted;
-        s_apb_prdata[`MW_STAT_FATAL]     = stat_fatal;
-        s_apb_prdata[`MW_STAT_QACCEPTED] = accepted;
-        s_apb_prdata[15:8]               = last_status_reg;
+        s_apb_prdata[`MW_STAT_BUSY]   = stat_busy;
+        s_apb_prdata[`MW_STAT_HALTED] = stat_halted;
+        s_apb_prdata[`MW_STAT_FATAL]  = stat_fatal;
+        s_apb_prdata[15:8]            = last_status_reg;
       end
       `MW_REG_IRQ_STATUS:    s_apb_prdata = {29'd0, irq_status_reg};
       `MW_REG_IRQ_ENABLE:    s_apb_prdata = {29'd0, irq_enable_reg};

@@ -175,7 +175,6 @@
 `define MW_STAT_BUSY 0
 `define MW_STAT_HALTED 1
 `define MW_STAT_FATAL 2
-`define MW_STAT_QACCEPTED 3
 `define MW_IRQ_DONE 0
 `define MW_IRQ_ERROR 1
 `define MW_IRQ_FATAL 2

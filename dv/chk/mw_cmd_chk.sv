@@ -5,6 +5,11 @@
 module mw_cmd_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic         s_apb_psel,
+    input logic         s_apb_penable,
+    input logic         s_apb_pwrite,
+    input logic [ 11:0] s_apb_paddr,
+    input logic [ 31:0] s_apb_prdata,
     input logic         s_apb_pready,
     input logic         qaccept_n,
     input logic         m_dsc_req_valid,
@@ -94,6 +99,12 @@ module mw_cmd_chk (
   assert property (!qaccept_n |-> !m_dsc_req_valid && !m_job_valid && !m_rec_valid)
   else $error("mw_cmd_chk %m: request issued while accepted");
 
+  // Check that STATUS reads zero outside its fields
+  a_status_unused_zero :
+  assert property (s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
+      s_apb_paddr[11:2] == `MW_REG_STATUS >> 2 |-> s_apb_prdata[31:16] == 16'h0 && s_apb_prdata[7:3] == 5'h0)
+  else $error("mw_cmd_chk %m: STATUS bits outside its fields set");
+
   // Check job bookkeeping
   a_end_with_job :
   assert property (s_end_valid |-> dp_active_reg)
@@ -146,6 +157,11 @@ endmodule
 bind mw_cmd mw_cmd_chk u_mw_cmd_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .s_apb_psel     (s_apb_psel),
+    .s_apb_penable  (s_apb_penable),
+    .s_apb_pwrite   (s_apb_pwrite),
+    .s_apb_paddr    (s_apb_paddr),
+    .s_apb_prdata   (s_apb_prdata),
     .s_apb_pready   (s_apb_pready),
     .qaccept_n      (qaccept_n),
     .m_dsc_req_valid(m_dsc_req_valid),

@@ -59,7 +59,6 @@
 #define MW_STATUS_BUSY        (1u << 0)
 #define MW_STATUS_HALTED      (1u << 1)
 #define MW_STATUS_FATAL       (1u << 2)
-#define MW_STATUS_QACCEPTED   (1u << 3)
 #define MW_STATUS_LAST(v)     (((v) >> 8) & 0xFFu)
 
 /* IRQ_STATUS and IRQ_ENABLE */
