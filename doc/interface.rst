@@ -709,18 +709,27 @@ record is also fatal.
 SECDED
 ------
 
-Every x and y word is stored with a Hsiao (72,64) code, value in bits 63:0
-and check bits in bits 71:64, and checked on every read. A single-bit error is
-corrected in the read path, adds one to ``ECC_STATUS[15:0]`` (which saturates
+Every x word is stored with a Hsiao (72,64) code, value in bits 63:0 and check
+bits in bits 71:64. A y word also stores the tag of the row tile that wrote
+it, and its 80 bits are protected by a Hsiao (80,72) code whose 72 data bits
+are the value and the tag: the value is in bits 63:0, the check bits in bits
+71:64 and the tag in bits 79:72. The first 64 columns of the y code are those
+of the x code. Every word is checked on every read, so a single flip of any
+stored bit is corrected and any double flip is detected, in the tag as in the
+value. A single-bit error is corrected in the read path, adds one to ``ECC_STATUS[15:0]`` (which saturates
 at 0xFFFF) and leaves the result bit-identical. An uncorrectable error in a
 word that is read sets ``ECC_STATUS[16]`` and aborts the job with
 ``ECC_ERROR``. The record's detail is the entry in bits 14:0 and the buffer
 in bit 16 (0 for x, 1 for y). For x the entry is the x buffer entry that was
-read, and for y it is the row within the row tile.
+read, and for y it is the row within the row tile. A y word with an
+uncorrectable error fails whatever its tag reads, because the tag can be one
+of the flipped bits, and the y buffer then rewrites all of its words (the
+sweep of the Power section) before it takes the next row tile.
 
 ``ECC_INJECT`` lets you exercise both paths on a running job. Set one of
-bits 0 to 3 and the bit positions (0 to 71 of the stored word), and write
-the entry to ``ECC_ENTRY`` first. The next write of that entry into that
+bits 0 to 3 and the bit positions (0 to 71 of an x word, 0 to 79 of a y word,
+where positions 72 to 79 are the tag), and write the entry to ``ECC_ENTRY``
+first. The next write of that entry into that
 buffer stores the word with bit ``BIT0`` flipped (single) or bits ``BIT0``
 and ``BIT1`` flipped (double, ``BIT1`` must differ from ``BIT0``), and the
 engine then clears the applied bit. An x write goes to every replica, so the
@@ -728,7 +737,8 @@ flip is seen by every lane. For y, the entry is the row within the row tile,
 and the write can be the first write of a tile sum or a read-modify-write.
 An injection stays armed until a write of its entry applies it, across jobs,
 and is cleared only by that write, by writing 0 to its bit or by reset. A
-bit position above 71 flips nothing. ``ECC_STATUS[15:0]`` clears bitwise
+bit position above the top bit of the word (71 for x, 79 for y) flips
+nothing. ``ECC_STATUS[15:0]`` clears bitwise
 like the other W1C fields, so write 0xFFFF to clear the count.
 
 x buffer entries
@@ -809,8 +819,8 @@ multipliers hold their value otherwise. Every unit clock enable and every
 datapath register enable is low within 32 cycles after the engine becomes
 idle, which is the first cycle in which ``STATUS.BUSY`` is 0, no descriptor
 fetch is in flight, no AXI transaction is outstanding and the y buffer is not
-sweeping its row tile tags. The sweep takes 256 cycles and runs after reset
-and after every 255th row tile.
+sweeping its row tile tags. The sweep takes 256 cycles and runs after reset,
+after every 255th row tile and after an uncorrectable y word.
 
 Bank sleep
 ~~~~~~~~~~

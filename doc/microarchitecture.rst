@@ -892,8 +892,11 @@ The address and length of a burst are offered only when all of its beats are
 in the staging buffer.
 
 Row ``r`` of the row tile is stored in bank ``r mod Y_BANKS``. Every bank
-word holds the sum in bits 63:0, its check bits in bits 71:64, the tag of the
-row tile that wrote it in bits 79:72 and the tag's parity in bit 80. The tag
+word holds the sum in bits 63:0, its check bits in bits 71:64 and the tag of
+the row tile that wrote it in bits 79:72. The check bits cover the sum and the
+tag together, as the 72 data bits of a Hsiao (80,72) code
+(``mw_ecc_enc`` and ``mw_ecc_dec`` with ``DATA_W`` = 72, the tag in data bits
+71:64), so the 80-bit word still fits three 32-bit macro columns. The tag
 counts row tiles, so a row was written in the current row tile exactly when
 its stored tag equals the current one, and no flags need clearing between
 row tiles. After reset, and after the row tile that uses the last tag (255),
@@ -923,16 +926,22 @@ ports 0 to ``UPD_RATE - 1``, so the combiner must send its rows in increasing
 row order on each of those ports. Without the combiner a block job's rows
 arrive on every port and the frontier can pass a row too early.
 
-A read of a word with a matching tag is checked and corrected. An
-uncorrectable word, or a tag with bad parity, pulses ``m_ecc_err_valid`` with
-the row in ``m_ecc_err_entry``, and from then on until the abort no burst
-address is offered, so a burst that holds the row is never issued.
-``m_ecc_corr`` counts the corrected words of each cycle and ``m_ecc_uncorr``
-the failed ones, a bad tag parity included. An injection flips
-its bits in the next write of a sum to row ``ecc_inject_entry``, the sweep
-excepted, and ``m_inject_done`` pulses in the cycle after. The banks, tags,
-sweep and SECDED logic are in ``mw_ybuf_store``, and the row progress is in
-``mw_ybuf_flags``.
+Every word read is checked and corrected, and the tag is compared after
+correction. A corrected word counts only when its tag matches, because the
+sum of an earlier row tile is not used. An uncorrectable word fails whatever
+its tag reads, since the tag may hold the flipped bits. It pulses
+``m_ecc_err_valid`` with the row in ``m_ecc_err_entry``, and from then on
+until the abort no burst address is offered, so a burst that holds the row is
+never issued. The failed word stays in its bank, so the y buffer also runs the
+tag sweep before it takes the next row tile, which rewrites every word and
+keeps the stale word from failing a later job. ``m_ecc_corr`` counts the
+corrected words of each cycle and ``m_ecc_uncorr`` the failed ones. An
+injection flips its bits (0 to 79) in the next write of a sum to row
+``ecc_inject_entry``, the sweep excepted, and ``m_inject_done`` pulses in the
+cycle after.
+
+The banks, tags, sweep and SECDED logic are in ``mw_ybuf_store`` and
+``mw_ybuf_bank``, and the row progress is in ``mw_ybuf_flags``.
 
 Every bank is a stack of 256-row macro slices, and slice ``s`` of every bank
 holds the rows from ``s·256·Y_BANKS`` up (2,048 rows in the large build, 1,024
@@ -1208,15 +1217,21 @@ increasing row order, and then sends a tile-end token on every output port.
 SECDED
 ------
 
-Every x and y word is stored as 72 bits, the value in bits 63:0 and the
-Hsiao (72,64) check bits from ``mw_ecc_enc`` in bits 71:64. ``mw_ecc_dec``
-corrects a single-bit error and flags any even number of flipped bits and
-odd syndromes that name no bit.
+Every x word is stored as 72 bits, the value in bits 63:0 and the Hsiao
+(72,64) check bits from ``mw_ecc_enc`` in bits 71:64. A y word is stored as
+80 bits, with the row tile tag in bits 79:72 and check bits of the Hsiao
+(80,72) code over the tag and the value. Both codes come from the same two
+modules, whose parameter ``DATA_W`` (64 for x, 72 for y) sets the data width.
+The data columns are the 56 weight-3 bytes in increasing order followed by the
+weight-5 bytes in increasing order, so the x code is the first 64 columns of
+the y code. ``mw_ecc_dec`` corrects a single-bit error and flags any even
+number of flipped bits and odd syndromes that name no bit.
 
 .. code-block:: none
 
-   mw_ecc_enc    data[64], check[8]
-   mw_ecc_dec    data[64], check[8], data_out[64], corrected, uncorrectable
+   mw_ecc_enc #(DATA_W)   data[DATA_W], check[8]
+   mw_ecc_dec #(DATA_W)   data[DATA_W], check[8], data_out[DATA_W],
+                          corrected, uncorrectable
 
    from mw_cmd to mw_xbuf and mw_ybuf:
               ecc_inject[1:0] (bit 0 single, bit 1 double: the buffer's bits

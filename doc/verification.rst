@@ -303,7 +303,8 @@ of the entry. The packer picks the entry from the dealt streams and prints it.
    * - ``double``
      - Flip ``bit0`` and ``bit1`` (uncorrectable) instead of ``bit0`` alone
    * - ``bit0``, ``bit1``
-     - Bit positions 0 to 71 of the stored word
+     - Bit positions of the stored word, 0 to 71 for x and 0 to 79 for y
+       (72 to 79 are the row tile tag)
    * - ``pick``
      - x: ``one_read`` (a column that exactly one nonzero reads, on
        ``lane`` if given) or ``read`` (the column read most often). y:
@@ -613,6 +614,13 @@ to the design review.
        column tiles (read by the read-modify-write) and on a row of a job of
        one column tile (read by the writeback), in both precisions
      - SECDED
+     - R7
+   * - ``secded_y_tag``
+     - Single flips of y tag bits on a row read by the read-modify-write
+       and on a row read only by the writeback, and double flips within the
+       tag and across the tag and the check or value bits, each double
+       followed by a good job after ``RESUME``, in both precisions
+     - SECDED of the y tag
      - R7
    * - ``secded_x_halves``
      - Single-bit and double-bit x errors riding on the second x load of a

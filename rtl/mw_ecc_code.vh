@@ -1,11 +1,13 @@
-// Hsiao (72,64) code columns
+// Hsiao code columns
 
-// Build the check-bit columns of the 64 data bits, bit j in bits 8j+7:8j: the
-// 56 weight-3 bytes in increasing order, then the first 8 weight-5 bytes.
-// Every column has odd weight and differs from every other and from the unit
-// columns of the check bits, so a single error gives an odd syndrome that
-// names its bit and a double error gives a nonzero even one.
-function [511:0] mw_ecc_columns;
+// Build the check-bit columns of up to 112 data bits, bit j in bits 8j+7:8j:
+// the 56 weight-3 bytes in increasing order, then the 56 weight-5 bytes in
+// increasing order. A code of DATA_W data bits uses the first DATA_W columns,
+// so the 64-bit code takes the first 8 weight-5 bytes and the 72-bit code
+// the first 16. Every column has odd weight and differs from every other and
+// from the unit columns of the check bits, so a single error gives an odd
+// syndrome that names its bit and a double error gives a nonzero even one.
+function [895:0] mw_ecc_columns;
   input integer unused;
   integer value;
   integer weight;
@@ -13,7 +15,7 @@ function [511:0] mw_ecc_columns;
   integer found3;
   integer found5;
   begin
-    mw_ecc_columns = {512{1'b0}};
+    mw_ecc_columns = {896{1'b0}};
     found3 = 0;
     found5 = 0;
     for (value = 0; value < 256; value = value + 1) begin
@@ -24,7 +26,7 @@ function [511:0] mw_ecc_columns;
       if (weight == 3) begin
         mw_ecc_columns[found3*8+:8] = value[7:0];
         found3 = found3 + 1;
-      end else if (weight == 5 && found5 < 8) begin
+      end else if (weight == 5) begin
         mw_ecc_columns[(found5+56)*8+:8] = value[7:0];
         found5 = found5 + 1;
       end

@@ -15,7 +15,7 @@ module mw_ybuf_bank #(
     input  wire                     we,
     input  wire                     all,
     input  wire [        ROW_W-1:0] row,
-    input  wire [`MW_ECC_W+TAG_W:0] wdata,
+    input  wire [`MW_ECC_W+TAG_W-1:0] wdata,
     input  wire [        TAG_W-1:0] tag,
     input  wire [       SLICES-1:0] sleep,
     output reg                      out_valid,
@@ -28,7 +28,8 @@ module mw_ybuf_bank #(
 
   localparam FP_W = `MW_FP_W;
   localparam ECC_W = `MW_ECC_W;
-  localparam WIDTH = ECC_W + TAG_W + 1;
+  localparam CODE_W = FP_W + TAG_W;
+  localparam WIDTH = ECC_W + TAG_W;
 
   wire             read_valid;
   wire [ROW_W-1:0] read_row;
@@ -52,15 +53,16 @@ module mw_ybuf_bank #(
       .rdata     (word)
   );
 
-  // Check the word as it leaves the macro
-  wire [FP_W-1:0] fixed;
-  wire            corrected;
-  wire            uncorrectable;
-  wire            tag_match = (word[ECC_W+:TAG_W] == tag);
-  wire            tag_bad = ^word[ECC_W+:TAG_W+1];
+  // Check the sum and its tag as the word leaves the macro
+  wire [CODE_W-1:0] fixed;
+  wire              corrected;
+  wire              uncorrectable;
+  wire              tag_match = (fixed[FP_W+:TAG_W] == tag);
 
-  mw_ecc_dec u_dec (
-      .data         (word[FP_W-1:0]),
+  mw_ecc_dec #(
+      .DATA_W(CODE_W)
+  ) u_dec (
+      .data         ({word[ECC_W+:TAG_W], word[FP_W-1:0]}),
       .check        (word[ECC_W-1:FP_W]),
       .data_out     (fixed),
       .corrected    (corrected),
@@ -75,14 +77,16 @@ module mw_ybuf_bank #(
     end
   end
 
-  // A word of an earlier row tile is not used, so its check result is dropped
+  // A word of an earlier row tile is not used, so its correction is not counted
+  // An uncorrectable word fails whatever its tag reads, since the tag may be
+  // one of the flipped bits.
   always @(posedge clk) begin
     if (read_valid) begin
       out_row       <= read_row;
-      out_data      <= fixed;
-      out_used      <= tag_match && !tag_bad;
-      out_corrected <= tag_match && !tag_bad && corrected;
-      out_failed    <= tag_bad || (tag_match && uncorrectable);
+      out_data      <= fixed[FP_W-1:0];
+      out_used      <= tag_match && !uncorrectable;
+      out_corrected <= tag_match && corrected;
+      out_failed    <= uncorrectable;
     end
   end
 

@@ -62,7 +62,8 @@ module mw_ybuf_store #(
   localparam BANK_ROWS = TILE_ENTRIES / Y_BANKS;
   localparam ECC_W = `MW_ECC_W;
   localparam TAG_W = 8;
-  localparam WORD_W = ECC_W + TAG_W + 1;
+  localparam CODE_W = FP_W + TAG_W;
+  localparam WORD_W = ECC_W + TAG_W;
   localparam [TAG_W-1:0] TAG_LAST = {TAG_W{1'b1}};
   localparam SLICE_ROWS = 256;
   localparam [BROW_W-1:0] SLICE_LAST = SLICE_ROWS - 1;
@@ -84,10 +85,14 @@ module mw_ybuf_store #(
   // Tag the words of each row tile, and sweep the banks after reset and
   // before the tag wraps so that no stale word carries the current tag. The
   // sweep writes one row of every slice at once.
+  // An uncorrectable word also calls for a sweep before the next row tile,
+  // because its tag cannot be trusted and it would fail every later read.
   reg     [        BROW_W-1:0] sweep_row_reg;
+  reg                          scrub_reg;
+  reg                          failed_any;
   wire                         sweep_start;
 
-  assign sweep_start = run && !sweep_reg && !tile_active && (tag_reg == TAG_LAST) &&
+  assign sweep_start = run && !sweep_reg && !tile_active && ((tag_reg == TAG_LAST) || scrub_reg) &&
       !pipe_busy && (write_busy == 0);
 
   always @(posedge clk) begin
@@ -95,7 +100,13 @@ module mw_ybuf_store #(
       tag_reg       <= TAG_LAST;
       sweep_reg     <= 1'b0;
       sweep_row_reg <= {BROW_W{1'b0}};
+      scrub_reg     <= 1'b0;
     end else begin
+      if (failed_any) begin
+        scrub_reg <= 1'b1;
+      end else if (sweep_start) begin
+        scrub_reg <= 1'b0;
+      end
       if (sweep_start) begin
         sweep_reg     <= 1'b1;
         sweep_row_reg <= {BROW_W{1'b0}};
@@ -158,7 +169,7 @@ module mw_ybuf_store #(
   reg                inject_armed_reg;
   reg                inject_sent_reg;
   reg [   ROW_W-1:0] inject_entry_reg;
-  reg [   ECC_W-1:0] inject_mask_reg;
+  reg [  WORD_W-1:0] inject_mask_reg;
   reg [UPD_RATE-1:0] inject_hit;
 
   always @* begin
@@ -188,14 +199,14 @@ module mw_ybuf_store #(
   always @(posedge clk) begin
     if (ecc_inject != 2'b00) begin
       inject_entry_reg <= ecc_inject_entry;
-      for (j = 0; j < ECC_W; j = j + 1) begin
+      for (j = 0; j < WORD_W; j = j + 1) begin
         inject_mask_reg[j] <= (ecc_inject_bit0 == j[`MW_ECC_BIT_W-1:0]) ||
             (ecc_inject[1] && (ecc_inject_bit1 == j[`MW_ECC_BIT_W-1:0]));
       end
     end
   end
 
-  // Encode each sum with the row tile tag
+  // Encode each sum together with the row tile tag
   wire [UPD_RATE*WORD_W-1:0] write_word;
 
   genvar e;
@@ -203,16 +214,15 @@ module mw_ybuf_store #(
     for (e = 0; e < UPD_RATE; e = e + 1) begin : g_enc
       wire [`MW_ECC_CHECK_W-1:0] check;
 
-      mw_ecc_enc u_enc (
-          .data (write_data[e*FP_W+:FP_W]),
+      mw_ecc_enc #(
+          .DATA_W(CODE_W)
+      ) u_enc (
+          .data ({tag_reg, write_data[e*FP_W+:FP_W]}),
           .check(check)
       );
 
-      assign write_word[e*WORD_W+:WORD_W] = {
-        ^tag_reg,
-        tag_reg,
-        {check, write_data[e*FP_W+:FP_W]} ^ (inject_hit[e] ? inject_mask_reg : {ECC_W{1'b0}})
-      };
+      assign write_word[e*WORD_W+:WORD_W] = {tag_reg, check, write_data[e*FP_W+:FP_W]} ^
+          (inject_hit[e] ? inject_mask_reg : {WORD_W{1'b0}});
     end
   endgenerate
 
@@ -324,7 +334,6 @@ module mw_ybuf_store #(
   // Count corrected and failed words and report the first failed bank of a cycle
   reg [`MW_ECC_CNT_W-1:0] corr_count;
   reg [`MW_ECC_CNT_W-1:0] failed_count;
-  reg                     failed_any;
   reg [      ENTRY_W-1:0] failed_entry;
   reg                     ecc_hold_reg;
 
@@ -369,7 +378,7 @@ module mw_ybuf_store #(
     end
   end
 
-  assign store_ready = !sweep_reg && (tag_reg != TAG_LAST);
+  assign store_ready = !sweep_reg && !scrub_reg && (tag_reg != TAG_LAST);
   assign sweep = sweep_reg;
   assign ecc_hold = ecc_hold_reg;
 

@@ -264,6 +264,75 @@ module tb_ybuf;
     end
   end
 
+  // Four rows over one or two column tiles
+  task automatic four_rows(int cols, int addr);
+    start_tile(4, cols, addr);
+    for (int col = 0; col < cols; col++) begin
+      if (col == cols - 1) begin
+        for (int row = 0; row < 4; row++) send_mark(row % 2, row, row + 1, row == 3);
+      end
+      for (int row = 0; row < 4; row++) send_update(row % 2, row, real'(row + 1), 1'b0);
+      end_column();
+    end
+  endtask
+
+  // Inject into row 1, or into row 2 for a double flip
+  task automatic inject_tile(int bit0, int bit1, bit double, int cols, int addr);
+    ecc_inject_entry = RW'(double ? 2 : 1);
+    ecc_inject_bit0 = 7'(bit0);
+    ecc_inject_bit1 = 7'(bit1);
+    ecc_inject = double ? 2'b10 : 2'b01;
+    four_rows(cols, addr);
+  endtask
+
+  // A flipped tag or check bit is corrected, counted once and leaves the sums exact
+  task automatic corrected_bit(int bit0, int cols, int addr);
+    int earlier;
+    earlier = corrected;
+    $display("tb_ybuf: single flip of stored bit %0d, %0d column tiles", bit0, cols);
+    inject_tile(bit0, 0, 1'b0, cols, addr);
+    wait_issued(2000);
+    for (int row = 0; row < 4; row++) expect_row(addr + 8 * row, real'((row + 1) * cols));
+    if (corrected != earlier + 1 || ecc_inject != 2'b00) begin
+      $display("FAIL: bit %0d: %0d corrected words, injection %b, expected 1 and 00", bit0,
+               corrected - earlier, ecc_inject);
+      errors++;
+    end
+  endtask
+
+  // A double flip is reported once for its row, stops every burst of the
+  // row tile, and the abort leaves a sweep that rewrites the failed word
+  task automatic failed_bits(int bit0, int bit1, int addr);
+    int earlier;
+    int swept;
+    earlier = failures;
+    swept = sweep_cycles;
+    $display("tb_ybuf: double flip of stored bits %0d and %0d", bit0, bit1);
+    inject_tile(bit0, bit1, 1'b1, 1, addr);
+    repeat (100) @(posedge clk);
+    if (failures != earlier + 1 || failed_entry != RW'(2)) begin
+      $display("FAIL: bits %0d and %0d: %0d uncorrectable reports, entry %0d, expected one of row 2",
+               bit0, bit1, failures - earlier, failed_entry);
+      errors++;
+    end
+    if (bursts_after_error != 0 || memory.exists(addr)) begin
+      $display("FAIL: bits %0d and %0d: burst offered after the uncorrectable word", bit0, bit1);
+      errors++;
+    end
+    @(negedge clk) abort = 1'b1;
+    repeat (30) @(posedge clk);
+    #1 abort = 1'b0;
+    error_seen = 1'b0;
+    four_rows(1, addr + 'h100);
+    wait_issued(2000);
+    for (int row = 0; row < 4; row++) expect_row(addr + 'h100 + 8 * row, real'(row + 1));
+    if (sweep_cycles != swept + 256) begin
+      $display("FAIL: %0d sweep cycles after the uncorrectable word, expected 256",
+               sweep_cycles - swept);
+      errors++;
+    end
+  endtask
+
   function automatic bit updated(int row, int rows);
     return (row % STEP == 0) || (row == rows - 1);
   endfunction
@@ -366,6 +435,12 @@ module tb_ybuf;
     expect_row('h2010, 0.0);
     expect_row('h2018, 4.0);
 
+    // Flips of tag bits, of a check bit and of the top data bit
+    corrected_bit(72, 1, 'h2100);
+    corrected_bit(79, 2, 'h2200);
+    corrected_bit(68, 1, 'h2300);
+    corrected_bit(63, 2, 'h2400);
+
     // A double-bit error in row 2 stops every later burst of the job
     $display("tb_ybuf: uncorrectable word");
     ecc_inject_entry = RW'(2);
@@ -405,6 +480,11 @@ module tb_ybuf;
     wait_issued(2000);
     expect_row('h4000, 5.0);
     expect_row('h4008, 6.0);
+
+    // Double flips within the tag, across tag and check bits, and across tag and sum
+    failed_bits(72, 73, 'h5000);
+    failed_bits(70, 79, 'h6000);
+    failed_bits(5, 75, 'h7000);
 
     // The same row tiles with bank sleep off and on give the same words
     sleep_sequence(1'b0, 'h100000);
