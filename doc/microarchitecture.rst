@@ -940,8 +940,10 @@ injection flips its bits (0 to 79) in the next write of a sum to row
 ``ecc_inject_entry``, the sweep excepted, and ``m_inject_done`` pulses in the
 cycle after.
 
-The banks, tags, sweep and SECDED logic are in ``mw_ybuf_store`` and
-``mw_ybuf_bank``, and the row progress is in ``mw_ybuf_flags``.
+The update selection, slot queues, issue and the read-add-write pipeline with
+its adders are in ``mw_ybuf_upd``. The banks, tags, sweep and SECDED logic
+are in ``mw_ybuf_store`` and ``mw_ybuf_bank``, the row progress is in
+``mw_ybuf_flags`` and the scaling and burst assembly are in ``mw_ybuf_wb``.
 
 Every bank is a stack of 256-row macro slices, and slice ``s`` of every bank
 holds the rows from ``s·256·Y_BANKS`` up (2,048 rows in the large build, 1,024

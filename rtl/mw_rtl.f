@@ -54,5 +54,6 @@ rtl/mw_ybuf.v
 rtl/mw_ybuf_bank.v
 rtl/mw_ybuf_flags.v
 rtl/mw_ybuf_store.v
+rtl/mw_ybuf_upd.v
 rtl/mw_ybuf_wb.v
 rtl/mw_spmv_top.v

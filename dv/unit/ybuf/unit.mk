@@ -7,7 +7,7 @@ BUILD ?= build
 
 YBUF_TEST_DIR := $(BUILD)/test-ybuf
 YBUF_TEST_SRC := dv/unit/ybuf/tb_ybuf.sv dv/unit/ybuf/tb_ybuf_idle.sv rtl/mw_ybuf.v rtl/mw_ybuf_flags.v \
-	rtl/mw_ybuf_bank.v rtl/mw_ybuf_store.v rtl/mw_ram_stack.v \
+	rtl/mw_ybuf_bank.v rtl/mw_ybuf_store.v rtl/mw_ybuf_upd.v rtl/mw_ram_stack.v \
 	rtl/mw_ybuf_wb.v rtl/mw_ecc_enc.v rtl/mw_ecc_dec.v rtl/mw_fifo.v rtl/mw_ram_sp.v \
 	rtl/mw_ram_1r1w.v rtl/mw_fp_add.v rtl/mw_fp_mul.v rtl/mw_fp_csa.v rtl/mw_fp_lzc.v \
 	rtl/mw_fp_round.v rtl/mw_fp_unpack.v \
