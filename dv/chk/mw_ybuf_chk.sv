@@ -52,6 +52,7 @@ module mw_ybuf_chk #(
     input logic [       UPD_RATE-1:0] write_valid,
     input logic                       ecc_hold,
     input logic                       sweep,
+    input logic                       scrub,
     input logic                       m_inject_done,
     input logic                       m_ecc_err_valid,
     input logic [      `MW_ROW_W-1:0] m_ecc_err_entry,
@@ -203,6 +204,11 @@ module mw_ybuf_chk #(
       sweep |-> !s_ytile_ready && !tile_active_reg)
   else $error("mw_ybuf_chk %m: row tile during the bank sweep");
 
+  // No row tile starts between an uncorrectable word and the sweep that rewrites it
+  a_sweep_after_failure :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) scrub |-> !s_ytile_ready)
+  else $error("mw_ybuf_chk %m: row tile taken before the sweep after an uncorrectable word");
+
   // Issued pulses once per row tile
   a_issued_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) m_ytile_issued |=> !m_ytile_issued)
@@ -308,6 +314,7 @@ bind mw_ybuf mw_ybuf_chk #(
     .write_valid     (write_valid),
     .ecc_hold        (ecc_hold),
     .sweep           (sweep),
+    .scrub           (u_store.scrub_reg),
     .m_inject_done   (m_inject_done),
     .m_ecc_err_valid (m_ecc_err_valid),
     .m_ecc_err_entry (m_ecc_err_entry),
