@@ -9,21 +9,21 @@ module mw_ybuf_bank #(
     parameter ROW_W = $clog2(ROWS),
     parameter SLICES = ROWS / SLICE_ROWS
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     en,
-    input  wire                     we,
-    input  wire                     all,
-    input  wire [        ROW_W-1:0] row,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       en,
+    input  wire                       we,
+    input  wire                       all,
+    input  wire [          ROW_W-1:0] row,
     input  wire [`MW_ECC_W+TAG_W-1:0] wdata,
-    input  wire [        TAG_W-1:0] tag,
-    input  wire [       SLICES-1:0] sleep,
-    output reg                      out_valid,
-    output reg  [        ROW_W-1:0] out_row,
-    output reg  [     `MW_FP_W-1:0] out_data,
-    output reg                      out_used,
-    output reg                      out_corrected,
-    output reg                      out_failed
+    input  wire [          TAG_W-1:0] tag,
+    input  wire [         SLICES-1:0] sleep,
+    output reg                        out_valid,
+    output reg  [          ROW_W-1:0] out_row,
+    output reg  [       `MW_FP_W-1:0] out_data,
+    output reg                        out_used,
+    output reg                        out_corrected,
+    output reg                        out_failed
 );
 
   localparam FP_W = `MW_FP_W;
