@@ -55,8 +55,9 @@ read    | mw_rd_mgr |       |mw_decode|------+        | order       | products
   lane per cycle and same-entry merging, used as two halves so that the next
   column tile's x loads while the lanes compute. A banked y buffer with
   read-modify-write partial sums, α and β scaling and whole-burst writeback.
-- SECDED (Hsiao 72,64) on every x and y word, with correction, counting and
-  injection of single and double flips through `ECC_INJECT` and `ECC_ENTRY`.
+- SECDED on every x word (Hsiao 72,64) and on every y word with its row tile
+  tag (Hsiao 80,72), with correction, counting and injection of single and
+  double flips through `ECC_INJECT` and `ECC_ENTRY`.
 - Errors (invalid descriptor, read and write errors, column range, length
   mismatch, uncorrectable ECC, timeout) abort the job with no write outside
   its y rows and its completion slot, and the record carries the detail.
@@ -139,7 +140,6 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | Unit area | `mw_xbuf` about 355,000 cells, `mw_ybuf` about 320,000 (its eight writeback multipliers about 219,000), `mw_comb` about 281,000 and `mw_racc` about 63,000 per lane; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
-| `rtl/mw_ybuf.v` over 600 lines | 707 lines; not split yet |
 | Mutants not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy), and M35 for the small build's parameters only (the large-build proof did not finish in 1,800 s). Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Six have no test or proof yet: M38 and M68 run a loop one past the last adder or stage, which Verilator reads as zero and Yosys drops, so no simulation can kill them (M38's text also occurs six times in `mw_comb.v`, so `run.sh` cannot place it); M47 changes a default that the loop overwrites in every bit (eqy did not finish); M48 changes the reset value of an injection bit position, seen only in the first cycle after reset; M62 widens the buffers' job start to `job_valid \| job_ready`, which only moves the cycle where `SLEEP_EN` is sampled; M65 runs the gate loop one past the last unit, which adds a gate that drives nothing |
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
 | Coverage, formal and `make pnr` | Not run |
