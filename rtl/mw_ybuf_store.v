@@ -64,6 +64,7 @@ module mw_ybuf_store #(
   localparam TAG_W = 8;
   localparam CODE_W = FP_W + TAG_W;
   localparam WORD_W = ECC_W + TAG_W;
+  localparam PORT_W = (UPD_RATE > 1) ? $clog2(UPD_RATE) : 1;
   localparam [TAG_W-1:0] TAG_LAST = {TAG_W{1'b1}};
   localparam SLICE_ROWS = 256;
   localparam [BROW_W-1:0] SLICE_LAST = SLICE_ROWS - 1;
@@ -78,7 +79,8 @@ module mw_ybuf_store #(
   wire    [       Y_BANKS-1:0] bank_corrected;
   wire    [       Y_BANKS-1:0] bank_failed;
   wire    [       Y_BANKS-1:0] cmd_load;
-  wire    [       Y_BANKS-1:0] word_load;
+  wire    [       Y_BANKS-1:0] port_load;
+  wire    [      UPD_RATE-1:0] word_load;
   reg     [         TAG_W-1:0] tag_reg;
   reg                          sweep_reg;
 
@@ -226,6 +228,22 @@ module mw_ybuf_store #(
     end
   endgenerate
 
+  // Register each port's write word once, and let every bank pick its port
+  // At most UPD_RATE writes reach the banks in a cycle, so the words are held
+  // per port rather than per bank. No sum is written during the sweep, so the
+  // zero word loaded at its start stays in place until its last write.
+  reg [WORD_W-1:0] word_reg[0:UPD_RATE-1];
+
+  assign word_load = write_valid | {UPD_RATE{sweep_start}};
+
+  always @(posedge clk) begin
+    for (u = 0; u < UPD_RATE; u = u + 1) begin
+      if (word_load[u]) begin
+        word_reg[u] <= sweep_start ? {WORD_W{1'b0}} : write_word[u*WORD_W+:WORD_W];
+      end
+    end
+  end
+
   genvar b;
   generate
     for (b = 0; b < Y_BANKS; b = b + 1) begin : g_bank
@@ -233,11 +251,11 @@ module mw_ybuf_store #(
       reg               cmd_we_reg;
       reg               cmd_all_reg;
       reg [ BROW_W-1:0] cmd_row_reg;
-      reg [ WORD_W-1:0] cmd_wdata_reg;
+      reg [ PORT_W-1:0] cmd_port_reg;
       reg               next_en;
       reg               next_we;
       reg [ BROW_W-1:0] next_row;
-      reg [ WORD_W-1:0] next_word;
+      reg [ PORT_W-1:0] next_port;
       reg [ENTRY_W-1:0] row_probe;
 
       // Sweep, then writes, then writeback reads, then update reads
@@ -245,7 +263,7 @@ module mw_ybuf_store #(
         next_en   = 1'b0;
         next_we   = 1'b0;
         next_row  = {BROW_W{1'b0}};
-        next_word = {WORD_W{1'b0}};
+        next_port = {PORT_W{1'b0}};
         if (sweep_reg) begin
           next_en  = 1'b1;
           next_we  = 1'b1;
@@ -257,7 +275,7 @@ module mw_ybuf_store #(
             next_en   = 1'b1;
             next_we   = 1'b1;
             next_row  = row_probe[ENTRY_W-1:BANK_W];
-            next_word = write_word[u*WORD_W+:WORD_W];
+            next_port = u[PORT_W-1:0];
           end
         end
         if (!next_en && group_issue) begin
@@ -293,14 +311,14 @@ module mw_ybuf_store #(
       end
 
       assign cmd_load[b]  = next_en;
-      assign word_load[b] = next_we;
+      assign port_load[b] = next_we && !sweep_reg;
 
       always @(posedge clk) begin
         if (cmd_load[b]) begin
           cmd_row_reg <= next_row;
         end
-        if (word_load[b]) begin
-          cmd_wdata_reg <= next_word;
+        if (port_load[b]) begin
+          cmd_port_reg <= next_port;
         end
       end
 
@@ -318,7 +336,7 @@ module mw_ybuf_store #(
           .we           (cmd_we_reg),
           .all          (cmd_all_reg),
           .row          (cmd_row_reg),
-          .wdata        (cmd_wdata_reg),
+          .wdata        (word_reg[cmd_port_reg]),
           .tag          (tag_reg),
           .sleep        (sleep_reg),
           .out_valid    (bank_valid[b]),

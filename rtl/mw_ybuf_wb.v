@@ -57,7 +57,6 @@ module mw_ybuf_wb #(
   localparam ROW_W = `MW_ROW_W;
   localparam SCALE_LAT = `MW_FP_MUL_LAT + `MW_FP_ADD_LAT;
   localparam SUM_AGE = 3;
-  localparam YOLD_W = DW + 1;
   localparam YCOUNT_W = $clog2(YOLD_DEPTH + 1);
   localparam STAGE_W = DW + SW + 1;
   localparam SCOUNT_W = $clog2(STAGE_DEPTH + 1);
@@ -65,7 +64,9 @@ module mw_ybuf_wb #(
   localparam DESC_DEPTH = STAGE_DEPTH;
   localparam DCOUNT_W = $clog2(DESC_DEPTH + 1);
   localparam SLOT_W = 3;
-  localparam CTRL_W = WB_ROWS + SLOT_W + 2;
+  localparam GROUP_W = $clog2(WB_ROWS);
+  localparam PART_W = SLOT_W - GROUP_W;
+  localparam CTRL_W = WB_ROWS + PART_W + 2;
   localparam [FP_W-1:0] NEG_ZERO_B64 = 64'h8000_0000_0000_0000;
   localparam [FP_W-1:0] NEG_ZERO_B32 = 64'h0000_0000_8000_0000;
   localparam [ROW_W-1:0] GROUP_ROWS = WB_ROWS;
@@ -187,19 +188,18 @@ module mw_ybuf_wb #(
   // y_old beats
   wire                yfifo_s_ready;
   wire                yfifo_valid;
-  wire [  YOLD_W-1:0] yfifo_data;
+  wire [      DW-1:0] yfifo_data;
   wire [YCOUNT_W-1:0] yfifo_count;
-  wire                yold_err_head;
 
   mw_fifo #(
-      .WIDTH(YOLD_W),
+      .WIDTH(DW),
       .DEPTH(YOLD_DEPTH)
   ) u_yold_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(s_yold_rsp_valid && !abort),
       .s_ready(yfifo_s_ready),
-      .s_data ({s_yold_rsp_err, s_yold_rsp_data}),
+      .s_data (s_yold_rsp_data),
       .m_valid(yfifo_valid),
       .m_ready(yold_pop),
       .m_data (yfifo_data),
@@ -209,7 +209,6 @@ module mw_ybuf_wb #(
 
   // Drop responses of an aborted job
   assign s_yold_rsp_ready = run && (abort || yfifo_s_ready);
-  assign yold_err_head = yfifo_valid && yfifo_data[DW];
 
   // Group geometry
   reg [AW-1:0] group_addr_reg;
@@ -229,7 +228,11 @@ module mw_ybuf_wb #(
   wire                group_chunk_start = (group_row == 0) || (group_addr_reg[7:0] == 8'h00);
   wire                group_chunk_end = group_tile_end || (group_next_addr[7:0] == 8'h00);
   wire                group_beat_end = group_tile_end || (group_next_addr[4:0] == 5'h00);
+  // The low slot bits are zero and watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [  SLOT_W-1:0] group_slot = is_b32 ? group_addr_reg[4:2] : {1'b0, group_addr_reg[4:3]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  PART_W-1:0] group_part = group_slot[SLOT_W-1:GROUP_W];
   wire [   ROW_W-1:0] group_left = tile_rows - group_row;
   // A burst of eight beats has length 7, so the top bit of the count is dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -266,26 +269,32 @@ module mw_ybuf_wb #(
   // Issue only with room for the result beat and the y_old it needs
   assign group_can = run && !abort && !hold && !yold_err_reg && desc_s_ready &&
       ({1'b0, stage_count} + {1'b0, inflight_reg} < STAGE_DEPTH) &&
-      (beta_zero || (yfifo_valid && !yold_err_head));
+      (beta_zero || yfifo_valid);
 
   assign yold_pop = group_issue && group_beat_end && !beta_zero;
   assign desc_push = group_issue && group_chunk_start;
 
+  // Stop issue at a failed y_old beat, which is in the FIFO a cycle later at the earliest
+  // The flag is kept apart from the beats, so the FIFO stays 256 bits wide and
+  // needs no fifth macro column for one bit.
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       yold_err_reg <= 1'b0;
-    end else if (yold_err_head) begin
+    end else if (s_yold_rsp_valid && s_yold_rsp_ready && s_yold_rsp_err) begin
       yold_err_reg <= 1'b1;
     end
   end
 
   // Pick this group's y_old rows
+  // A row tile starts on a 32-byte boundary and its groups are WB_ROWS rows
+  // apart, so a group fills an aligned part of WB_ROWS elements of its beat and
+  // row j always takes element j of that part. Only the part is selected.
   reg [WB_ROWS*FP_W-1:0] group_yold;
   reg [   SLOT_W-1:0] position;
 
   always @* begin
     for (j = 0; j < WB_ROWS; j = j + 1) begin
-      position = group_slot + j[SLOT_W-1:0];
+      position = {group_part, j[GROUP_W-1:0]};
       if (is_b32) begin
         group_yold[j*FP_W+:FP_W] = {32'h0, yfifo_data[position*32+:32]};
       end else begin
@@ -311,7 +320,7 @@ module mw_ybuf_wb #(
   // Carry y_old only when beta needs it
   always @(posedge clk) begin
     if (group_issue) begin
-      ctrl_reg[1] <= {group_mask, group_slot, group_beat_end, group_chunk_end};
+      ctrl_reg[1] <= {group_mask, group_part, group_beat_end, group_chunk_end};
     end
     if (group_issue && !beta_zero) begin
       yold_reg[1] <= group_yold;
@@ -328,7 +337,7 @@ module mw_ybuf_wb #(
 
   // Scale each row
   wire                    sum_valid = ctrl_valid_reg[SUM_AGE];
-  wire [     WB_ROWS-1:0] mask_now = ctrl_reg[SUM_AGE][CTRL_W-1:SLOT_W+2];
+  wire [     WB_ROWS-1:0] mask_now = ctrl_reg[SUM_AGE][CTRL_W-1:PART_W+2];
   wire [     WB_ROWS-1:0] scaled_valid;
   wire [WB_ROWS*FP_W-1:0] scaled_data;
   // Product and sum valids track the scaled valid, so only that one is used
@@ -403,8 +412,8 @@ module mw_ybuf_wb #(
 
   wire               done_valid = scale_valid_reg[SCALE_LAT];
   wire [ CTRL_W-1:0] done_ctrl = scale_ctrl_reg[SCALE_LAT];
-  wire [WB_ROWS-1:0] done_mask = done_ctrl[CTRL_W-1:SLOT_W+2];
-  wire [ SLOT_W-1:0] done_slot = done_ctrl[SLOT_W+1:2];
+  wire [WB_ROWS-1:0] done_mask = done_ctrl[CTRL_W-1:PART_W+2];
+  wire [ PART_W-1:0] done_part = done_ctrl[PART_W+1:2];
   wire               done_beat_end = done_ctrl[1];
   wire               done_chunk_end = done_ctrl[0];
 
@@ -419,7 +428,7 @@ module mw_ybuf_wb #(
     beat_data = beat_data_reg;
     beat_strb = beat_strb_reg;
     for (j = 0; j < WB_ROWS; j = j + 1) begin
-      place = done_slot + j[SLOT_W-1:0];
+      place = {done_part, j[GROUP_W-1:0]};
       if (done_mask[j]) begin
         if (is_b32) begin
           beat_data[place*32+:32] = result_data[j*FP_W+:32];

@@ -330,10 +330,13 @@ bind mw_ybuf mw_ybuf_chk #(
 );
 
 module mw_ybuf_wb_chk #(
+    parameter int WB_ROWS = 4,
     parameter int SUM_AGE = 3,
     parameter int SCALE_LAT = 8
 ) (
     input logic               clk,
+    input logic               rst_n,
+    input logic [        2:0] group_slot,
     input logic               yreq_load,
     input logic               start_reg,
     input logic               group_issue,
@@ -345,6 +348,11 @@ module mw_ybuf_wb_chk #(
 );
 
   localparam int PROBES = 3 + 2 * SUM_AGE + SCALE_LAT + 1;
+
+  // A group starts at an element of its beat that is a multiple of WB_ROWS
+  a_group_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) group_issue |-> group_slot % WB_ROWS == 0)
+  else $error("mw_ybuf_wb_chk %m: group at element %0d of its beat", group_slot);
 
   // y_old request, addresses, group control and y_old, scaling control and the beat
   logic [PROBES-1:0] probe_en;
@@ -378,10 +386,13 @@ module mw_ybuf_wb_chk #(
 endmodule
 
 bind mw_ybuf_wb mw_ybuf_wb_chk #(
+    .WB_ROWS  (WB_ROWS),
     .SUM_AGE  (SUM_AGE),
     .SCALE_LAT(SCALE_LAT)
 ) u_mw_ybuf_wb_chk (
     .clk        (clk),
+    .rst_n      (rst_n),
+    .group_slot (group_slot),
     .yreq_load  (yreq_load),
     .start_reg  (start_reg),
     .group_issue(group_issue),
@@ -392,15 +403,36 @@ bind mw_ybuf_wb mw_ybuf_wb_chk #(
     .done_valid (done_valid)
 );
 
-// Bank command and write word registers, injection copies and the row count
+// Bank command and port registers, write words, injection copies and the row count
 bind mw_ybuf_store mw_en_probe #(
     .KIND ("datapath"),
-    .WIDTH(2 * Y_BANKS + 2)
+    .WIDTH(2 * Y_BANKS + UPD_RATE + 2)
 ) u_mw_ybuf_store_en_probe (
     .clk  (clk),
-    .en   ({cmd_load, word_load, ecc_inject != 2'b00, tile_fire}),
-    .valid({cmd_load, word_load, ecc_inject != 2'b00, tile_fire})
+    .en   ({cmd_load, port_load, word_load, ecc_inject != 2'b00, tile_fire}),
+    .valid({cmd_load, port_load, word_load, ecc_inject != 2'b00, tile_fire})
 );
+
+// No sum is written while the sweep holds the zero word
+bind mw_ybuf_store mw_ybuf_store_chk u_mw_ybuf_store_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sweep      (sweep_reg),
+    .write_valid(write_valid != 0)
+);
+
+module mw_ybuf_store_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic sweep,
+    input logic write_valid
+);
+
+  a_no_write_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep |-> !write_valid)
+  else $error("mw_ybuf_store_chk %m: sum written during the sweep");
+
+endmodule
 
 // Read row and checked word registers of every bank
 bind mw_ybuf_bank mw_en_probe #(
