@@ -889,7 +889,12 @@ mw_ybuf
    job_prec, job_fmt, job_alpha, job_beta, job_id, abort, idle
 
 The address and length of a burst are offered only when all of its beats are
-in the staging buffer.
+in the staging buffer. A writeback group of ``WB_ROWS`` rows fills an aligned
+part of its 32-byte beat, because a row tile starts on a 32-byte boundary, so
+row ``j`` of a group always takes element ``j`` of that part of the y_old beat
+and lands in element ``j`` of that part of the write beat. A y_old beat
+returned with an error stops group issue from the next cycle, before the beat
+can reach the head of the y_old FIFO, so no group is scaled with it.
 
 Row ``r`` of the row tile is stored in bank ``r mod Y_BANKS``. Every bank
 word holds the sum in bits 63:0, its check bits in bits 71:64 and the tag of
