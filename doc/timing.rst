@@ -629,6 +629,118 @@ write ports of the reorder buffer, and the updates of the context table at a
 computed context and slot. The module is flat, so synthesis gives no finer
 breakdown.
 
+Area of the y buffer
+--------------------
+
+``mw_ybuf`` has 319,774 cells and 209 macros in ``make synth UNIT=mw_ybuf``
+on the RTL before the changes below, with 972.2 ps of register slack. The
+table gives its cells by instance. ``mw_ybuf_bank`` and ``mw_ram_stack`` are
+flattened into ``u_store`` by synthesis, and the macros are counted among the
+cells of the instances that hold them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instances
+     - Count
+     - Cells
+   * - Writeback multipliers (``u_wb/g_row[*].u_mul_alpha``, ``u_mul_beta``)
+     - 8
+     - 216,936
+   * - Writeback adders (``u_wb/g_row[*].u_add``)
+     - 4
+     - 23,393
+   * - Update adders (``g_add[*].u_add``)
+     - 2
+     - 11,273
+   * - Banks, commands and SECDED (``u_store``), with 192 macros
+     - 1
+     - 22,183
+   * - Burst descriptor FIFO (``u_wb/u_desc_fifo``)
+     - 1
+     - 9,383
+   * - y_old FIFO (``u_wb/u_yold_fifo``), with 10 macros
+     - 1
+     - 4,084
+   * - Staging FIFO (``u_wb/u_stage_fifo``), with 7 macros
+     - 1
+     - 3,741
+   * - ``u_wb``, rest
+     - 1
+     - 11,082
+   * - Row progress (``u_flags``)
+     - 1
+     - 6,393
+   * - ``mw_ybuf`` itself (update path and row tile state)
+     - 1
+     - 11,306
+   * - Total
+     -  
+     - 319,774
+
+The multipliers and adders are those that the rate needs: the writeback
+scales ``WB_ROWS`` rows per cycle (4 in the large build) by α and β, and the
+update path adds two updates per cycle. Outside them the y buffer holds 8,085
+flops. The largest array in flops is the burst descriptor FIFO (32 x 53 bits,
+1,696 bits), and no array over 4,096 bits is kept in flops. Three changes
+were made.
+
+* The bank write words were registered once per bank (8 x 81 bits in the
+  large build), although at most ``UPD_RATE`` sums reach the banks in a cycle.
+  They are now registered once per update port, and each bank keeps the
+  index of its port.
+* The y_old rows of a group and the results in the write beat were
+  multiplexed over every element of the beat. A row tile starts on a 32-byte
+  boundary and groups are ``WB_ROWS`` rows apart, so row ``j`` of a group is
+  always element ``j`` of an aligned part of ``WB_ROWS`` elements. Only the
+  part is selected now, which removes the multiplexers for binary64 in the
+  large build and halves them for binary32.
+* The y_old FIFO stored a read error flag with each 256-bit beat, and the
+  257th bit took a fifth column of register file macros. The flag is now
+  kept apart, and the FIFO uses 8 macros instead of 10.
+
+The changes were measured with the adders and multipliers as black boxes, in
+``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"``, on the RTL
+before the changes and after them. Their RTL did not change, so they keep the
+251,602 cells of the table. Such a run is flattened and gives no breakdown by
+instance. The figures after include the wider SECDED code of the y word (an
+8-bit tag more in every decoder and encoder) and the move of the update path
+into ``mw_ybuf_upd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Black-box run
+     - Before
+     - After
+   * - Cells outside the adders and multipliers
+     - 67,365
+     - 64,177
+   * - Macros
+     - 209
+     - 207
+   * - Register slack
+     - 1,206.3 ps
+     - 1,210.3 ps
+   * - Port path from ``abort`` to ``s_upd_ready``
+     - −86.3 ps
+     - −76.7 ps
+
+With the unchanged 251,602 cells of the adders and multipliers, the y buffer
+has about 315,800 cells after the changes, 4,000 fewer. The full run of
+``make synth UNIT=mw_ybuf`` was not repeated after the changes.
+
+In both flattened runs the combinational port path from ``abort`` through
+the update selection to ``s_upd_ready`` misses the 950 ps that the port
+delays leave it. In the full run before the changes, the worst port path of
+the same logic (``s_upd_valid[5]`` to ``s_upd_ready[9]``) had 221.4 ps of
+slack, so the miss comes from the flattened mapping. A full run after the
+changes is still needed to confirm the port path.
+
+The burst descriptor FIFO keeps the five low address bits of every burst,
+which are always zero, and could drop them (about 160 flops). This was not
+done.
+
 Top level
 ---------
 

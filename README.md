@@ -137,7 +137,7 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 |---|---|
 | Block-interleaved throughput below 80% | Small 79.7% and large 72.3% of peak (target 80%), missed after two attempts; the large build's x loads get only the bank cycles the lanes leave free |
 | Whole-design synthesis not repeated | The small build was synthesized whole before the clock gates, bank sleep, counters and area cuts went in, and every unit of the large build was timed on its own; neither build has been synthesized whole since, and the large build never whole |
-| Unit area | `mw_xbuf` about 355,000 cells, `mw_ybuf` about 320,000 (its eight writeback multipliers about 219,000), `mw_comb` about 281,000 and `mw_racc` about 63,000 per lane; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
+| Unit area | `mw_xbuf` about 355,000 cells, `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` about 63,000 per lane; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | Mutants not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy), and M35 for the small build's parameters only (the large-build proof did not finish in 1,800 s). Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Six have no test or proof yet: M38 and M68 run a loop one past the last adder or stage, which Verilator reads as zero and Yosys drops, so no simulation can kill them (M38's text also occurs six times in `mw_comb.v`, so `run.sh` cannot place it); M47 changes a default that the loop overwrites in every bit (eqy did not finish); M48 changes the reset value of an injection bit position, seen only in the first cycle after reset; M62 widens the buffers' job start to `job_valid \| job_ready`, which only moves the cycle where `SLEEP_EN` is sampled; M65 runs the gate loop one past the last unit, which adds a gate that drives nothing |
