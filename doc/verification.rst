@@ -322,7 +322,8 @@ of the entry. The packer picks the entry from the dealt streams and prints it.
    * - ``double``
      - Flip ``bit0`` and ``bit1`` (uncorrectable) instead of ``bit0`` alone
    * - ``bit0``, ``bit1``
-     - Bit positions 0 to 71 of the stored word
+     - Bit positions of the stored word, 0 to 71 for x and 0 to 79 for y
+       (72 to 79 are the row tile tag)
    * - ``pick``
      - x: ``one_read`` (a column that exactly one nonzero reads, on
        ``lane`` if given) or ``read`` (the column read most often). y:
@@ -645,6 +646,13 @@ to the design review.
        one column tile (read by the writeback), in both precisions
      - SECDED
      - R7
+   * - ``secded_y_tag``
+     - Single flips of y tag bits on a row read by the read-modify-write
+       and on a row read only by the writeback, and double flips within the
+       tag and across the tag and the check or value bits, each double
+       followed by a good job after ``RESUME``, in both precisions
+     - SECDED of the y tag
+     - R7
    * - ``secded_x_halves``
      - Single-bit and double-bit x errors riding on the second x load of a
        job that uses the buffer halves, so the entry is half the tile
@@ -763,7 +771,7 @@ run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
        200 idle cycles and a second request
      - ``qactive`` low while idle, the request accepted within 64 cycles,
        no read and no ``pready`` while accepted, the write completed after
-       the exit, ``STATUS.QACCEPTED`` clear after it, the mid-job request
+       the exit, ``STATUS`` zero outside its fields after it, the mid-job request
        denied, and correct y in both runs
    * - Reset while gated
      - ``reset_idle`` (cases tagged ``power``): the case with ``SLEEP_EN``

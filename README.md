@@ -58,8 +58,9 @@ read    | mw_rd_mgr |       |mw_decode|------+        | order       | products
   slice of a bank while the lanes read another, so it takes no read cycles.
   A banked y buffer with read-modify-write partial sums, α and β scaling and
   whole-burst writeback.
-- SECDED (Hsiao 72,64) on every x and y word, with correction, counting and
-  injection of single and double flips through `ECC_INJECT` and `ECC_ENTRY`.
+- SECDED on every x word (Hsiao 72,64) and on every y word with its row tile
+  tag (Hsiao 80,72), with correction, counting and injection of single and
+  double flips through `ECC_INJECT` and `ECC_ENTRY`.
 - Errors (invalid descriptor, read and write errors, column range, length
   mismatch, uncorrectable ECC, timeout) abort the job with no write outside
   its y rows and its completion slot, and the record carries the detail.
@@ -145,11 +146,9 @@ prints its miss as a known issue, and `make test-known` runs the listed ones.
 |---|---|
 | Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
 | Whole-design synthesis not repeated | The small build was synthesized whole before the clock gates, bank sleep, counters and area cuts went in, and every unit of the large build was timed on its own; neither build has been synthesized whole since, and the large build never whole |
-| Unit area | `mw_xbuf` about 355,000 cells, `mw_ybuf` about 320,000 (its eight writeback multipliers about 219,000), `mw_comb` about 281,000 and `mw_racc` about 63,000 per lane; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
+| Unit area | `mw_xbuf` about 355,000 cells, `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` about 63,000 per lane; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
-| `STATUS.QACCEPTED` reads 0 | `pready` is held low while the Q-channel is accepted, so the bit cannot be read as 1 (review row P11) |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
-| `rtl/mw_ybuf.v` over 600 lines | 707 lines; not split yet |
 | Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18, M26 and M27 with eqy, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish in the time given and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output; no proof was run, because both methods pair that register by name and its reset value differs; M62 samples `SLEEP_EN` in idle cycles too, which changes only the macro sleep inputs that no test checks; M65, M81 and M87 run a generate loop one past its end, which slang rejects, so lint, elab and the proofs fail on them while the Verilator harness drops the extra instance; M80 flips every bit but `BIT1` on a y double injection, which still reads as uncorrectable, and needs a double injection with `BIT1` above 71; M73 and M78 keep the large build's tile entry store read turn with one reader, which changes only the order of its reads and needs a check that the grants alternate (M73 passes the large build's suite, M78 was not run; M81's large-build run timed out in its harness compile). The test plan's Mutants section gives each row's outcome |
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
