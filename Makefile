@@ -104,6 +104,7 @@ clean:
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tests/cases.mk
 -include dv/tb/tb.mk
+-include dv/cov/cov.mk
 
 # Run the throughput cases of both builds once and report their enable figures
 # A throughput miss is left to the throughput lines, so the report always runs and judges the probes.

@@ -12,7 +12,7 @@ endif
 
 TB_DIR := dv/tb
 TB_SOURCES := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_sim.cpp $(TB_DIR)/tb_axi.cpp \
-	$(TB_DIR)/tb_monitor.cpp $(TB_DIR)/tb_case.cpp $(TB_DIR)/tb_util.cpp dv/model/mw_ref_model.cpp
+	$(TB_DIR)/tb_monitor.cpp $(TB_DIR)/tb_case.cpp $(TB_DIR)/tb_util.cpp $(TB_DIR)/tb_cover.cpp dv/model/mw_ref_model.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/mw_ref_model.h
 TB_MODELS := $(wildcard dv/models/*.v)
 TB_CHECKERS := $(wildcard dv/chk/*.sv)

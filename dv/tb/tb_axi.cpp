@@ -6,6 +6,8 @@
 #include <cstring>
 #include <sstream>
 
+#include "tb_cover.h"
+
 AxiMemory::AxiMemory(int read_ports, SparseMemory &memory, const AxiConfig &config, uint32_t seed)
     : read_ports_(read_ports), memory_(memory), config_(config), random_(seed), ports_(read_ports) {}
 
@@ -206,6 +208,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       read_bursts_++;
       last_handshake_ = cycle;
       if (events_.on_read_address) events_.on_read_address(p, ar, cycle);
+      cover_read_address(ar.addr, cycle);
     }
 
     if (port.drive.rvalid && read_out[p].rready) {
@@ -220,6 +223,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
         }
       }
       if (events_.on_read_beat) events_.on_read_beat(p, beat_addr, port.drive.rresp, cycle);
+      cover_read_beat(beat_addr, port.drive.rresp, cycle);
       read_beats_++;
       last_handshake_ = cycle;
       port.presenting = false;
@@ -245,6 +249,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
     write_addresses_.emplace_back(aw, cycle);
     last_handshake_ = cycle;
     if (events_.on_write_address) events_.on_write_address(aw, aw_valid_since_, cycle);
+    cover_write_address(aw.addr, cycle);
   }
 
   // Write data
@@ -277,6 +282,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       }
     }
     if (events_.on_write_response) events_.on_write_response(done.aw, done.resp, cycle);
+    cover_write_response(done.aw.addr, done.resp, cycle);
   }
 }
 
@@ -321,6 +327,7 @@ void AxiMemory::match_writes(uint64_t cycle) {
       }
     }
     if (events_.on_write_burst) events_.on_write_burst(aw, beats, cycle);
+    cover_write_burst(aw, beats, cycle);
 
     response.ready_cycle = cycle + latency();
     if (response.resp != kRespOkay) response.ready_cycle += config_.bresp_hold;

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "mw_ref_model.h"
+#include "tb_cover.h"
 #include "tb_run.h"
 
 namespace {
@@ -1149,6 +1150,7 @@ int main(int argc, char **argv) {
         failed++;
         continue;
       }
+      cover_case(setup);
       std::string name = options.mode + " " + setup.name;
       if (options.mode == "run" || options.mode == "throughput") {
         run_test(name, [&]() { test_run(options, setup); });

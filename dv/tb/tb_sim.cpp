@@ -2,6 +2,8 @@
 
 #include "tb_sim.h"
 
+#include "tb_cover.h"
+
 #include <cstdio>
 #include <sstream>
 
@@ -21,7 +23,10 @@ Sim::Sim(const AxiConfig &axi_config, uint32_t seed, int rand_reset)
   top_->eval();
 }
 
-Sim::~Sim() { top_->final(); }
+Sim::~Sim() {
+  top_->final();
+  cover_write_rtl(*context_);
+}
 
 void Sim::note(const std::string &message) {
   std::printf("  [%8llu] %s\n", static_cast<unsigned long long>(cycle_), message.c_str());
@@ -145,6 +150,7 @@ void Sim::step() {
   previous_valid_ = rst_n_;
 
   axi.sample(read_out, write_out, !rst_n_, cycle_);
+  cover_step(cycle_, rst_n_, qreq_n_, !top_->qaccept_n, top_->qdeny, axi.outstanding() > 0);
 
   // Complete the APB access phase
   bool apb_done = false;
@@ -154,6 +160,7 @@ void Sim::step() {
     apb_current_.done = true;
     apb_current_.end_cycle = cycle_;
     apb_done = true;
+    if (apb_current_.write) cover_apb_write(apb_current_.addr, apb_current_.wdata, cycle_);
   }
 
   for (auto &hook : cycle_hooks) hook();
