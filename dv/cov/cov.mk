@@ -40,7 +40,10 @@ $(foreach unit,$(COV_UNITS),cov-$(call cov_unit_test,$(unit))): cov-%:
 		echo $$? > $(COV_DATA)/$*/status
 
 # Both CI suites on the coverage harnesses
-cov-top-large cov-top-small: cov-top-%: $(BUILD)/tb-cov-%/Vmw_spmv_top cases
+cov-top-large: $(TB_CASES_LARGE:%=$(MW_CASE_OUT)/%.img)
+cov-top-small: $(TB_CASES_SMALL:%=$(MW_CASE_OUT)/%.img)
+
+cov-top-large cov-top-small: cov-top-%: $(BUILD)/tb-cov-%/Vmw_spmv_top
 	@echo "coverage: $* top-level suite with line, branch and functional coverage"
 	@rm -rf $(COV_DATA)/top-$* $(COV_DIR)/top-$* && mkdir -p $(COV_DATA)/top-$*
 	@MW_COV_DIR=$(COV_DATA)/top-$* $(TB_RUN) --build $* --bin $(BUILD)/tb-cov-$*/Vmw_spmv_top \

@@ -31,7 +31,7 @@ def load_waivers(path):
         entry, separator, reason = text.partition(" # ")
         words = entry.split(None, 1)
         if not separator or not reason.strip() or len(words) != 2 or words[0] not in ("exclude", "known"):
-            sys.exit(f"{path.name}:{number}: expected 'exclude <file>:<line> <line|branch>' or "
+            sys.exit(f"{path.name}:{number}: expected 'exclude <file>:<line>[-<line>] <line|branch>' or "
                      f"'known <file or bin>' followed by ' # <reason>'")
         table = excluded if words[0] == "exclude" else known
         table[words[1].strip()] = reason.strip()
@@ -95,6 +95,14 @@ def summarize(lines, path):
     return figures
 
 
+# An exclusion names one line or a range of lines of a file, for one kind of point
+def covers(exclusion, name, line, kind):
+    place, _, wanted = exclusion.partition(" ")
+    where, _, lines = place.rpartition(":")
+    first, _, last = lines.partition("-")
+    return where == name and wanted == kind and int(first) <= line <= int(last or first)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -127,8 +135,8 @@ def main():
             continue
         if not name.startswith("rtl/") or kind not in ("line", "branch"):
             continue
-        exclusion = f"{name}:{values.get('l')} {kind}"
-        if exclusion in excluded:
+        exclusion = next((item for item in excluded if covers(item, name, int(values.get("l", 0)), kind)), None)
+        if exclusion is not None:
             used.add(exclusion)
             continue
         by_file.setdefault(name, []).append(line + "\n")

@@ -156,6 +156,7 @@ bool previous_rst_n = false;
 bool previous_qreq_n = true;
 bool previous_accept = false;
 bool previous_deny = false;
+bool previous_busy = false;
 uint64_t last_busy = 0;
 
 void add_region(uint64_t start, uint64_t bytes, size_t job, Client client) {
@@ -549,8 +550,9 @@ void cover_step(uint64_t cycle, bool rst_n, bool qreq_n, bool qaccepted, bool qd
   if (axi_busy || !rst_n) last_busy = cycle;
 
   // Reset, with the jobs' progress forgotten because they run again
+  // The memory model drops its transactions in the first reset cycle, so the cycle before tells.
   if (previous_rst_n && !rst_n) {
-    hit(axi_busy ? "reset in mid-job" : "reset while idle");
+    hit(previous_busy ? "reset in mid-job" : "reset while idle");
     for (auto &view : current.jobs) {
       view.started = view.recorded = false;
       view.first_value = view.first_write = view.last_address = view.error_cycle = 0;
@@ -565,6 +567,7 @@ void cover_step(uint64_t cycle, bool rst_n, bool qreq_n, bool qaccepted, bool qd
   previous_qreq_n = qreq_n;
   previous_accept = qaccepted;
   previous_deny = qdeny;
+  previous_busy = axi_busy;
 }
 
 void cover_read_address(uint64_t addr, uint64_t cycle) {
