@@ -901,3 +901,237 @@ failed. A
 survivor that no test can reach is checked with ``dv/mutants/equiv.sh <id>
 <module> [PARAM=value ...]``, which proves the mutated RTL equivalent to the
 original with eqy.
+
+Coverage
+--------
+
+``make coverage`` measures Verilator line and branch coverage of ``rtl/`` and
+counts the functional bins of the testbench. It builds the unit benches and
+both top-level harnesses with ``--coverage-line``, runs the unit tests and the
+CI suite of each build on them, merges the data with ``verilator_coverage``
+and prints a table of files and a table of bins. It exits with status 1 when
+a file of ``rtl/`` is below 90% of its line points or of its branch points,
+when a bin has no hit, or when a suite fails or leaves no data, unless the
+file or bin is listed as known in ``dv/cov/waivers.txt``::
+
+   make coverage TB_JOBS=3 TB_COMPILE_JOBS=3
+
+The harnesses are built in ``$(BUILD)/tb-cov-large`` and
+``$(BUILD)/tb-cov-small`` and the unit benches in ``$(BUILD)/cov/unit``, so
+the plain builds are left alone. ``make cov-top-small``, ``make
+cov-top-large``, ``make cov-units`` and ``make cov-test-racc`` (and so on for
+each unit test) run one part, and the report then reads whatever data is in
+``$(BUILD)/cov/data``.
+
+Line and branch points
+~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator places a line point on every block of statements and a branch
+point on each arm of every ``if`` and ``case``. A point that occurs in several
+instances, parameter sets, builds or benches counts as one point, covered
+when any of them covers it. ``dv/cov/cov_report.py`` takes the hierarchy and
+module out of each point's key before ``verilator_coverage --write`` merges
+the files, then hands each file's points to ``verilator_coverage`` for its
+summary. The sources annotated with their counts are written to
+``$(BUILD)/cov/annotated``, where an uncovered point is marked ``%000000``.
+
+Each unit bench is built with ``dv/cov/mw_cov_dump.sv`` bound to its top,
+and the final block of that module writes the data. The decoder and stream
+fetch benches never call the model's ``final()``, so they add no data, and
+those units are measured by the top-level suites alone. The harness writes
+the data of every simulation when it is destroyed, and only when
+``MW_COV_DIR`` names a folder, so the coverage harnesses can also run the
+plain suites.
+
+``dv/cov/waivers.txt`` holds the exclusions and known shortfalls, one per
+line with a reason after ``#``. The report prints every entry that applies as
+``EXCLUDED`` or ``KNOWN`` and fails on an exclusion that matches no point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Effect
+   * - ``exclude rtl/<file>:<line> line`` or ``branch``
+     - Takes the points of that kind on that line out of the count. Only a
+       point that cannot be reached by design, such as a default arm, is
+       excluded.
+   * - ``known rtl/<file>``
+     - The file may stay below 90%.
+   * - ``known bin <name>``
+     - The bin may stay without a hit.
+
+Functional bins
+~~~~~~~~~~~~~~~
+
+The bins are counted in ``dv/tb/tb_cover.cpp`` from what the harness sees:
+the case image, the APB writes, the AXI traffic of the memory model and the
+records. When a case is loaded, the harness reads each job's descriptor, lane
+table and tile table from the image, maps every region to its read client,
+and replays the dealing rule and the summation order over the streams to
+find the job's tile shape, row classes and special values. A job adds these
+bins when its record returns ``OK``. Every harness writes the full list of
+bins, so a bin that no run hits still appears with a count of 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Hit when
+   * - ``job <build> <precision> <format>``
+     - A job of that kind ends with ``OK``
+   * - ``tile one column tile``, ``several column tiles with W above half the
+       tile``, ``buffer halves``, ``several row tiles``
+     - N ≤ W; N > W and W above half the tile entries; N > W and W at most
+       half; M > H
+   * - ``tile narrow tile with SLEEP_EN``, ``SLEEP_EN on``, ``SLEEP_EN off``
+     - A job with a tile width at most a quarter of the tile entries runs with
+       ``SLEEP_EN`` set; any job runs with ``SLEEP_EN`` set or clear when its
+       descriptor is read
+   * - ``row zero-length``, ``single nonzero``, ``one block``, ``several
+       blocks``, ``every lane``, ``several column tiles``, ``empty run``,
+       ``back-to-back single nonzero``
+     - A row start of LENGTH 0; a row with one nonzero in a tile; a
+       block-format row of one block of two to eight, or of a row start and
+       continuations; a row dealt to every lane in one tile; a row with
+       nonzeros in two or more column tiles; an empty-run entry; at least
+       twice ``LANES`` consecutive rows of one nonzero each
+   * - ``multiplier NaN``, ``infinity``, ``zero times infinity``,
+       ``subnormal``, ``overflow``
+     - A product with a NaN operand, an infinite operand, 0 × ∞, a subnormal
+       result, or finite operands and an infinite result
+   * - ``accumulator`` and ``combiner`` ``NaN``, ``infinity``, ``inf - inf``,
+       ``sum to zero``, ``subnormal``, ``overflow``
+     - An addition inside a segment (accumulator) or between the segment
+       sums of a row in one tile (combiner) with a NaN input, an infinite
+       input, infinities of opposite sign, nonzero inputs and a zero sum, a
+       subnormal sum, or finite inputs and an infinite sum
+   * - ``error <status> <format> <where>``
+     - A record with that status, for a job of that format, whose error met
+       the job before its first value beat returned, after it and before the
+       job's first y write address, or after that (during writeback). The
+       error's cycle is that of the injected response, and for any other
+       error that of the job's last read or y write address before the
+       record, since no burst starts after an error.
+   * - ``read <client> SLVERR`` and ``DECERR``, ``write y SLVERR`` and
+       ``DECERR``
+     - An error response on a read beat in the descriptor, lane table, tile
+       table, value, index, structure, x or y region of a job, or on a y write
+   * - ``ecc x single`` and ``double`` ``replica <r>``
+     - An x flip armed through ``ECC_INJECT`` is taken by the next job (a
+       single flip with ``OK``, a double flip with ``ECC_ERROR``) and the
+       flipped column is read by a lane of replica ``r`` (lane / 8)
+   * - ``ecc y single`` and ``double`` ``partial sum between column tiles``,
+       ``word during writeback``
+     - The same for a y flip, in a job of several column tiles or of one
+   * - ``qchannel accept``, ``deny``, ``request while gated``
+     - ``qaccept_n`` falls; ``qdeny`` rises; ``qreq_n`` falls after 64 cycles
+       with no AXI transaction outstanding, well past the 32 cycles within
+       which every unit clock must stop
+   * - ``reset in mid-job``, ``reset while idle``
+     - ``rst_n`` falls with an AXI transaction outstanding, or with none
+
+Some bins of the status cross cannot be hit by design: a descriptor that
+fails validation reads no data, and a write error meets its job only in
+writeback. They are listed as known in ``dv/cov/waivers.txt`` with that
+reason.
+
+Coverage cases
+~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/coverage.json`` fill the bins that the other
+cases leave empty. They run in the CI suites like any other case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``small_cov_read_clients`` and ``_block``
+     - SLVERR or DECERR on the value, index, structure, tile table, lane
+       table, x and y_old reads and on a y write, one job each, then a good
+       job, in both precisions
+   * - ``small_cov_stall_block``
+     - The recovery runs of ``stall_value`` in the block format
+   * - ``small_cov_stall_lane_table`` and ``_block``,
+       ``small_cov_stall_y_old`` and ``_block``
+     - The recovery runs on a lane table read, which comes before the first
+       nonzero, and on the last y_old read, which comes during writeback
+   * - ``small_cov_bresp_last_write_block``
+     - ``bresp_last_write`` in the block format
+   * - ``small_cov_prior_write_error`` and ``_block``
+     - A write error on job k's last burst while job k+1, a job of one row
+       tile and 3,000 rows, is still multiplying
+   * - ``small_cov_prior_write_error_slow``
+     - The same while job k+1, one row of 300 nonzeros on lane 0, still
+       waits for its first value beat (6,000 more cycles on that lane)
+   * - ``small_cov_length_one_row_tile`` and ``_block``
+     - A lane count one high and an extra row start in a job of one row
+       tile, so the error comes before any y write
+   * - ``small_cov_desc_invalid_block``
+     - Invalid descriptors of block-format jobs, then a valid one
+   * - ``large_cov_secded_replicas``
+     - Single-bit and double-bit x flips on columns that only lane 15 and
+       only lane 8 read, so that the second replica meets them
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below were measured with ``make coverage``'s parts (``make
+cov-units`` and ``make cov-top-small``, then the report) on a machine shared
+with other jobs, at a load average near 30 on 8 cores. The coverage cases
+added while the suite ran, and the two reset cases after a fix to the
+reset bins, were run once more on the same harness into the same data. The large build's
+coverage harness had not finished compiling after 80 minutes with three
+compile jobs, so no large-build run is counted yet, and the report fails on
+the bins and the file that only the large build reaches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+   * - Files of ``rtl/`` at or above 90% of line and branch points
+     - 90% lines and branches in every file
+     - 49 of the 51 files with points; all line and branch points together
+       706 of 708 lines (99.7%) and 1,373 of 1,388 branches (98.9%)
+   * - ``mw_cmd_regs.v``
+     - 90%
+     - Lines 100%, branches 89.3% (50 of 56), listed as known
+   * - ``mw_fp_lzc.v``
+     - 90%
+     - No line point, branches 75% (3 of 4), listed as known
+   * - Files without a line or branch point
+     - 
+     - ``mw_comb_scan.v``, ``mw_ecc_dec.v``, ``mw_ecc_enc.v``,
+       ``mw_fp_csa.v`` and ``mw_spmv_top.v`` (listed as known), and
+       ``mw_seq_store.v``, whose RAM store exists only in the large build
+   * - Functional bins
+     - Every bin hit
+     - 98 of 119 hit, 15 listed as known, 6 missed (the four large-build job
+       kinds and the x flips read by replica 1)
+
+The uncovered branches of ``mw_cmd_regs.v`` are the writes to
+``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO`` and ``CRING_BASE_HI``
+while ``ENABLE`` is set (source lines 228 to 237), which the specification
+ignores and no test makes, and the wrap of ``DRING_CONS`` (line 307), which
+the harness never reaches because it posts every case from entry 0. The
+uncovered branch of ``mw_fp_lzc.v`` is the all-zero input of the count
+(line 39).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+   * - Small coverage harness build, three compile jobs
+     - 12.6 minutes (8.2 minutes of CPU)
+   * - Large coverage harness build, three compile jobs
+     - Not finished after 80 minutes
+   * - Unit tests with coverage, one after another, builds included
+     - 46.2 minutes (12.2 minutes of CPU)
+   * - Small CI suite on the coverage harness, ``TB_JOBS=3``
+     - 37.6 minutes, 123 tests passed
+   * - Report
+     - Under a minute
