@@ -32,7 +32,7 @@ const char *const kPhases[] = {"before the first nonzero", "mid-job", "during wr
 const char *const kClients[] = {"descriptor", "lane table", "tile table", "value", "index", "structure", "x", "y_old"};
 const char *const kSumClasses[] = {"NaN", "infinity", "inf - inf", "sum to zero", "subnormal", "overflow"};
 
-enum Client { kDescriptor, kLaneTable, kTileTable, kValue, kIndex, kStructure, kX, kY, kRecord };
+enum Client { kDescriptor, kLaneTable, kTileTable, kValue, kIndex, kStructure, kX, kY };
 
 // Bin names in print order and their counts, never freed so that exit handlers can read them
 struct Bins {
