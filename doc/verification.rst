@@ -1081,10 +1081,12 @@ The figures below were measured with ``make coverage``'s parts (``make
 cov-units`` and ``make cov-top-small``, then the report) on a machine shared
 with other jobs, at a load average near 30 on 8 cores. The coverage cases
 added while the suite ran, and the two reset cases after a fix to the
-reset bins, were run once more on the same harness into the same data. The large build's
-coverage harness had not finished compiling after 80 minutes with three
-compile jobs, so no large-build run is counted yet, and the report fails on
-the bins and the file that only the large build reaches.
+reset bins, were run once more on the same harness into the same data. The
+large build's coverage harness took 85 minutes to compile, so only seven
+cases of its CI suite were run (``large_cov_secded_replicas``,
+``large_tiles`` and ``_block``, ``large_sleep_narrow``,
+``large_wide_row_block`` and ``large_rresp_tables``, ten tests), and the
+report therefore fails on the large suite as unfinished.
 
 .. list-table::
    :header-rows: 1
@@ -1094,8 +1096,8 @@ the bins and the file that only the large build reaches.
      - Result
    * - Files of ``rtl/`` at or above 90% of line and branch points
      - 90% lines and branches in every file
-     - 49 of the 51 files with points; all line and branch points together
-       706 of 708 lines (99.7%) and 1,373 of 1,388 branches (98.9%)
+     - 50 of the 52 files with points; all points together 718 of 719
+       lines (99.9%) and 1,418 of 1,430 branches (99.2%)
    * - ``mw_cmd_regs.v``
      - 90%
      - Lines 100%, branches 89.3% (50 of 56), listed as known
@@ -1103,19 +1105,17 @@ the bins and the file that only the large build reaches.
      - 90%
      - No line point, branches 75% (3 of 4), listed as known
    * - Files without a line or branch point
-     - 
+     -
      - ``mw_comb_scan.v``, ``mw_ecc_dec.v``, ``mw_ecc_enc.v``,
-       ``mw_fp_csa.v`` and ``mw_spmv_top.v`` (listed as known), and
-       ``mw_seq_store.v``, whose RAM store exists only in the large build
+       ``mw_fp_csa.v`` and ``mw_spmv_top.v``, listed as known
    * - Functional bins
      - Every bin hit
-     - 98 of 119 hit, 15 listed as known, 6 missed (the four large-build job
-       kinds and the x flips read by replica 1)
+     - 104 of 119 hit, the other 15 listed as known
 
 The uncovered branches of ``mw_cmd_regs.v`` are the writes to
 ``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO`` and ``CRING_BASE_HI``
 while ``ENABLE`` is set (source lines 228 to 237), which the specification
-ignores and no test makes, and the wrap of ``DRING_CONS`` (line 307), which
+says are ignored and no test makes, and the wrap of ``DRING_CONS`` (line 307), which
 the harness never reaches because it posts every case from entry 0. The
 uncovered branch of ``mw_fp_lzc.v`` is the all-zero input of the count
 (line 39).
@@ -1128,7 +1128,7 @@ uncovered branch of ``mw_fp_lzc.v`` is the all-zero input of the count
    * - Small coverage harness build, three compile jobs
      - 12.6 minutes (8.2 minutes of CPU)
    * - Large coverage harness build, three compile jobs
-     - Not finished after 80 minutes
+     - 84.7 minutes (53.8 minutes of CPU)
    * - Unit tests with coverage, one after another, builds included
      - 46.2 minutes (12.2 minutes of CPU)
    * - Small CI suite on the coverage harness, ``TB_JOBS=3``

@@ -122,8 +122,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Block-interleaved throughput | `make throughput` | Small 79.7% and large 72.3% of peak (target 80%), missed (see the known issues) |
 | Datapath enable-cycles with no valid operand, throughput runs | `make power` | Large row 0.000% (42 of 9,093,099), large block 0.002% (154 of 9,485,739), small row 0.000% (14 of 9,099,132), small block 0.003% (262 of 9,473,539) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `make power` | 3 cycles in all four runs (target at most 32), met |
-| Line and branch coverage of `rtl/`, unit tests and small-build suite | `make coverage` (`cov-units`, `cov-top-small`) | 49 of the 51 files with points at or above 90% of both (target 90% in every file); 706 of 708 line points and 1,373 of 1,388 branch points; `mw_cmd_regs.v` branches 89.3% and `mw_fp_lzc.v` branches 75%, both listed as known; no large-build run counted (see the known issues) |
-| Functional bins | `make coverage` | 98 of 119 hit, 15 listed as known with their reasons, 6 missed (the large-build job kinds and the x flips of replica 1) |
+| Line and branch coverage of `rtl/` | `make coverage` (`cov-units`, `cov-top-small` and seven cases of the large suite) | 50 of the 52 files with points at or above 90% of both (target 90% in every file); 718 of 719 line points and 1,418 of 1,430 branch points; `mw_cmd_regs.v` branches 89.3% and `mw_fp_lzc.v` branches 75%, both listed as known |
+| Functional bins | `make coverage` (the same runs) | 104 of 119 hit, the other 15 listed as known with their reasons |
 | Mutants | `make mutants` | 56 of the 68 rows are in CI and killed: 25 of the first draw of 30 (whose row M2 left with its line and was replaced by M55), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, and 11 of the 14 rows drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69); the other twelve are listed in the known issues |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on the RTL before the clock gates, bank sleep, counters and area cuts: 948,836 cells, 207 macros, WNS 0; worst register path 414.5 ps, worst port path 485.9 ps; fetch credit 494.3 ps and structure pop 708.2 ps of slack (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met; the tightest are the port paths of `mw_ybuf` (50.0 ps) and `mw_decode` (158.8 ps after its split) (see `doc/timing.rst`) |
@@ -146,7 +146,7 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | `rtl/mw_ybuf.v` over 600 lines | 707 lines; not split yet |
 | Mutants not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy), and M35 for the small build's parameters only (the large-build proof did not finish in 1,800 s). Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Six have no test or proof yet: M38 and M68 run a loop one past the last adder or stage, which Verilator reads as zero and Yosys drops, so no simulation can kill them (M38's text also occurs six times in `mw_comb.v`, so `run.sh` cannot place it); M47 changes a default that the loop overwrites in every bit (eqy did not finish); M48 changes the reset value of an injection bit position, seen only in the first cycle after reset; M62 widens the buffers' job start to `job_valid \| job_ready`, which only moves the cycle where `SLEEP_EN` is sampled; M65 runs the gate loop one past the last unit, which adds a gate that drives nothing |
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
-| Coverage of the large build | The large build's coverage harness did not finish compiling in 80 minutes on a shared machine, so `make coverage` has been run without its suite and fails on its four job kinds, the replica 1 flips and `mw_seq_store.v`, whose RAM store only the large build has |
+| Coverage of the large build | The large build's coverage harness took 85 minutes to compile on a shared machine, so only seven cases of its CI suite (ten tests) were run with coverage, and `make coverage` has not been run whole |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_cmd_regs.v` branches 89.3%, because no test writes the ring registers while `ENABLE` is set or wraps `DRING_CONS`; `mw_fp_lzc.v` branches 75%, because no test presents an all-zero input to the count, and whether the adder can is not decided |
 | Formal and `make pnr` | Not run |
