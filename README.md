@@ -102,6 +102,7 @@ C++ compile goes through it. Other targets:
 | `make power` | The throughput runs of both builds and formats with the power figures from the enable probes; fails when a power target is missed |
 | `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI |
 | `make formal` | SymbiYosys proofs of the SECDED code, `mw_fifo`, the combiner's free list, the Q-channel of `mw_pwr` and the AXI channels of the read and write managers (see `doc/verification.rst`); fails on any proof that fails, errors, times out or has no verdict, except the listed known ones |
+| `make coverage` | Line and branch coverage of `rtl/` merged over the unit tests and both top-level CI suites, and the functional bins of the testbench; fails when a file is below 90% or a bin is missed, unless `dv/cov/waivers.txt` lists it as known |
 | `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing; `BUILD_KIND=small` builds the small parameters, and `UNIT=mw_spmv_top` the whole top level |
 
 ## Measured results
@@ -130,6 +131,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | Large row 0.000% (42 of 9,078,856), large block 0.002% (154 of 9,356,341), small row 0.000% (14 of 9,093,496), small block 0.003% (262 of 9,342,803) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs (target at most 32), met |
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
+| Line and branch coverage of `rtl/` | `make coverage` (`cov-units`, `cov-top-small` and seven cases of the large suite) | 50 of the 52 files with points at or above 90% of both (target 90% in every file); 718 of 719 line points and 1,418 of 1,430 branch points; `mw_cmd_regs.v` branches 89.3% and `mw_fp_lzc.v` branches 75%, both listed as known |
+| Functional bins | `make coverage` (the same runs) | 104 of 119 hit, the other 15 listed as known with their reasons |
 | Mutants | `make mutants` | 70 of the 88 rows are in CI and killed: 25 of the first draw of 30 (whose row M2 left with its line and was replaced by M55), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 11 of the 14 rows drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), and 14 of the 20 rows drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89). Six more are proved equivalent for every build that elaborates their line and two for the small build's parameters only, two are waived and eight are open (see the known issues) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on the RTL before the clock gates, bank sleep, counters and area cuts: 948,836 cells, 207 macros, WNS 0; worst register path 414.5 ps, worst port path 485.9 ps; fetch credit 494.3 ps and structure pop 708.2 ps of slack (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met; the tightest are the port paths of `mw_ybuf` (50.0 ps) and `mw_decode` (158.8 ps after its split) (see `doc/timing.rst`) |
@@ -153,4 +156,7 @@ prints its miss as a known issue, and `make test-known` runs the listed ones.
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
-| Coverage and `make pnr` | Not run |
+| Coverage of the large build | The large build's coverage harness took 85 minutes to compile on a shared machine, so only seven cases of its CI suite (ten tests) were run with coverage, and `make coverage` has not been run whole |
+| Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
+| Coverage below 90% | `mw_cmd_regs.v` branches 89.3%, because no test writes the ring registers while `ENABLE` is set or wraps `DRING_CONS`; `mw_fp_lzc.v` branches 75%, because no test presents an all-zero input to the count, and whether the adder can is not decided |
+| `make pnr` | Not run |
