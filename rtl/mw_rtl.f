@@ -34,6 +34,9 @@ rtl/mw_fp_unpack.v
 rtl/mw_lane.v
 rtl/mw_pwr.v
 rtl/mw_racc.v
+rtl/mw_racc_ctx.v
+rtl/mw_racc_pool.v
+rtl/mw_racc_rob.v
 rtl/mw_ram_1r1w.v
 rtl/mw_ram_sp.v
 rtl/mw_ram_stack.v

@@ -148,11 +148,11 @@ bind mw_racc mw_racc_chk #(
     .job_prec       (job_prec),
     .abort          (abort),
     .idle           (idle),
-    .ctx_alloc      (ctx_alloc_reg),
-    .ctx_count      (32'(ctx_count_reg)),
-    .pool_used      (pool_used_reg),
-    .pool_count     (32'(pool_count_reg)),
-    .rob_count      (32'(rob_count_reg))
+    .ctx_alloc      (u_ctx.alloc),
+    .ctx_count      (32'(ctx_count)),
+    .pool_used      (u_pool.used_reg),
+    .pool_count     (32'(pool_count)),
+    .rob_count      (32'(rob_count))
 );
 
 // Bank enables for the power figures
@@ -172,8 +172,8 @@ bind mw_racc mw_en_probe #(
     .clk  (clk),
     .en   ({tree_tag_valid_reg[`MW_FP_ADD_LAT-2:0], tree_issue,
             fold_tag_valid_reg[`MW_FP_ADD_LAT-2:0], fold_issue}),
-    .valid({tree_tag_valid_reg[`MW_FP_ADD_LAT-2:0], |tree_grant,
-            fold_tag_valid_reg[`MW_FP_ADD_LAT-2:0], in_append & open_wrapped_reg})
+    .valid({tree_tag_valid_reg[`MW_FP_ADD_LAT-2:0], |u_ctx.grant,
+            fold_tag_valid_reg[`MW_FP_ADD_LAT-2:0], in_append & open_wrapped})
 );
 
 bind mw_racc mw_en_probe #(
@@ -181,7 +181,7 @@ bind mw_racc mw_en_probe #(
     .WIDTH(3)
 ) u_en_pool (
     .clk  (clk),
-    .en   ({tree_done, fold_done, in_store}),
+    .en   ({tree_done & ~tree_done_final, fold_done, in_store}),
     .valid({tree_out_valid, fold_out_valid, in_valid_reg & ~in_tile_end_reg})
 );
 
@@ -190,6 +190,6 @@ bind mw_racc mw_en_probe #(
     .WIDTH(3)
 ) u_en_rob (
     .clk  (clk),
-    .en   ({retire, in_single, rob_row_load}),
+    .en   ({retire, in_single, in_single | in_open}),
     .valid({retire, in_single, in_valid_reg & ~in_tile_end_reg & in_first_reg})
 );

@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 RACC_UNIT_DIR := dv/unit/racc
 RACC_PARAMS ?=
 RACC_SEEDS := $(shell cat dv/tests/cases/racc_seeds.txt)
-RACC_RTL := rtl/mw_racc.v rtl/mw_fp_add.v rtl/mw_fp_unpack.v rtl/mw_fp_round.v \
+RACC_RTL := rtl/mw_racc.v rtl/mw_racc_ctx.v rtl/mw_racc_pool.v rtl/mw_racc_rob.v rtl/mw_fp_add.v rtl/mw_fp_unpack.v rtl/mw_fp_round.v \
 	rtl/mw_fp_lzc.v rtl/mw_fp_csa.v
 RACC_CHK := dv/chk/mw_racc_chk.sv dv/chk/mw_fp_chk.sv
 
