@@ -37,54 +37,49 @@ module mw_comb #(
 );
   localparam FP_W = `MW_FP_W;
   localparam ROW_W = `MW_ROW_W;
+  localparam ADD_LAT = `MW_FP_ADD_LAT;
   localparam UPD_RATE = (LANES > 4) ? 2 : 1;
   localparam ADDERS = UPD_RATE;
   localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam CTX_W = $clog2(CONTEXTS);
   localparam CTX_CNT_W = $clog2(CONTEXTS + 1);
   localparam CNT_W = $clog2(LANES + 1);
+  localparam SLOT_W = $clog2(WINDOW);
 
   genvar l;
   genvar a;
   integer i;
+  integer j;
 
   wire block;
 
   assign block = (job_fmt == `MW_FMT_BLOCK);
 
   // Lane inputs: segment sums, tickets and the window where they meet
-  wire [          LANES-1:0] value_room;
-  wire [          LANES-1:0] tile_end_head;
-  wire [          LANES-1:0] lane_held;
-  wire [          LANES-1:0] ticket_room;
-  wire [          LANES-1:0] ticket_push;
-  wire [    LANES*CTX_W-1:0] ticket_push_ctx;
-  // A position is below LANES and never below its row's next position, so the
-  // lanes keep and compare only its low LANE_W bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [    LANES*CNT_W-1:0] ticket_push_pos;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [          LANES-1:0] lane_want;
-  wire [          LANES-1:0] lane_first;
-  wire [    LANES*CTX_W-1:0] lane_ctx;
-  wire [          LANES-1:0] lane_take;
-  wire [    LANES*ROW_W-1:0] taken_row;
-  wire [     LANES*FP_W-1:0] taken_data;
-  wire                       token_launch;
-
-  // Context state that the lanes search
-  reg  [       CONTEXTS-1:0] sum_ready;
-  wire [CONTEXTS*LANE_W-1:0] ctx_next;
+  wire [             LANES-1:0] value_room;
+  wire [             LANES-1:0] tile_end_head;
+  wire [             LANES-1:0] lane_held;
+  wire [             LANES-1:0] ticket_room;
+  wire [             LANES-1:0] ticket_push;
+  wire [       LANES*CTX_W-1:0] ticket_push_ctx;
+  wire [       LANES*CNT_W-1:0] ticket_push_pos;
+  wire [             LANES-1:0] remove;
+  reg  [      LANES*SLOT_W-1:0] remove_slot;
+  wire [      LANES*WINDOW-1:0] win_valid;
+  wire [LANES*WINDOW*CTX_W-1:0] win_ctx;
+  wire [LANES*WINDOW*CNT_W-1:0] win_pos;
+  wire [LANES*WINDOW*ROW_W-1:0] win_row;
+  wire [ LANES*WINDOW*FP_W-1:0] win_data;
+  wire                          token_launch;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
       mw_comb_lane #(
-          .CONTEXTS    (CONTEXTS),
           .VALUE_DEPTH (VALUE_DEPTH),
           .TICKET_DEPTH(TICKET_DEPTH),
           .WINDOW      (WINDOW),
           .CTX_W       (CTX_W),
-          .POS_W       (LANE_W)
+          .CNT_W       (CNT_W)
       ) u_lane (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -97,17 +92,16 @@ module mw_comb #(
           .ticket_push   (ticket_push[l]),
           .ticket_room   (ticket_room[l]),
           .ticket_ctx    (ticket_push_ctx[l*CTX_W+:CTX_W]),
-          .ticket_pos    (ticket_push_pos[l*CNT_W+:LANE_W]),
+          .ticket_pos    (ticket_push_pos[l*CNT_W+:CNT_W]),
           .tile_end_head (tile_end_head[l]),
           .tile_end_pop  (token_launch),
-          .ctx_sum_ready (sum_ready),
-          .ctx_next      (ctx_next),
-          .want          (lane_want[l]),
-          .want_first    (lane_first[l]),
-          .want_ctx      (lane_ctx[l*CTX_W+:CTX_W]),
-          .take          (lane_take[l]),
-          .taken_row     (taken_row[l*ROW_W+:ROW_W]),
-          .taken_data    (taken_data[l*FP_W+:FP_W]),
+          .remove        (remove[l]),
+          .remove_slot   (remove_slot[l*SLOT_W+:SLOT_W]),
+          .entry_valid   (win_valid[l*WINDOW+:WINDOW]),
+          .entry_ctx     (win_ctx[l*WINDOW*CTX_W+:WINDOW*CTX_W]),
+          .entry_pos     (win_pos[l*WINDOW*CNT_W+:WINDOW*CNT_W]),
+          .entry_row     (win_row[l*WINDOW*ROW_W+:WINDOW*ROW_W]),
+          .entry_data    (win_data[l*WINDOW*FP_W+:WINDOW*FP_W]),
           .held          (lane_held[l])
       );
     end
@@ -118,8 +112,8 @@ module mw_comb #(
   wire [         CTX_W-1:0] free_first;
   wire [         CTX_W-1:0] free_second;
   wire [               1:0] free_take;
-  wire [      UPD_RATE-1:0] send;
-  wire [UPD_RATE*CTX_W-1:0] send_ctx;
+  reg  [      UPD_RATE-1:0] send;
+  reg  [UPD_RATE*CTX_W-1:0] send_ctx;
 
   mw_comb_free #(
       .CONTEXTS(CONTEXTS),
@@ -196,28 +190,52 @@ module mw_comb #(
   );
 
   // Row contexts
-  reg [CONTEXTS-1:0] ctx_alloc_reg;
-  reg [CONTEXTS-1:0] ctx_closed_reg;
-  reg [CONTEXTS-1:0] ctx_busy_reg;
-  reg [CONTEXTS-1:0] ctx_parity_reg;
-  reg [   CNT_W-1:0] ctx_count_reg  [0:CONTEXTS-1];
-  reg [   CNT_W-1:0] ctx_next_reg   [0:CONTEXTS-1];
-  reg [   ROW_W-1:0] ctx_row_reg    [0:CONTEXTS-1];
-  reg [    FP_W-1:0] ctx_sum_reg    [0:CONTEXTS-1];
+  reg [    CONTEXTS-1:0] ctx_alloc_reg;
+  reg [    CONTEXTS-1:0] ctx_closed_reg;
+  reg [    CONTEXTS-1:0] ctx_busy_reg;
+  reg [    CONTEXTS-1:0] ctx_parity_reg;
+  reg [       CNT_W-1:0] ctx_count_reg  [0:CONTEXTS-1];
+  reg [       CNT_W-1:0] ctx_next_reg   [0:CONTEXTS-1];
+  reg [       ROW_W-1:0] ctx_row_reg    [0:CONTEXTS-1];
+  reg [        FP_W-1:0] ctx_sum_reg    [0:CONTEXTS-1];
 
-  genvar c;
-  generate
-    for (c = 0; c < CONTEXTS; c = c + 1) begin : g_ctx_next
-      assign ctx_next[c*LANE_W+:LANE_W] = ctx_next_reg[c][LANE_W-1:0];
-    end
-  endgenerate
+  // A sum that lands this cycle can be read by a merge picked now
+  reg [    CONTEXTS-1:0] sum_ready;
 
   // Oldest window entry of each lane that its row expects next
-  wire [LANES-1:0] merge_want;
-  wire [LANES-1:0] load_want;
+  reg [       LANES-1:0] s2_lane_reg;
+  reg [       LANES-1:0] merge_want;
+  reg [       LANES-1:0] load_want;
+  reg [LANES*SLOT_W-1:0] lane_slot;
+  reg [ LANES*CTX_W-1:0] lane_ctx;
+  reg [       CTX_W-1:0] entry_ctx;
+  reg [       CNT_W-1:0] entry_pos;
+  reg                    entry_fit;
+  reg                    lane_found;
+  reg                    lane_first;
 
-  assign merge_want = lane_want & ~lane_first;
-  assign load_want  = lane_want & lane_first;
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      lane_found = 1'b0;
+      lane_first = 1'b0;
+      lane_slot[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      lane_ctx[i*CTX_W+:CTX_W] = {CTX_W{1'b0}};
+      for (j = WINDOW - 1; j >= 0; j = j - 1) begin
+        entry_ctx = win_ctx[(i*WINDOW+j)*CTX_W+:CTX_W];
+        entry_pos = win_pos[(i*WINDOW+j)*CNT_W+:CNT_W];
+        entry_fit = win_valid[i*WINDOW+j] & ctx_alloc_reg[entry_ctx] & sum_ready[entry_ctx] &
+            (ctx_next_reg[entry_ctx] == entry_pos);
+        if (entry_fit) begin
+          lane_found = 1'b1;
+          lane_first = (entry_pos == {CNT_W{1'b0}});
+          lane_slot[i*SLOT_W+:SLOT_W] = j[SLOT_W-1:0];
+          lane_ctx[i*CTX_W+:CTX_W] = entry_ctx;
+        end
+      end
+      merge_want[i] = lane_found & ~lane_first & ~s2_lane_reg[i];
+      load_want[i]  = lane_found & lane_first & ~s2_lane_reg[i];
+    end
+  end
 
   // Pick merges and loads, rotating over the lanes
   reg  [  LANE_W-1:0] pick_pointer_reg;
@@ -260,11 +278,13 @@ module mw_comb #(
   );
 
   // Issue slots, ADDERS merges and as many loads
-  wire [      ADDERS-1:0] merge_pick;
-  wire [      ADDERS-1:0] load_pick;
-  wire [ADDERS*CTX_W-1:0] merge_pick_ctx;
-  wire [ADDERS*CTX_W-1:0] load_pick_ctx;
-  reg  [       LANES-1:0] picked_lanes;
+  wire [       ADDERS-1:0] merge_pick;
+  wire [       ADDERS-1:0] load_pick;
+  wire [ ADDERS*CTX_W-1:0] merge_pick_ctx;
+  wire [ ADDERS*CTX_W-1:0] load_pick_ctx;
+  wire [ADDERS*SLOT_W-1:0] merge_pick_slot;
+  wire [ADDERS*SLOT_W-1:0] load_pick_slot;
+  reg  [        LANES-1:0] picked_lanes;
 
   generate
     for (a = 0; a < ADDERS; a = a + 1) begin : g_slot
@@ -272,6 +292,10 @@ module mw_comb #(
       assign load_pick[a] = load_found[a];
       assign merge_pick_ctx[a*CTX_W+:CTX_W] = lane_ctx[merge_lane[a*LANE_W+:LANE_W]*CTX_W+:CTX_W];
       assign load_pick_ctx[a*CTX_W+:CTX_W] = lane_ctx[load_lane[a*LANE_W+:LANE_W]*CTX_W+:CTX_W];
+      assign merge_pick_slot[a*SLOT_W+:SLOT_W] =
+          lane_slot[merge_lane[a*LANE_W+:LANE_W]*SLOT_W+:SLOT_W];
+      assign load_pick_slot[a*SLOT_W+:SLOT_W] =
+          lane_slot[load_lane[a*LANE_W+:LANE_W]*SLOT_W+:SLOT_W];
     end
   endgenerate
 
@@ -302,24 +326,26 @@ module mw_comb #(
     end
   end
 
-  assign lane_take = picked_lanes;
-
-  // Second stage: read the operands while the lanes remove the window entries
+  // Second stage: read the operands and remove the window entries
   reg [       ADDERS-1:0] s2_merge_reg;
   reg [       ADDERS-1:0] s2_load_reg;
   reg [ADDERS*LANE_W-1:0] s2_merge_lane_reg;
   reg [ADDERS*LANE_W-1:0] s2_load_lane_reg;
   reg [ ADDERS*CTX_W-1:0] s2_merge_ctx_reg;
   reg [ ADDERS*CTX_W-1:0] s2_load_ctx_reg;
+  reg [ADDERS*SLOT_W-1:0] s2_merge_slot_reg;
+  reg [ADDERS*SLOT_W-1:0] s2_load_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       s2_merge_reg <= {ADDERS{1'b0}};
       s2_load_reg <= {ADDERS{1'b0}};
+      s2_lane_reg <= {LANES{1'b0}};
       pick_pointer_reg <= {LANE_W{1'b0}};
     end else begin
       s2_merge_reg <= merge_pick;
       s2_load_reg  <= load_pick;
+      s2_lane_reg  <= picked_lanes;
       if ((merge_pick != {ADDERS{1'b0}}) || (load_pick != {ADDERS{1'b0}})) begin
         pick_pointer_reg <= pick_pointer_reg + 1'b1;
       end
@@ -333,6 +359,7 @@ module mw_comb #(
         if (merge_pick[a]) begin
           s2_merge_lane_reg[a*LANE_W+:LANE_W] <= merge_lane[a*LANE_W+:LANE_W];
           s2_merge_ctx_reg[a*CTX_W+:CTX_W] <= merge_pick_ctx[a*CTX_W+:CTX_W];
+          s2_merge_slot_reg[a*SLOT_W+:SLOT_W] <= merge_pick_slot[a*SLOT_W+:SLOT_W];
         end
       end
 
@@ -340,50 +367,95 @@ module mw_comb #(
         if (load_pick[a]) begin
           s2_load_lane_reg[a*LANE_W+:LANE_W] <= load_lane[a*LANE_W+:LANE_W];
           s2_load_ctx_reg[a*CTX_W+:CTX_W] <= load_pick_ctx[a*CTX_W+:CTX_W];
+          s2_load_slot_reg[a*SLOT_W+:SLOT_W] <= load_pick_slot[a*SLOT_W+:SLOT_W];
         end
       end
     end
   endgenerate
 
+  assign remove = s2_lane_reg;
+
+  // Slot of the entry that each lane gives up
+  always @(*) begin
+    remove_slot = {(LANES * SLOT_W) {1'b0}};
+    for (i = 0; i < ADDERS; i = i + 1) begin
+      if (s2_merge_reg[i]) begin
+        remove_slot[s2_merge_lane_reg[i*LANE_W+:LANE_W]*SLOT_W+:SLOT_W] =
+            s2_merge_slot_reg[i*SLOT_W+:SLOT_W];
+      end
+      if (s2_load_reg[i]) begin
+        remove_slot[s2_load_lane_reg[i*LANE_W+:LANE_W]*SLOT_W+:SLOT_W] =
+            s2_load_slot_reg[i*SLOT_W+:SLOT_W];
+      end
+    end
+  end
+
   // Adders, one per merge slot
-  wire [      ADDERS-1:0] add_done;
-  wire [ADDERS*CTX_W-1:0] add_done_ctx;
-  wire [ ADDERS*FP_W-1:0] add_result;
-  wire [ ADDERS*FP_W-1:0] load_value;
+  wire [        ADDERS-1:0] add_done;
+  wire [  ADDERS*CTX_W-1:0] add_done_ctx;
+  wire [   ADDERS*FP_W-1:0] add_result;
+  wire [ADDERS*ADD_LAT-1:0] tag_load;
+  wire [   ADDERS*FP_W-1:0] load_value;
   // The checker compares the rows of the consumed segments with their contexts
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ADDERS*ROW_W-1:0] merge_value_row;
-  wire [ADDERS*ROW_W-1:0] load_value_row;
+  wire [  ADDERS*ROW_W-1:0] merge_value_row;
+  wire [  ADDERS*ROW_W-1:0] load_value_row;
   /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (a = 0; a < ADDERS; a = a + 1) begin : g_adder
-      wire [LANE_W-1:0] merge_lane_sel;
-      wire [LANE_W-1:0] load_lane_sel;
-      wire [ CTX_W-1:0] merge_ctx_sel;
+      wire [       LANE_W-1:0] merge_lane_sel;
+      wire [LANE_W+SLOT_W-1:0] merge_entry;
+      wire [LANE_W+SLOT_W-1:0] load_entry;
+      wire [        CTX_W-1:0] merge_ctx_sel;
+      wire                     out_valid;
+      reg  [      ADD_LAT-1:0] tag_valid_reg;
+      reg  [ADD_LAT*CTX_W-1:0] tag_ctx_reg;
 
       assign merge_lane_sel = s2_merge_lane_reg[a*LANE_W+:LANE_W];
       assign merge_ctx_sel = s2_merge_ctx_reg[a*CTX_W+:CTX_W];
-      assign load_lane_sel = s2_load_lane_reg[a*LANE_W+:LANE_W];
-      assign load_value[a*FP_W+:FP_W] = taken_data[load_lane_sel*FP_W+:FP_W];
-      assign load_value_row[a*ROW_W+:ROW_W] = taken_row[load_lane_sel*ROW_W+:ROW_W];
-      assign merge_value_row[a*ROW_W+:ROW_W] = taken_row[merge_lane_sel*ROW_W+:ROW_W];
+      assign load_entry = {s2_load_lane_reg[a*LANE_W+:LANE_W], s2_load_slot_reg[a*SLOT_W+:SLOT_W]};
+      assign merge_entry = {merge_lane_sel, s2_merge_slot_reg[a*SLOT_W+:SLOT_W]};
+      assign load_value[a*FP_W+:FP_W] = win_data[load_entry*FP_W+:FP_W];
+      assign load_value_row[a*ROW_W+:ROW_W] = win_row[load_entry*ROW_W+:ROW_W];
+      assign merge_value_row[a*ROW_W+:ROW_W] = win_row[merge_entry*ROW_W+:ROW_W];
 
-      mw_comb_merge #(
-          .CTX_W(CTX_W)
-      ) u_merge (
+      mw_fp_add u_add (
           .clk      (clk),
           .rst_n    (rst_n),
-          .flush    (abort),
+          .in_valid (s2_merge_reg[a]),
           .prec     (job_prec),
-          .issue    (s2_merge_reg[a]),
-          .issue_ctx(merge_ctx_sel),
-          .sum      (ctx_sum_reg[merge_ctx_sel]),
-          .value    (taken_data[merge_lane_sel*FP_W+:FP_W]),
-          .done     (add_done[a]),
-          .done_ctx (add_done_ctx[a*CTX_W+:CTX_W]),
-          .result   (add_result[a*FP_W+:FP_W])
+          .a        (ctx_sum_reg[merge_ctx_sel]),
+          .b        (win_data[merge_entry*FP_W+:FP_W]),
+          .out_valid(out_valid),
+          .out_data (add_result[a*FP_W+:FP_W])
       );
+
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          tag_valid_reg <= {ADD_LAT{1'b0}};
+        end else begin
+          tag_valid_reg <= {tag_valid_reg[ADD_LAT-2:0], s2_merge_reg[a]};
+        end
+      end
+
+      // Move each tag stage only when it carries a merge
+      assign tag_load[a*ADD_LAT+:ADD_LAT] = {tag_valid_reg[ADD_LAT-2:0], s2_merge_reg[a]};
+
+      always @(posedge clk) begin : p_tag
+        integer stage;
+        if (tag_load[a*ADD_LAT]) begin
+          tag_ctx_reg[0+:CTX_W] <= merge_ctx_sel;
+        end
+        for (stage = 1; stage < ADD_LAT; stage = stage + 1) begin
+          if (tag_load[a*ADD_LAT+stage]) begin
+            tag_ctx_reg[stage*CTX_W+:CTX_W] <= tag_ctx_reg[(stage-1)*CTX_W+:CTX_W];
+          end
+        end
+      end
+
+      assign add_done[a] = out_valid & tag_valid_reg[ADD_LAT-1];
+      assign add_done_ctx[a*CTX_W+:CTX_W] = tag_ctx_reg[(ADD_LAT-1)*CTX_W+:CTX_W];
     end
   endgenerate
 
@@ -420,28 +492,83 @@ module mw_comb #(
   assign token_pending = |(out_valid_reg & out_tile_end_reg);
   assign row_enable = block & ~abort & ~token_pending;
 
+  // Allocated contexts, oldest first
+  localparam AGE_SLOTS = 1 << CTX_W;
+
+  reg  [    CTX_W-1:0] age_ctx_reg   [0:AGE_SLOTS-1];
+  reg  [    CTX_W-1:0] age_head_reg;
+  reg  [    CTX_W-1:0] age_tail_reg;
+  reg  [CTX_CNT_W-1:0] age_count_reg;
+  wire [    CTX_W-1:0] age_head_next;
+  wire [    CTX_W-1:0] age_tail_next;
+  wire [    CTX_W-1:0] oldest_ctx;
+  wire [    CTX_W-1:0] second_ctx;
+  wire                 oldest_done;
+  wire                 second_done;
+  wire [          1:0] age_pop;
+  reg                  port_turn_reg;
+
+  assign age_head_next = age_head_reg + 1'b1;
+  assign age_tail_next = age_tail_reg + 1'b1;
+  assign oldest_ctx = age_ctx_reg[age_head_reg];
+  assign second_ctx = age_ctx_reg[age_head_next];
+  assign oldest_done = row_enable & (age_count_reg != {CTX_CNT_W{1'b0}}) & ctx_done[oldest_ctx];
+  assign second_done = row_enable & (age_count_reg > {{(CTX_CNT_W - 1) {1'b0}}, 1'b1}) &
+      ctx_done[second_ctx];
+
   assign port_room = ~out_valid_reg[UPD_RATE-1:0] | m_upd_ready[UPD_RATE-1:0];
 
-  mw_comb_age #(
-      .CONTEXTS(CONTEXTS),
-      .CTX_W   (CTX_W),
-      .UPD_RATE(UPD_RATE)
-  ) u_age (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (abort),
-      .take        (free_take),
-      .new_first   (new_first),
-      .new_second  (new_second),
-      .free_first  (free_first),
-      .free_second (free_second),
-      .ctx_done    (ctx_done),
-      .row_enable  (row_enable),
-      .port_room   (port_room),
-      .token_launch(token_launch),
-      .send        (send),
-      .send_ctx    (send_ctx)
-  );
+  // Send the oldest rows in turn over the row ports. The y buffer's frontier
+  // needs rising rows on every port, so a finished row waits behind an older one.
+  always @(*) begin
+    send = {UPD_RATE{1'b0}};
+    send_ctx = {(UPD_RATE * CTX_W) {1'b0}};
+    if (UPD_RATE == 1) begin
+      send[0] = oldest_done & port_room[0];
+      send_ctx[0+:CTX_W] = oldest_ctx;
+    end else if (port_turn_reg) begin
+      send[UPD_RATE-1] = oldest_done & port_room[UPD_RATE-1];
+      send_ctx[(UPD_RATE-1)*CTX_W+:CTX_W] = oldest_ctx;
+      send[0] = send[UPD_RATE-1] & second_done & port_room[0];
+      send_ctx[0+:CTX_W] = second_ctx;
+    end else begin
+      send[0] = oldest_done & port_room[0];
+      send_ctx[0+:CTX_W] = oldest_ctx;
+      send[UPD_RATE-1] = send[0] & second_done & port_room[UPD_RATE-1];
+      send_ctx[(UPD_RATE-1)*CTX_W+:CTX_W] = second_ctx;
+    end
+  end
+
+  assign age_pop = {1'b0, send[0]} + {1'b0, send[UPD_RATE-1] & (UPD_RATE > 1)};
+
+  // Queue new contexts at the tail, retire sent ones from the head
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      age_head_reg  <= {CTX_W{1'b0}};
+      age_tail_reg  <= {CTX_W{1'b0}};
+      age_count_reg <= {CTX_CNT_W{1'b0}};
+      port_turn_reg <= 1'b0;
+    end else begin
+      age_head_reg <= age_head_reg + {{(CTX_W - 2) {1'b0}}, age_pop};
+      age_tail_reg <= age_tail_reg + {{(CTX_W - 2) {1'b0}}, free_take};
+      age_count_reg <= age_count_reg + {{(CTX_CNT_W - 2) {1'b0}}, free_take} -
+          {{(CTX_CNT_W - 2) {1'b0}}, age_pop};
+      if (token_launch) begin
+        port_turn_reg <= 1'b0;
+      end else if (UPD_RATE > 1 && age_pop == 2'd1) begin
+        port_turn_reg <= ~port_turn_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_first) begin
+      age_ctx_reg[age_tail_reg] <= free_first;
+    end
+    if (new_second) begin
+      age_ctx_reg[age_tail_next] <= free_second;
+    end
+  end
 
   // Send the end tokens once the tile's rows are out and every lane is at its tile end
   reg tile_open;

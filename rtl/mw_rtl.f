@@ -5,10 +5,8 @@ rtl/mw_cmd_cnt.v
 rtl/mw_cmd_dsc.v
 rtl/mw_cmd_regs.v
 rtl/mw_comb.v
-rtl/mw_comb_age.v
 rtl/mw_comb_free.v
 rtl/mw_comb_lane.v
-rtl/mw_comb_merge.v
 rtl/mw_comb_order.v
 rtl/mw_comb_pick.v
 rtl/mw_comb_scan.v

@@ -346,9 +346,9 @@ bind mw_comb mw_en_probe #(
     .valid({load_found[ADDERS-1:0], merge_found[ADDERS-1:0]})
 );
 
-bind mw_comb_merge mw_en_probe #(
+bind mw_comb mw_en_probe #(
     .KIND ("datapath"),
-    .WIDTH(`MW_FP_ADD_LAT)
+    .WIDTH(ADDERS * `MW_FP_ADD_LAT)
 ) u_en_tags (
     .clk  (clk),
     .en   (tag_load),
