@@ -438,6 +438,40 @@ parameters ``CONTEXTS`` (12), ``POOL_DEPTH`` (24) and ``ROB_DEPTH`` (32) size
 the open segments, the partial sums and the reorder buffer that keeps updates
 and tile-end tokens in stream order.
 
+The accumulator is built from three blocks around the input stage and the two
+adders:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Contents
+   * - ``u_ctx``
+     - ``mw_racc_ctx``
+     - Context table, open segment, tree node readiness and the grant of the
+       tree adder to the oldest requesting context
+   * - ``u_pool``
+     - ``mw_racc_pool``
+     - Partial sums (``POOL_DEPTH`` × 64 bits), used map and free entry
+       search, read by the fold and by both tree operands
+   * - ``u_rob``
+     - ``mw_racc_rob``
+     - Reorder buffer (``ROB_DEPTH`` entries of value, row, done and tile end)
+
+The slots of a segment fill from slot 0, so the highest tree node with two
+present inputs is the last add of the row. That add is marked when it is
+issued. Its result is written straight into the row's reorder buffer entry
+instead of the pool, and the context and both pool entries are released, the
+pool entries at issue and the context when the result lands. The pool is
+therefore read on three ports (the fold operand and both tree operands) and
+written from three sources (a product, a fold result and a tree result).
+
+The context table keeps each context's slot flags, node flags and pool
+entries in registers of its own, written with decoded enables. The fold reads
+its pool entry from a copy of the open segment's eight entries, which is
+loaded with the context table.
+
 Every datapath register of the accumulator loads only with valid data, as
 listed below. A tile-end token carries no value and no row, so it leaves the
 value and row of the input stage and the row of its reorder buffer entry
@@ -462,7 +496,9 @@ unwritten, and ``m_upd_row`` and ``m_upd_data`` carry no meaning with
    * - Reorder buffer row
      - A segment opens or a one-product segment arrives
    * - Reorder buffer value
-     - A one-product segment arrives, or its context retires
+     - A one-product segment arrives, or the last add of its row lands
+   * - Context entries and open segment copy
+     - A segment opens, or a product below slot 8 is stored
 
 mw_comb
 ~~~~~~~

@@ -180,6 +180,13 @@ meets 2,500 ps.
      - 0
      - 1,333.4
      - 826.7
+   * - ``mw_racc``, after the area change
+     - 56,494
+     - 0
+     - 0
+     - 0
+     - 1,168.1
+     - 801.6
    * - ``mw_comb``
      - 281,078
      - 0
@@ -617,17 +624,195 @@ to ``m_str_pop`` has at least that much in this netlist.
 Area of the row accumulator
 ---------------------------
 
-``mw_racc`` has 62,659 cells in ``make synth UNIT=mw_racc``. The two adders
-(``u_fold_add`` and ``u_tree_add``) have 5,636 and 5,861 cells, and
-``mw_racc`` itself has the other 51,162, of which 5,408 are flops. The flops
-hold the value pool (24 x 64 bits), the reorder buffer (32 x 64 data and 32 x
-15 row bits) and the context table, and no array exceeds 4,096 bits. No
-counter in the module is wider than six bits. Most of the logic is the
-multiplexing around the pool, which is read on four ports (fold operand, both
-tree operands and the retire copy) and written from three sources, the two
-write ports of the reorder buffer, and the updates of the context table at a
-computed context and slot. The module is flat, so synthesis gives no finer
-breakdown.
+The table gives the cells of ``mw_racc`` by instance in the large build before
+and after the change below. The first column is the earlier run in the table
+above, in which the module was flat, so only the adders were counted apart.
+The second was measured with ``make synth UNIT=mw_racc`` in a separate
+``BUILD`` folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells before
+     - Cells after
+     - Flops after
+   * - ``u_rob`` (reorder buffer)
+     -  
+     - 19,649
+     - 2,613
+   * - ``u_pool`` (value pool and free entry search)
+     -  
+     - 17,983
+     - 1,566
+   * - ``u_ctx`` (context table and tree schedule)
+     -  
+     - 6,400
+     - 1,039
+   * - ``mw_racc`` itself (input stage and adder tags)
+     - 51,162
+     - 986
+     - 245
+   * - ``u_fold_add``
+     - 5,636
+     - 5,712
+     - 662
+   * - ``u_tree_add``
+     - 5,861
+     - 5,764
+     - 662
+   * - Total
+     - 62,659
+     - 56,494
+     - 6,787
+
+Before the change the pool was read on four ports, the fourth copying a
+finished row's sum into the reorder buffer, and the context table was written
+through computed part selects of packed vectors, which synthesis builds as
+shifters over the whole vector. Now the last tree add of a row writes the
+reorder buffer directly, which removes the fourth read port, the search for
+a finished context and the copy. Each context's registers are written with
+decoded enables, and the fold takes its pool entry from an eight-entry copy
+of the open segment's entries.
+
+The 51,162 cells outside the adders are now 45,018, 12% fewer, and the unit
+has 9.8% fewer cells. The worst register path has 1,168.1 ps of slack and
+runs inside the tree adder (1,333.4 ps before), and the worst port path has
+801.6 ps, from ``abort`` to ``m_upd_valid`` (826.7 ps before). ``make
+test-racc`` passes with no input stall in every phase in which the output is
+always ready, as before.
+
+The rest is storage that the rates need. The reorder buffer holds 32 rows of
+79 bits (2,528 flops) and is written at two places per cycle, a one-product
+segment at its tail and a finished row at the row's entry. The pool holds 24
+sums of 64 bits, written from three sources and read on three ports in every
+cycle. Neither array exceeds 4,096 bits, so neither can use a macro, and a
+RAM with one read and one write port could not keep those rates.
+
+Area of the combiner
+--------------------
+
+``mw_comb`` has 281,078 cells in the earlier run in the table above. That run
+gave no count by instance. In the large build every adder operand and every
+load selects one of the 64 window entries (16 lanes of four), so four 64-way
+selections of 64 bits sit in front of the adders, and every window entry
+looks up the sum-ready flag and the next position of its context among 48.
+
+A change was tried and measured with ``make synth UNIT=mw_comb``, and then
+taken back, so the RTL is that of the earlier run. Each lane searched its own
+window, recorded the slot of the entry it gave up and presented that entry's
+value in the next cycle, so that the adders and the loads selected among the
+16 presented values. The lanes also compared only the low four bits of a
+position, which is below ``LANES`` and never below its row's next position,
+and dropped the allocation check of an entry's context, which is always
+allocated. ``make test-comb`` gave the same results and rates, cycle for
+cycle. Synthesis gave these cells:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flops
+   * - ``g_lane[0..15].u_lane``, each
+     - 8,837 to 9,015
+     - 1,356
+   * - ``mw_comb`` itself, with the adder tags and the allocation queue
+     - 74,771
+     - 5,192
+   * - ``u_order``
+     - 9,054
+     - 1,107
+   * - ``u_free``
+     - 3,365
+     - 408
+   * - ``g_adder[0..1]`` adders
+     - 5,508 and 5,876
+     - 662 each
+   * - ``u_merge_pick``, ``u_load_pick``
+     - 317 each
+     - 0
+   * - Total
+     - 241,600
+     - 29,727
+
+That is 14% fewer cells, but the worst register path had -171.5 ps of slack.
+It ran from the adder tag's valid flag through the sum-ready vector, the
+window search inside a lane and the pick to ``ctx_next_reg``, 50 cells deep,
+where the earlier run had 345.1 ps on the same loop inside ``mw_comb``.
+Synthesis does not optimize across the lane boundary. The change should come
+back with the window search left in ``mw_comb`` and only the operand select
+moved into the lanes, and it must be synthesized again before it is kept.
+``mw_comb.v`` is still 726 lines long and has not been split.
+
+Area of the x buffer
+--------------------
+
+``mw_xbuf`` has 364,833 cells and 384 macros in ``make synth UNIT=mw_xbuf``
+on the current RTL, which is 10,276 cells more than the run in the table
+above. Its STA was stopped before it reported, so this run gives no timing.
+The table gives the cells by instance, summed over the instances of each
+kind. The macros are counted among the cells of the instances that hold them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instances
+     - Count
+     - Cells
+     - Flops
+   * - Lane queues and reorder buffers (``u_replica/g_lane[*].u_lane``)
+     - 16
+     - 205,078
+     - 21,456
+   * - Replica logic (``u_replica`` itself): bank grants, load FIFOs,
+       encoders, bank commands and checked words
+     - 2
+     - 103,629
+     - 14,176
+   * - Load beat mapping and load state (``mw_xbuf`` itself)
+     - 1
+     - 41,406
+     - 124
+   * - SECDED decoders (``g_bank[*].u_dec``)
+     - 32
+     - 13,952
+     - 0
+   * - Bank RAM wrappers with their ``fakeram7_256x32`` macros
+     - 128
+     - 768
+     - 0
+   * - Total
+     -  
+     - 364,833
+     - 35,756
+
+Each lane has 12,731 to 12,881 cells and 1,341 flops, of which 1,024 are its
+16-entry reorder buffer. Every reorder buffer entry can be written from either
+of the lane's two read candidates, each of which selects one of the 16 bank
+words, and the buffer is read at its head. The 16 reorder buffers of a replica
+hold 16,384 bits in flops, but each is written twice per cycle by its own lane,
+so they cannot share one RAM wrapper.
+
+The x load path is being changed, and these runs did not change the x buffer.
+The following changes would reduce it:
+
+* In ``mw_xbuf`` every pair of load port and bank selects the bank's word from
+  the beat twice, as four 64-bit words for binary64 and as eight 32-bit words
+  for binary32, and then picks one by the precision. That is about 480
+  two-input multiplexers per pair and 61,000 over the 128 pairs. If each port
+  first arranges its beat into eight low halves and four high halves in the
+  job precision, every pair needs an eight-way choice of 32 bits and a
+  four-way choice of 32 bits, about 320 multiplexers, and the arrangement
+  costs 384 per port. By that count the selection shrinks by about a quarter,
+  which would be of the order of 8,000 cells. This estimate was not
+  synthesized.
+* Both replicas receive the same load words, and each keeps its own two-entry
+  load FIFO of 90 bits per bank (5,760 flops in all) because the replicas
+  write their banks in different cycles. One FIFO per bank with a read
+  pointer per replica, which frees an entry when both replicas have written
+  it, would save 2,880 of those flops and the same write rate. Its encoder
+  still has to follow each replica's head, so the 32 encoders stay.
 
 Top level
 ---------
