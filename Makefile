@@ -22,7 +22,7 @@ RTL_FORMAT := $(sort $(wildcard rtl/*.v rtl/*.vh))
 UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-comb test-decode test-fetch test-xbuf test-ybuf test-pwr test-cnt
 TOP_TESTS  := test-top-large test-top-small
 
-.PHONY: all lint lint-format elab test unit-tests top-tests throughput synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-format elab test unit-tests top-tests throughput synth pnr mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -96,7 +96,12 @@ BUILD_KIND ?= large
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) \
-	  THROUGH="$(THROUGH)" BLACKBOXES="$(BLACKBOXES)" sta
+	  THROUGH="$(THROUGH)" BLACKBOXES="$(BLACKBOXES)" synth sta
+
+# Lay out one unit and summarize its timing, DRC, area and power
+# (make pnr UNIT=mw_fp_add)
+pnr:
+	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) pnr
 
 clean:
 	rm -rf $(BUILD)

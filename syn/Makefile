@@ -1,15 +1,17 @@
-# Synthesis and slow-corner timing of one unit or of the top level
+# Synthesis, slow-corner timing and layout of one unit or of the top level
 
 UNIT       ?= mw_fp_add
 BUILD_KIND ?= large
 BUILD      ?= $(abspath ../build)
 WORK       := $(BUILD)/synth-$(BUILD_KIND)-$(UNIT)
+PNR_WORK   := $(BUILD)/pnr-$(BUILD_KIND)-$(UNIT)
 FLOW_HOME  ?= /opt/orfs/flow
 NUM_CORES  ?= 2
 THROUGH    ?=
 BLACKBOXES ?=
 RESULTS    := $(WORK)/results/asap7/$(UNIT)/base
 LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PYTHON     ?= python3
 
 # Read the slow-corner RVT cells that synthesis maps to, and the macro views
 SS_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
@@ -18,9 +20,21 @@ SS_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
              SIMPLE_RVT_SS_nldm_211120.lib.gz) \
            $(wildcard $(LIB_DIR)/fakeram7_*.lib $(LIB_DIR)/fakeregfile_*.lib)
 
+# Summary lines that every timing run must print, one pattern each
+SUMMARY_LINES := '^summary [a-z0-9_]+$$' \
+                 '^cells [0-9]+ macros [0-9]+$$' \
+                 '^wns_ps -?[0-9.]+$$' \
+                 '^tns_ps -?[0-9.]+$$' \
+                 '^path clk (none|slack_ps -?[0-9.]+ depth [0-9]+)$$' \
+                 '^path input (none|slack_ps -?[0-9.]+ depth [0-9]+)$$' \
+                 '^path output (none|slack_ps -?[0-9.]+ depth [0-9]+)$$' \
+                 '^gating (none|gates [0-9]+ unconstrained 0 slack_ps -?[0-9.]+)$$' \
+                 '^breakdown '
+THROUGH_LINES := $(foreach pattern,$(THROUGH),'^through $(pattern) slack_ps -?[0-9.]+$$')
+
 export TMPDIR ?= /tmp
 
-.PHONY: synth sta
+.PHONY: synth sta pnr pnr-report
 
 # Drop the parameters of black-box instances, which OpenSTA cannot read
 $(WORK)/netlist.v: $(RESULTS)/1_2_yosys.v
@@ -28,15 +42,24 @@ $(WORK)/netlist.v: $(RESULTS)/1_2_yosys.v
 	  skip && /^  \) / { sub(/^  \)/, "  " name); skip = 0 } !skip' $< > $@
 
 # Time the netlist at the slow corner
+# The target fails on a missing or unparsed summary line and on negative slack.
 sta: $(WORK)/netlist.v
 	@echo "sta: $(UNIT), $(BUILD_KIND) build, at the slow corner"
 	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(WORK)/netlist.v MW_DESIGN=$(UNIT) \
-	MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" \
+	  MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" \
 	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
 	@sed -n '/^summary/,$$p' $(WORK)/sta.rpt
+	@for line in $(SUMMARY_LINES) $(THROUGH_LINES); do \
+	  grep -Eq "$$line" $(WORK)/sta.rpt || \
+	    { echo "sta: FAIL, summary line missing or unparsed: $$line"; exit 1; }; \
+	done
+	@if grep -Eq '^(wns_ps|.* slack_ps) -' $(WORK)/sta.rpt; then \
+	  echo "sta: FAIL, negative slack"; exit 1; fi
+	@echo "sta: every timed path meets the clock"
 
 # Synthesize with the OpenROAD flow, up to the netlist
-$(RESULTS)/1_2_yosys.v: synth
+$(RESULTS)/1_2_yosys.v:
+	$(MAKE) synth
 
 synth:
 	@echo "synth: $(UNIT), $(BUILD_KIND) build, in $(WORK)"
@@ -45,3 +68,15 @@ synth:
 	  DESIGN_CONFIG=$(abspath config.mk) DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) \
 	  BUILD_KIND=$(BUILD_KIND) MW_BLACKBOXES="$(BLACKBOXES)" NUM_CORES=$(NUM_CORES) \
 	  $(RESULTS)/1_2_yosys.v
+
+# Lay out a unit through the whole flow, then summarize its reports
+pnr:
+	@echo "pnr: $(UNIT), $(BUILD_KIND) build, in $(PNR_WORK)"
+	@mkdir -p $(PNR_WORK)
+	cd $(PNR_WORK) && MW_ROOT=$(abspath ..) MW_PNR=1 $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath config.mk) DESIGN_NAME=$(UNIT) WORK_HOME=$(PNR_WORK) \
+	  BUILD_KIND=$(BUILD_KIND) NUM_CORES=$(NUM_CORES) finish
+	$(MAKE) pnr-report
+
+pnr-report:
+	$(PYTHON) pnr_report.py $(PNR_WORK) $(UNIT)

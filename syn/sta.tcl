@@ -42,6 +42,28 @@ if {[info exists ::env(MW_THROUGH)]} {
 report_wns -digits 1
 report_tns -digits 1
 
+# Find the enable pins of the library clock gates
+set gate_pins {}
+set gate_cells [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*" *]
+if {[llength $gate_cells] > 0} {
+  set gate_pins [get_pins -of_objects $gate_cells -filter "direction == input && name == ENA"]
+}
+
+# Report the clock gating setup checks on those pins
+if {[llength $gate_pins] > 0} {
+  puts "sta: worst clock gating check"
+  report_checks -path_delay max -to $gate_pins -fields {slew cap fanout} -digits 1
+  puts "sta: clock gating check of each gate"
+  foreach pin $gate_pins {
+    set path_ends [find_timing_paths -path_delay max -to $pin]
+    if {[llength $path_ends] == 0} {
+      puts [format "  %-40s unconstrained" [get_full_name $pin]]
+    } else {
+      puts [format "  %-40s %8.1f" [get_full_name $pin] [expr {[[lindex $path_ends 0] slack] * 1e12}]]
+    }
+  }
+}
+
 # Name an endpoint by its port, or by its pin and the nets its cell drives
 proc describe {pin} {
   if {[$pin is_top_level_port]} {
@@ -124,6 +146,35 @@ proc summarize_through {pattern} {
   puts "  end [describe [lindex $path_pins end]]"
 }
 
+# Summarize the worst clock gating check
+# A gate whose enable has no timed path counts as a failure, because its
+# check was not made.
+proc summarize_gates {pins} {
+  if {[llength $pins] == 0} {
+    puts "gating none"
+    return
+  }
+  set unconstrained 0
+  foreach pin $pins {
+    if {[llength [find_timing_paths -path_delay max -to $pin]] == 0} {
+      incr unconstrained
+    }
+  }
+  set path_end [lindex [find_timing_paths -path_delay max -to $pins] 0]
+  set clock_ports [get_property [get_clocks clk] sources]
+  set path_pins {}
+  foreach pin [lreverse [[$path_end path] pins]] {
+    if {[llength $path_pins] == 0 && [lsearch -exact $clock_ports $pin] >= 0} {
+      continue
+    }
+    lappend path_pins $pin
+  }
+  puts [format "gating gates %d unconstrained %d slack_ps %.1f" [llength $pins] \
+    $unconstrained [expr {[$path_end slack] * 1e12}]]
+  puts "  start [describe [lindex $path_pins 0]]"
+  puts "  end [describe [lindex $path_pins end]]"
+}
+
 # Count leaf cells and macros, in total and per instance of the first two
 # levels of hierarchy
 set cells 0
@@ -151,6 +202,7 @@ puts [format "tns_ps %.1f" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
 foreach group {clk input output} {
   summarize $group
 }
+summarize_gates $gate_pins
 if {[info exists ::env(MW_THROUGH)]} {
   foreach pattern $::env(MW_THROUGH) {
     summarize_through $pattern
