@@ -30,7 +30,6 @@ SUMMARY_LINES := '^summary [a-z0-9_]+$$' \
                  '^path output (none|slack_ps -?[0-9.]+ depth [0-9]+)$$' \
                  '^gating (none|gates [0-9]+ unconstrained 0 slack_ps -?[0-9.]+)$$' \
                  '^breakdown '
-THROUGH_LINES := $(foreach pattern,$(THROUGH),'^through $(pattern) slack_ps -?[0-9.]+$$')
 
 export TMPDIR ?= /tmp
 
@@ -49,9 +48,14 @@ sta: $(WORK)/netlist.v
 	  MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" \
 	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
 	@sed -n '/^summary/,$$p' $(WORK)/sta.rpt
-	@for line in $(SUMMARY_LINES) $(THROUGH_LINES); do \
+	@for line in $(SUMMARY_LINES); do \
 	  grep -Eq "$$line" $(WORK)/sta.rpt || \
 	    { echo "sta: FAIL, summary line missing or unparsed: $$line"; exit 1; }; \
+	done
+	@set -f; for pattern in $(THROUGH); do \
+	  awk -v pattern="$$pattern" '$$1 == "through" && $$2 == pattern && \
+	    $$3 == "slack_ps" && $$4 ~ /^-?[0-9.]+$$/ { found = 1 } END { exit !found }' \
+	    $(WORK)/sta.rpt || { echo "sta: FAIL, no slack through $$pattern"; exit 1; }; \
 	done
 	@if grep -Eq '^(wns_ps|.* slack_ps) -' $(WORK)/sta.rpt; then \
 	  echo "sta: FAIL, negative slack"; exit 1; fi

@@ -77,6 +77,20 @@ proc describe {pin} {
   return "[get_full_name $pin] ([[$instance cell] name], drives [join $nets {, }])"
 }
 
+# List the pins of a path from its launching element, past the clock network
+# A register clocked through a gate has the gate in its clock path, so the
+# list starts at the clock pin of the instance that owns the start point.
+proc data_pins {path_end} {
+  set start [get_property $path_end startpoint]
+  set pins [lreverse [[$path_end path] pins]]
+  set index [lsearch -exact $pins $start]
+  if {$index > 0 && ![$start is_top_level_port]
+      && [[lindex $pins [expr {$index - 1}]] instance] == [$start instance]} {
+    incr index -1
+  }
+  return [lrange $pins $index end]
+}
+
 # Summarize the worst path of a group, past the ideal clock network
 proc summarize {group} {
   set path_ends [find_timing_paths -path_delay max -group_path_count 1 -path_group $group]
@@ -86,14 +100,7 @@ proc summarize {group} {
   }
   set path_end [lindex $path_ends 0]
   set slack [$path_end slack]
-  set clock_ports [get_property [get_clocks clk] sources]
-  set pins {}
-  foreach pin [lreverse [[$path_end path] pins]] {
-    if {[llength $pins] == 0 && [lsearch -exact $clock_ports $pin] >= 0} {
-      continue
-    }
-    lappend pins $pin
-  }
+  set pins [data_pins $path_end]
   set start_pin [lindex $pins 0]
   set end_pin [lindex $pins end]
 
@@ -133,14 +140,7 @@ proc summarize_through {pattern} {
     return
   }
   set path_end [lindex $path_ends 0]
-  set clock_ports [get_property [get_clocks clk] sources]
-  set path_pins {}
-  foreach pin [lreverse [[$path_end path] pins]] {
-    if {[llength $path_pins] == 0 && [lsearch -exact $clock_ports $pin] >= 0} {
-      continue
-    }
-    lappend path_pins $pin
-  }
+  set path_pins [data_pins $path_end]
   puts [format "through %s slack_ps %.1f" $pattern [expr {[$path_end slack] * 1e12}]]
   puts "  start [describe [lindex $path_pins 0]]"
   puts "  end [describe [lindex $path_pins end]]"
@@ -161,14 +161,7 @@ proc summarize_gates {pins} {
     }
   }
   set path_end [lindex [find_timing_paths -path_delay max -to $pins] 0]
-  set clock_ports [get_property [get_clocks clk] sources]
-  set path_pins {}
-  foreach pin [lreverse [[$path_end path] pins]] {
-    if {[llength $path_pins] == 0 && [lsearch -exact $clock_ports $pin] >= 0} {
-      continue
-    }
-    lappend path_pins $pin
-  }
+  set path_pins [data_pins $path_end]
   puts [format "gating gates %d unconstrained %d slack_ps %.1f" [llength $pins] \
     $unconstrained [expr {[$path_end slack] * 1e12}]]
   puts "  start [describe [lindex $path_pins 0]]"
