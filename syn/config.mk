@@ -50,3 +50,16 @@ export ADDITIONAL_LEFS      = $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PL
 export ADDITIONAL_LIBS      = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib)
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
+
+# Layout settings, read by the pnr target only
+# Units with macros get a lower utilization, so that the macros, their halos
+# and the channels between them fit the core with room for the cells.
+ifeq ($(MW_PNR),1)
+export POST_FINAL_REPORT_TCL = $(MW_ROOT)/syn/pnr_corners.tcl
+export PRE_CTS_TCL          = $(MW_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MW_ROOT)/syn/pnr_hold.tcl
+ifneq ($(filter mw_ybuf_bank mw_xbuf_bank mw_xbuf_replica,$(DESIGN_NAME)),)
+export CORE_UTILIZATION     = 30
+export PLACE_DENSITY        = 0.50
+endif
+endif

@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+"""Summary of one layout run of the OpenROAD flow."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+# Metrics read from the finish stage, with the label printed for each
+FINISH_METRICS = [
+    ("finish__design__core__area", "core_area_um2"),
+    ("finish__design__instance__area", "cell_area_um2"),
+    ("finish__design__instance__utilization", "utilization"),
+    ("finish__design__instance__count__stdcell", "cells"),
+    ("finish__design__instance__count__macros", "macros"),
+]
+
+CORNER_LINE = re.compile(
+    r"^corner (\w+) setup_ws_ps (-?[0-9.]+) hold_ws_ps (-?[0-9.]+) "
+    r"setup_tns_ps (-?[0-9.]+) hold_tns_ps (-?[0-9.]+)$"
+)
+
+
+def fail(message):
+    print(f"pnr: FAIL, {message}")
+    sys.exit(1)
+
+
+def read_json(path):
+    if not path.is_file():
+        fail(f"missing {path.name}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        fail(f"{path.name} does not parse ({error})")
+
+
+def number(metrics, key, source):
+    value = metrics.get(key)
+    if isinstance(value, bool) or not isinstance(value, (int, float)):
+        fail(f"{source} has no number for {key}")
+    return value
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: pnr_report.py <work folder> <unit>")
+    work = Path(sys.argv[1])
+    unit = sys.argv[2]
+    logs = work / "logs" / "asap7" / unit / "base"
+    reports = work / "reports" / "asap7" / unit / "base"
+    print(f"pnr: reading the reports of {unit} in {work}")
+
+    # Read the slack of each corner
+    corners_path = reports / "6_corners.rpt"
+    if not corners_path.is_file():
+        fail(f"missing {corners_path.name}")
+    corners = []
+    for line in corners_path.read_text().splitlines():
+        match = CORNER_LINE.match(line)
+        if not match:
+            fail(f"{corners_path.name} line does not parse: {line}")
+        corners.append((match.group(1), [float(field) for field in match.groups()[1:]]))
+    if sorted(name for name, _ in corners) != ["BC", "WC"]:
+        fail(f"{corners_path.name} does not give exactly the corners WC and BC")
+
+    # Read the routing and finish metrics
+    route = read_json(logs / "5_2_route.json")
+    drc = number(route, "detailedroute__route__drc_errors", "5_2_route.json")
+    finish = read_json(logs / "6_report.json")
+    values = [(label, number(finish, key, "6_report.json")) for key, label in FINISH_METRICS]
+    powers = []
+    for name, _ in corners:
+        key = f"finish__power__total__corner:{name}"
+        powers.append((name, number(finish, key, "6_report.json")))
+
+    # Print the summary and judge it
+    print(f"summary {unit}")
+    met = True
+    for name, (setup, hold, setup_tns, hold_tns) in corners:
+        print(f"corner {name} setup_ps {setup:.1f} hold_ps {hold:.1f} "
+              f"setup_tns_ps {setup_tns:.1f} hold_tns_ps {hold_tns:.1f}")
+        met = met and setup >= 0 and hold >= 0
+    print(f"drc_errors {drc}")
+    for label, value in values:
+        print(f"{label} {value:.4g}" if isinstance(value, float) else f"{label} {value}")
+    for name, power in powers:
+        print(f"power_w {name} {power:.4g}")
+    if drc != 0:
+        fail(f"{drc} DRC violations")
+    if not met:
+        fail("negative slack")
+    print("pnr: routed with no DRC violation and no negative slack")
+
+
+if __name__ == "__main__":
+    main()
