@@ -52,6 +52,20 @@ launching and the capturing element, buffers included. The summary ends with
 the cell count of every instance in the first two levels of hierarchy that
 holds at least 1% of the cells.
 
+The unit clock gates are the library's ``ICGx1_ASAP7_75t_R`` cells in these
+runs, and OpenSTA checks the setup of each enable pin (``ENA``) against the
+rising clock edge. Those checks are in the ``clk`` group, and the summary
+also gives them on their own in a ``gating`` line, with the number of gates,
+the number whose enable has no timed path, and the worst slack.
+``sta.rpt`` lists the slack of every gate. A unit without gates prints
+``gating none``.
+
+The target fails when OpenSTA stops early, when a summary line is missing or
+does not parse, when a gate enable is untimed, and when any slack in the
+summary is negative. You can time a netlist again without synthesis, for
+example after a change to ``syn/sta.tcl``, with ``make -C syn sta`` and the
+same ``BUILD``, ``UNIT``, ``BUILD_KIND`` and ``THROUGH``.
+
 Constraints
 -----------
 
@@ -99,6 +113,12 @@ units have no registers, so their only paths run from an input to an output
 through both port budgets. The rows marked as after the area change or the
 split were measured on the RTL with the changes below. Every unit that was run
 meets 2,500 ps.
+
+Only ``mw_fp_add`` has been timed on its own on commit 651117b, the RTL that
+has the clock gates, bank sleep, counters and area changes. It gives the same
+5,663 cells and the same slack as its earlier run, and its worst output path
+has 1,600.6 ps. Every other row comes from RTL before 651117b, and the units
+must be synthesized again on the current RTL (see Not covered).
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +249,7 @@ meets 2,500 ps.
      - 0
      - none
      - 338.7
-   * - ``mw_fp_add`` (earlier run)
+   * - ``mw_fp_add`` (651117b)
      - 5,663
      - 0
      - 0
@@ -632,6 +652,72 @@ breakdown.
 Top level
 ---------
 
+Large build with black boxes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The large build's top level was synthesized on commit 651117b with its five
+largest kinds of unit left as black boxes::
+
+    make synth UNIT=mw_spmv_top BUILD_KIND=large BUILD=build/partial \
+      BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" \
+      THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.head*/D"
+
+The netlist holds ``mw_cmd`` with ``mw_pwr``, ``mw_seq``, ``mw_fetch`` with
+its eight read managers, ``mw_decode``, ``mw_wr_mgr`` and the 22 unit clock
+gates, so every path among them and to the ports is timed. That covers the
+unit enables into the gates, the APB and Q-channel paths, the fetch credit
+path from the sequencer and the decoder's structure pop, which runs from the
+heads of the structure streams through the decoder and back into the fetch.
+Yosys took 1 hour 40 minutes, most of it in one ABC run over the flattened
+design, on a machine with a load average near 30. Every path meets 2,500 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells (35 of them black boxes)
+     - 526,712
+   * - Macros
+     - 355
+   * - WNS, TNS (ps)
+     - 0, 0
+   * - Worst register path
+     - 793.9 ps, ``u_decode.rec_popped_reg[25]`` to
+       ``u_decode.u_scan.g_level[0].sum_reg[225]``, 33 cells
+   * - Worst input path
+     - 404.0 ps, ``s_apb_paddr[10]`` to ``s_apb_pslverr``, 11 cells
+   * - Worst output path
+     - 329.6 ps, ``u_cmd.u_regs.lane_sel_reg[1]`` to ``s_apb_prdata[1]``, 26
+       cells
+   * - Worst clock gating check (22 gates)
+     - 1,263.7 ps, ``m_axi_rd_rvalid[7]`` to the enable of the fetch's gate
+   * - Fetch credit
+     - 796.1 ps, ``u_seq.state_reg[1]`` to
+       ``u_fetch.g_port[6].g_lane[1].u_idx.credit_reg[38]``
+   * - Into the structure stream heads
+     - 840.4 ps, ``u_fetch.g_port[4].g_lane[1].u_str.pos_reg[1]`` to
+       ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.head0_reg[100]``
+
+The slack of the gates ranges from 1,263.7 ps (the fetch, whose wake term ORs
+every ``rvalid`` and every structure pop) to 1,948.2 ps (the decoder). The
+flattened netlist keeps no net named ``str_pop``, so the pop path is bounded
+by the endpoints it reaches. It ends either at a structure head (840.4 ps or
+more), at the fetch's gate (1,263.7 ps or more) or at another register
+(793.9 ps or more).
+
+Paths into and out of a black box are not timed in this run. They are the
+port paths of the unit runs, with 750 ps on each side. Of the 63
+unconstrained endpoints, the eight ``m_axi_rd_rready`` outputs, ``bready_q``
+in ``mw_wr_mgr`` and the first flop of the ``qreq_n`` synchronizer follow the
+reset or an asynchronous input. The counter inputs of ``mw_cmd``
+(``class_reg``, ``corr_sum_reg`` and ``uncorr_sum_reg``), ``lanes_idle_reg``
+in ``mw_pwr``, ``xld_first_reg`` in ``mw_fetch`` and ``fire_count_reg`` in
+``mw_seq`` are fed by the lanes and the buffers, which are black boxes here.
+
+Small build, whole
+~~~~~~~~~~~~~~~~~~
+
 The small build was synthesized whole, with no black boxes, on the RTL before
 the area changes above::
 
@@ -722,10 +808,77 @@ writeback (``u_ybuf/u_wb``) are two rows of one adder and two multipliers
    * - ``u_wr_mgr``
      - 10,501
 
+Layout
+------
+
+You lay out one unit with the stock OpenROAD flow, from the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis::
+
+    make pnr UNIT=mw_fp_add
+
+The target runs synthesis, floorplan, placement, clock tree synthesis, global
+and detailed routing and the finishing step in ``$(BUILD)/pnr-<build>-<unit>``
+at 2,500 ps, and times the design at the slow (``WC``) and fast (``BC``)
+corners. In layout the reset is timed like any other input, with the port
+delays of the table above. The fakeram7 and fakeregfile macros of a unit are
+placed by the flow with a halo of 2 um, their LEF and Liberty views are read
+as additional views, and the fakeram GDS may be empty. The platform's power
+grid connects the macro pins on M4 to the M5 stripes. A unit with macros
+(``mw_ybuf_bank``, ``mw_xbuf_bank`` and ``mw_xbuf_replica``) is placed at
+30% core utilization, and any other unit at 40%.
+
+Hold repair after clock tree synthesis and global routing may add buffers up
+to 60% of the instances (``syn/pnr_hold.tcl``), where the flow's default is
+20%. Every input has only the 20 ps minimum input delay, while the clock
+reaches the capturing registers through the clock tree, so every input bit
+that ends at a register needs a chain of hold buffers. In ``mw_fp_add`` this
+took 1,290 buffers for 135 endpoints. At the top level the neighbouring
+unit's clock comes through the same tree, so most of these buffers stand for
+a margin that a whole-chip layout would not need.
+
+After the finishing step the flow runs ``syn/pnr_corners.tcl``, which writes
+the worst setup and hold slack and the TNS of each corner to
+``reports/asap7/<unit>/base/6_corners.rpt``. ``syn/pnr_report.py`` then reads
+that report and the flow's metrics of the routing and finishing steps and
+prints the summary below. It fails when a report is missing, when a line does
+not parse, when detailed routing leaves a DRC violation and when any slack is
+negative.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``corner <corner> setup_ps hold_ps setup_tns_ps hold_tns_ps``
+     - Worst setup and hold slack and the TNS of the corner, after parasitic
+       extraction
+   * - ``drc_errors``
+     - Violations left by detailed routing
+   * - ``core_area_um2``, ``utilization``
+     - Core area and the fraction of it that the cells and macros cover
+   * - ``cells``, ``macros``
+     - Standard cells, as the flow counts them after finishing, and macros
+   * - ``power_w <corner>``
+     - Total power at the corner from the flow's power report, with its
+       default switching activity
+
 Not covered
 -----------
 
-These runs stop at synthesis. Placement, clock tree, routing and parasitic
-extraction were not run, so wire delay, clock skew and the reset tree are not
-in the figures, and hold was not checked because it needs the fast corner and
-a clock tree. The large build was not synthesized whole.
+The synthesis figures have no wire delay, clock skew or reset tree, and hold
+is checked only in layout. The large build was not synthesized whole, and its
+top-level run leaves the ports of five kinds of unit untimed.
+
+On commit 651117b only ``mw_fp_add`` and the large build's top level with
+black boxes were timed. The whole small build was started on that commit
+and had not finished when these figures were recorded. Every other unit of
+the large build must be run again on the current RTL with ``make synth
+UNIT=<unit>``, and ``mw_xbuf``, ``mw_seq``, ``mw_ybuf``, ``mw_comb``,
+``mw_racc`` and the top level again after the changes to them that are under
+way.
+
+Neither top level is laid out, because a layout takes about 18 GB for 60,000
+cells on ASAP7 and these machines have 23 GB, shared. The small build's top
+level had 948,836 cells in ``make synth`` on RTL before 651117b, and the large
+build is several times larger. A lane with its row accumulator (about 110,000
+cells) does not fit either, so layout is run unit by unit.

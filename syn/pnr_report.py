@@ -42,6 +42,28 @@ def number(metrics, key, source):
     return value
 
 
+def read_power(path):
+    """Total power of each corner from the report_power section."""
+    if not path.is_file():
+        fail(f"missing {path.name}")
+    powers = {}
+    corner = None
+    in_power = False
+    for line in path.read_text().splitlines():
+        if line.strip() == "finish report_power":
+            in_power = True
+        elif in_power and line.startswith("Corner: "):
+            corner = line.split()[1]
+        elif in_power and corner and line.startswith("Total "):
+            fields = line.split()
+            try:
+                powers[corner] = float(fields[4])
+            except (IndexError, ValueError):
+                fail(f"{path.name} power line does not parse: {line}")
+            corner = None
+    return powers
+
+
 def main():
     if len(sys.argv) != 3:
         fail("usage: pnr_report.py <work folder> <unit>")
@@ -69,10 +91,9 @@ def main():
     drc = number(route, "detailedroute__route__drc_errors", "5_2_route.json")
     finish = read_json(logs / "6_report.json")
     values = [(label, number(finish, key, "6_report.json")) for key, label in FINISH_METRICS]
-    powers = []
-    for name, _ in corners:
-        key = f"finish__power__total__corner:{name}"
-        powers.append((name, number(finish, key, "6_report.json")))
+    powers = read_power(reports / "6_finish.rpt")
+    if sorted(powers) != sorted(name for name, _ in corners):
+        fail("6_finish.rpt does not give the power of both corners")
 
     # Print the summary and judge it
     print(f"summary {unit}")
@@ -84,8 +105,8 @@ def main():
     print(f"drc_errors {drc}")
     for label, value in values:
         print(f"{label} {value:.4g}" if isinstance(value, float) else f"{label} {value}")
-    for name, power in powers:
-        print(f"power_w {name} {power:.4g}")
+    for name in sorted(powers):
+        print(f"power_w {name} {powers[name]:.4g}")
     if drc != 0:
         fail(f"{drc} DRC violations")
     if not met:
