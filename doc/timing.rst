@@ -691,7 +691,7 @@ design, on a machine with a load average near 30. Every path meets 2,500 ps.
      - 329.6 ps, ``u_cmd.u_regs.lane_sel_reg[1]`` to ``s_apb_prdata[1]``, 26
        cells
    * - Worst clock gating check (22 gates)
-     - 1,263.7 ps, ``m_axi_rd_rvalid[7]`` to the enable of the fetch's gate
+     - 891.9 ps, ``u_seq.state_reg[1]`` to the enable of the fetch's gate
    * - Fetch credit
      - 796.1 ps, ``u_seq.state_reg[1]`` to
        ``u_fetch.g_port[6].g_lane[1].u_idx.credit_reg[38]``
@@ -699,12 +699,12 @@ design, on a machine with a load average near 30. Every path meets 2,500 ps.
      - 840.4 ps, ``u_fetch.g_port[4].g_lane[1].u_str.pos_reg[1]`` to
        ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.head0_reg[100]``
 
-The slack of the gates ranges from 1,263.7 ps (the fetch, whose wake term ORs
-every ``rvalid`` and every structure pop) to 1,948.2 ps (the decoder). The
-flattened netlist keeps no net named ``str_pop``, so the pop path is bounded
-by the endpoints it reaches. It ends either at a structure head (840.4 ps or
-more), at the fetch's gate (1,263.7 ps or more) or at another register
-(793.9 ps or more).
+The slack of the gates ranges from 891.9 ps (the fetch, whose wake term ORs
+the sequencer's abort, every ``rvalid`` and every structure pop) to 1,948.2
+ps (the decoder). The flattened netlist keeps no net named ``str_pop``, so
+the pop path is bounded by the endpoints it reaches. It ends either at a
+structure head (840.4 ps or more), at the fetch's gate (891.9 ps or more) or
+at another register (793.9 ps or more).
 
 Paths into and out of a black box are not timed in this run. They are the
 port paths of the unit runs, with 750 ps on each side. Of the 63
@@ -718,14 +718,14 @@ in ``mw_pwr``, ``xld_first_reg`` in ``mw_fetch`` and ``fire_count_reg`` in
 Small build, whole
 ~~~~~~~~~~~~~~~~~~
 
-The small build was synthesized whole, with no black boxes, on the RTL before
-the area changes above::
+The small build was synthesized whole, with no black boxes, on commit
+651117b::
 
     make synth UNIT=mw_spmv_top BUILD_KIND=small \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
-Yosys took 1 hour 45 minutes on a shared machine with a load average near 30,
-most of it in ABC, which maps the 178 modules one after another. Every path
+Yosys took 2 hours 7 minutes on a shared machine with a load average near
+30, most of it in ABC, which maps the modules one after another. Every path
 meets 2,500 ps.
 
 .. list-table::
@@ -734,79 +734,64 @@ meets 2,500 ps.
    * - Figure
      - Value
    * - Cells
-     - 948,836
+     - 934,527
    * - Macros
      - 207
    * - WNS, TNS (ps)
      - 0, 0
    * - Worst register path
-     - 414.5 ps, ``u_seq/state_reg[2]`` to
-       ``u_fetch/g_port[0].u_xld/room_reg[5]``, 26 cells
+     - 455.8 ps, ``u_seq/state_reg[2]`` to
+       ``u_ybuf/u_wb/group_addr_reg[47]``, 28 cells
    * - Worst port path
-     - 485.9 ps, ``s_apb_paddr[7]`` to ``s_apb_pslverr``, 10 cells
-
-The worst register path crosses from the sequencer into the fetch: the job
-state raises ``abort``, which resets the room counter of an x load client.
-The two port paths that were short of slack in their own units have this much
-slack at the top level, where the neighbouring unit drives them:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Start point
-     - End point
-     - Slack (ps)
+     - 475.9 ps, ``s_apb_paddr[9]`` to ``s_apb_prdata[13]``, 10 cells
+   * - Worst clock gating check (10 gates)
+     - 821.7 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
    * - Fetch credit
-     - ``u_seq/state_reg[2]``
-     - ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[38]``
-     - 494.3
-   * - Structure window pop
-     - ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[27]``
-     - ``u_fetch/g_port[1].g_lane[1].u_str/u_stage/head0_reg[100]``
-     - 708.2
+     - 604.8 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
+       to ``u_fetch/g_port[1].g_lane[1].u_str/credit_reg[39]``
+   * - Structure pop
+     - 699.6 ps, ``u_seq/state_reg[2]`` through ``u_decode/m_str_pop`` to
+       ``u_fetch/g_port[0].g_lane[1].u_str/u_stage/g_two_regs.head1_reg[105]``
 
-The credit path runs from the sequencer's state through the credit valid into
-a stream's credit counter. The pop path starts at the credit counter of one
-structure stream, which limits the entries its window offers, runs through
-the decoder's window and pop logic and ends at the head register of another
-lane's structure stream. In an earlier run of the small build with
-``mw_lane``, ``mw_racc``, ``mw_ybuf``, ``mw_xbuf``, ``mw_cmd`` and
-``mw_wr_mgr`` as black boxes, on older RTL, the two paths had 892.2 ps and
-973.3 ps.
+The worst register path runs from the sequencer's job state into the
+writeback address of the y buffer. The slack of the gates ranges from
+821.7 ps (the fetch, whose wake term ORs the sequencer's abort, every
+``rvalid`` and every structure pop) to 1,462.6 ps (the decoder). The only unconstrained endpoints are the two ``m_axi_rd_rready``
+outputs, ``run_reg`` in both buffers, ``bready_q`` in ``mw_wr_mgr`` and the
+first flop of the ``qreq_n`` synchronizer, which follow the reset or an
+asynchronous input.
 
-The unconstrained endpoints are those of the unit runs.
-
-The cells of the largest instances are given below. The y buffer is the
-largest unit of the small build, and 121,662 of the 145,098 cells of its
-writeback (``u_ybuf/u_wb``) are two rows of one adder and two multipliers
-(``u_mul_alpha`` and ``u_mul_beta``, 27,498 cells each).
+The cells of the largest instances are given below.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
      - Cells
-   * - ``u_ybuf`` (``u_wb`` 145,098)
-     - 165,118
+   * - ``u_ybuf`` (``u_wb`` 141,913)
+     - 162,004
    * - ``u_fetch``
-     - 123,025
+     - 110,203
    * - ``u_xbuf``
-     - 75,205
+     - 77,675
    * - ``u_comb``
-     - 65,743
+     - 62,105
    * - ``g_lane[0..3].u_racc``, each
-     - 61,663 to 63,851
+     - 61,598 to 62,709
    * - ``g_lane[0..3].u_lane``, each
-     - 46,816 to 46,873
+     - 45,650 to 46,077
    * - ``u_seq``
-     - 31,318
+     - 31,844
    * - ``u_decode``
-     - 24,958
+     - 25,694
    * - ``u_cmd``
-     - 15,347
+     - 21,187
    * - ``u_wr_mgr``
-     - 10,501
+     - 10,492
+
+On the RTL before the clock gates, bank sleep, counters and area changes the
+same target gave 948,836 cells, 414.5 ps of register slack and 485.9 ps of
+port slack.
 
 Layout
 ------
@@ -869,9 +854,8 @@ The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout. The large build was not synthesized whole, and its
 top-level run leaves the ports of five kinds of unit untimed.
 
-On commit 651117b only ``mw_fp_add`` and the large build's top level with
-black boxes were timed. The whole small build was started on that commit
-and had not finished when these figures were recorded. Every other unit of
+On commit 651117b only ``mw_fp_add``, the whole small build and the large
+build's top level with black boxes were timed. Every other unit of
 the large build must be run again on the current RTL with ``make synth
 UNIT=<unit>``, and ``mw_xbuf``, ``mw_seq``, ``mw_ybuf``, ``mw_comb``,
 ``mw_racc`` and the top level again after the changes to them that are under
@@ -879,6 +863,6 @@ way.
 
 Neither top level is laid out, because a layout takes about 18 GB for 60,000
 cells on ASAP7 and these machines have 23 GB, shared. The small build's top
-level had 948,836 cells in ``make synth`` on RTL before 651117b, and the large
+level has 934,527 cells in ``make synth`` on commit 651117b, and the large
 build is several times larger. A lane with its row accumulator (about 110,000
 cells) does not fit either, so layout is run unit by unit.

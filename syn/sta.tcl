@@ -55,7 +55,7 @@ if {[llength $gate_pins] > 0} {
   report_checks -path_delay max -to $gate_pins -fields {slew cap fanout} -digits 1
   puts "sta: clock gating check of each gate"
   foreach pin $gate_pins {
-    set path_ends [find_timing_paths -path_delay max -to $pin]
+    set path_ends [find_timing_paths -path_delay max -to $pin -sort_by_slack]
     if {[llength $path_ends] == 0} {
       puts [format "  %-40s unconstrained" [get_full_name $pin]]
     } else {
@@ -134,7 +134,7 @@ proc summarize_through {pattern} {
     puts "through $pattern no such pin or net"
     return
   }
-  set path_ends [find_timing_paths -path_delay max -through $pins]
+  set path_ends [find_timing_paths -path_delay max -through $pins -sort_by_slack]
   if {[llength $path_ends] == 0} {
     puts "through $pattern no path"
     return
@@ -160,7 +160,7 @@ proc summarize_gates {pins} {
       incr unconstrained
     }
   }
-  set path_end [lindex [find_timing_paths -path_delay max -to $pins] 0]
+  set path_end [lindex [find_timing_paths -path_delay max -to $pins -sort_by_slack] 0]
   set path_pins [data_pins $path_end]
   puts [format "gating gates %d unconstrained %d slack_ps %.1f" [llength $pins] \
     $unconstrained [expr {[$path_end slack] * 1e12}]]

@@ -123,8 +123,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Datapath enable-cycles with no valid operand, throughput runs | `make power` | Large row 0.000% (42 of 9,093,099), large block 0.002% (154 of 9,485,739), small row 0.000% (14 of 9,099,132), small block 0.003% (262 of 9,473,539) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `make power` | 3 cycles in all four runs (target at most 32), met |
 | Mutants | `make mutants` | 56 of the 68 rows are in CI and killed: 25 of the first draw of 30 (whose row M2 left with its line and was replaced by M55), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, and 11 of the 14 rows drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69); the other twelve are listed in the known issues |
-| Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 1,263.7 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
-| Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Not measured on the current RTL (the run on commit 651117b did not finish in the session). On the RTL before the clock gates, bank sleep, counters and area cuts it met: 948,836 cells, 207 macros, WNS 0 |
+| Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
+| Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps); the other units met on RTL before 651117b and were not run again (see `doc/timing.rst`) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM) |
 
@@ -137,8 +137,8 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | Issue | Reason |
 |---|---|
 | Block-interleaved throughput below 80% | Small 79.7% and large 72.3% of peak (target 80%), missed after two attempts; the large build's x loads get only the bank cycles the lanes leave free |
-| Whole-design synthesis not repeated | The small build's whole top level and every unit but `mw_fp_add` have not been timed on the current RTL; the small build's run on commit 651117b did not finish in the session. The large build's top level was timed with five kinds of unit as black boxes, whose port paths are timed only in the unit runs. The large build has never been synthesized whole |
-| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared; the small build's top level had 948,836 cells in `make synth` (on RTL before 651117b) and the large build's is larger still, so both are laid out unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
+| Units not timed again | Every unit but `mw_fp_add` was last timed on its own on RTL before commit 651117b. The large build's top level was timed with five kinds of unit as black boxes, whose port paths are timed only in the unit runs, and has never been synthesized whole |
+| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared; the small build's top level has 934,527 cells in `make synth` on commit 651117b and the large build's is larger still, so both are laid out unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` about 355,000 cells, `mw_ybuf` about 320,000 (its eight writeback multipliers about 219,000), `mw_comb` about 281,000 and `mw_racc` about 63,000 per lane; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | `STATUS.QACCEPTED` reads 0 | `pready` is held low while the Q-channel is accepted, so the bit cannot be read as 1 (review row P11) |
