@@ -847,6 +847,19 @@ negative.
      - Total power at the corner from the flow's power report, with its
        default switching activity
 
+Layout results
+~~~~~~~~~~~~~~
+
+No unit has been routed to the end yet. The first run, ``make pnr
+UNIT=mw_fp_add`` on commit 651117b, stopped in clock tree synthesis when hold
+repair reached the default buffer budget with 135 input endpoints still short
+by up to 47 ps. With the larger budget it inserted 1,290 hold buffers and met
+hold, and after global routing it was still in detailed routing when these
+figures were recorded. ``syn/pnr_corners.tcl`` and ``syn/pnr_report.py`` have
+therefore not yet read the reports of a finished run. ``mw_fp_mul``, a y
+buffer bank store (``mw_ybuf_bank``, 24 ``fakeram7_256x32`` macros in the
+large build) and an x buffer replica have not been laid out.
+
 Not covered
 -----------
 

@@ -147,3 +147,4 @@ prints it as KNOWN, and `make test-known` runs the listed ones.
 | Mutants not killed by a test | M18, M26 and M27 are proved equivalent to the RTL with `dv/mutants/equiv.sh` (eqy), and M35 for the small build's parameters only (the large-build proof did not finish in 1,800 s). Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Six have no test or proof yet: M38 and M68 run a loop one past the last adder or stage, which Verilator reads as zero and Yosys drops, so no simulation can kill them (M38's text also occurs six times in `mw_comb.v`, so `run.sh` cannot place it); M47 changes a default that the loop overwrites in every bit (eqy did not finish); M48 changes the reset value of an injection bit position, seen only in the first cycle after reset; M62 widens the buffers' job start to `job_valid \| job_ready`, which only moves the cycle where `SLEEP_EN` is sampled; M65 runs the gate loop one past the last unit, which adds a gate that drives nothing |
 | CI takes longer than its ten-minute aim | `.ci/run` took 31.4 minutes (1,886 s) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, with its own jobs keeping the load average near 22 to 25; the same flow took 16.8 minutes in an earlier clean run at a lower load. Tests, lint, elab and the 56 mutants now run in one make, each mutant after its own test; the large build's harness compile and suite dominate |
 | Coverage and formal | Not run |
+| Layout | `make pnr UNIT=mw_fp_add` was still in detailed routing when the figures were recorded, after hold repair at the clock tree step needed 1,290 buffers (the limit was raised from 20% to 60% of the instances); `mw_fp_mul`, a y buffer bank store and an x buffer replica have not been laid out, and the report script has not yet read a finished run |
