@@ -668,7 +668,7 @@ gates, so every path among them and to the ports is timed. That covers the
 unit enables into the gates, the APB and Q-channel paths, the fetch credit
 path from the sequencer and the decoder's structure pop, which runs from the
 heads of the structure streams through the decoder and back into the fetch.
-Yosys took 1 hour 40 minutes, most of it in one ABC run over the flattened
+Yosys took 1 hour 35 minutes, most of it in one ABC run over the flattened
 design, on a machine with a load average near 30. Every path meets 2,500 ps.
 
 .. list-table::
