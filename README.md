@@ -103,7 +103,8 @@ C++ compile goes through it. Other targets:
 | `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI |
 | `make formal` | SymbiYosys proofs of the SECDED code, `mw_fifo`, the combiner's free list, the Q-channel of `mw_pwr` and the AXI channels of the read and write managers (see `doc/verification.rst`); fails on any proof that fails, errors, times out or has no verdict, except the listed known ones |
 | `make coverage` | Line and branch coverage of `rtl/` merged over the unit tests and both top-level CI suites, and the functional bins of the testbench; fails when a file is below 90% or a bin is missed, unless `dv/cov/waivers.txt` lists it as known |
-| `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing; `BUILD_KIND=small` builds the small parameters, and `UNIT=mw_spmv_top` the whole top level |
+| `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing, with the clock gating checks; `BUILD_KIND=small` builds the small parameters, `UNIT=mw_spmv_top` the whole top level and `BLACKBOXES` leaves modules out; fails on a missing summary line or negative slack |
+| `make pnr UNIT=mw_fp_add` | OpenROAD flow layout of one unit through routing and finishing at both corners, then `syn/pnr_report.py`; fails on a missing report, a DRC violation or negative slack |
 
 ## Measured results
 
@@ -134,8 +135,9 @@ Verilator 5.052 with assertions on and random initial state.
 | Line and branch coverage of `rtl/` | `make coverage` (`cov-units`, `cov-top-small` and seven cases of the large suite) | 50 of the 52 files with points at or above 90% of both (target 90% in every file); 718 of 719 line points and 1,418 of 1,430 branch points; `mw_cmd_regs.v` branches 89.3% and `mw_fp_lzc.v` branches 75%, both listed as known |
 | Functional bins | `make coverage` (the same runs) | 104 of 119 hit, the other 15 listed as known with their reasons |
 | Mutants | `make mutants` | 70 of the 88 rows are in CI and killed: 25 of the first draw of 30 (whose row M2 left with its line and was replaced by M55), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 11 of the 14 rows drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), and 14 of the 20 rows drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89). Six more are proved equivalent for every build that elaborates their line and two for the small build's parameters only, two are waived and eight are open (see the known issues) |
-| Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on the RTL before the clock gates, bank sleep, counters and area cuts: 948,836 cells, 207 macros, WNS 0; worst register path 414.5 ps, worst port path 485.9 ps; fetch credit 494.3 ps and structure pop 708.2 ps of slack (see `doc/timing.rst`) |
-| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met; the tightest are the port paths of `mw_ybuf` (50.0 ps) and `mw_decode` (158.8 ps after its split) (see `doc/timing.rst`) |
+| Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
+| Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
+| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps); the other units met on RTL before 651117b and were not run again (see `doc/timing.rst`) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM) |
 
 ## Known issues
@@ -148,7 +150,8 @@ prints its miss as a known issue, and `make test-known` runs the listed ones.
 | Issue | Reason |
 |---|---|
 | Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
-| Whole-design synthesis not repeated | The small build was synthesized whole before the clock gates, bank sleep, counters and area cuts went in, and every unit of the large build was timed on its own; neither build has been synthesized whole since, and the large build never whole |
+| Units not timed again | Every unit but `mw_fp_add` was last timed on its own on RTL before commit 651117b. The large build's top level was timed with five kinds of unit as black boxes, whose port paths are timed only in the unit runs, and has never been synthesized whole |
+| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared; the small build's top level has 934,527 cells in `make synth` on commit 651117b and the large build's is larger still, so both are laid out unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` about 355,000 cells, `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` about 63,000 per lane; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
@@ -159,4 +162,4 @@ prints its miss as a known issue, and `make test-known` runs the listed ones.
 | Coverage of the large build | The large build's coverage harness took 85 minutes to compile on a shared machine, so only seven cases of its CI suite (ten tests) were run with coverage, and `make coverage` has not been run whole |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_cmd_regs.v` branches 89.3%, because no test writes the ring registers while `ENABLE` is set or wraps `DRING_CONS`; `mw_fp_lzc.v` branches 75%, because no test presents an all-zero input to the count, and whether the adder can is not decided |
-| `make pnr` | Not run |
+| Layout | `make pnr UNIT=mw_fp_add` was still in detailed routing when the figures were recorded, after hold repair at the clock tree step needed 1,290 buffers (the limit was raised from 20% to 60% of the instances); `mw_fp_mul`, a y buffer bank store and an x buffer replica have not been laid out, and the report script has not yet read a finished run |
