@@ -1173,8 +1173,13 @@ The rows that no test kills are listed below. The two waivers are the limit.
      - Waived. It changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that.
    * - M21
      - Waived. It changes the address of a table client that is tied off on every port but port 0.
-   * - M18, M26, M27
+   * - M18, M26
      - Proved equivalent with eqy.
+   * - M27
+     - Proved equivalent with eqy on the accumulator before it was split into
+       context, pool and reorder buffer modules, and again with ``--passes``
+       on ``mw_racc_ctx`` after the split. The wider zero fill is cut back to
+       the width of the slot flags.
    * - M35
      - Proved equivalent with eqy for the small build's parameters and with ``--passes`` for the large build's (``LANES=16 CONTEXTS=48 ORDER_DEPTH=2``). ``free_count >= 2`` and ``free_count > 2`` differ only at 2, where the else branch also gives two starts.
    * - M38
@@ -1188,7 +1193,7 @@ The rows that no test kills are listed below. The two waivers are the limit.
    * - M65, M81, M87
      - Open. Each runs a generate loop one past its end. slang rejects the mutated RTL (an index out of bounds), so ``make lint``, ``make elab``, synthesis and both proofs fail on it, while Verilator's harness build drops the extra instance's connections. M65 and M87 pass every test of the small build's suite, and M81's run of the large build's suite timed out in its harness compile.
    * - M68
-     - Proved equivalent with ``--passes``. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
+     - Proved equivalent with ``--passes``, before and after the accumulator was split. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
    * - M73, M78
      - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. M73 passes every test of the large build's suite, and M78 was not run. Killing them needs a check that the grants alternate while both readers wait.
    * - M74
