@@ -124,8 +124,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 177 cases |
-| Top level, small build | `make test-top-small` | 113 passed, 0 failed (every block-format, SECDED, write-error, bank sleep, idle Q-channel and reset, and counter test included) |
-| Top level, large build | `make test-top-large` | 110 passed, 0 failed (the same tests) |
+| Top level, small build | `make test-top-small` | 154 passed, 0 failed (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included) |
+| Top level, large build | `make test-top-large` | 112 passed, 0 failed (the same tests where the large build has them) |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | Small 200 passed, 0 failed (20.0 minutes at `TB_JOBS=3`); large 200 passed, 0 failed (26.6 minutes); the slowest job used 26.3% (small) and 22.9% (large) of its completion bound; the four CI seeds took 34 s (small) and 37 s (large) at `TB_JOBS=4` with the machine's load average near 33 |
 | Row-interleaved throughput | `make throughput` | Small 96.4% and large 87.3% of peak (target 85%), met |
 | Block-interleaved throughput | `make throughput` | Small 79.9% (62,555 cycles) and large 73.0% (17,122 cycles) of peak (target 80%), missed (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
