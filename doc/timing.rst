@@ -1164,9 +1164,9 @@ The engine is measured with ``make throughput``, which runs the throughput
 cases of both builds and then ``dv/tb/throughput_report.py``. Throughput is
 the nonzeros divided by the cycles from the doorbell write to the interrupt
 and by the lane count, with a fixed 200-cycle memory latency and no
-backpressure. The report fails when a figure misses its target and the miss
-is not listed in ``dv/tests/known_issues.txt``, and it prints a listed miss
-as a miss.
+backpressure. The report fails when a figure misses its target, and it
+prints a miss that is listed in ``dv/tests/known_issues.txt`` as a known
+issue.
 
 With every figure the report prints a cycle account, which you use to find
 where a run loses time. The lane counts come from the engine's own counters

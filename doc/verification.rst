@@ -1024,7 +1024,7 @@ named on the same line.
    * - ``throughput``
      - The throughput cases of both builds, known issues included, then
        ``dv/tb/throughput_report.py``
-     - 1 on any failure, and on a missed target that is not a known issue
+     - 1 on any failure and on any missed target, a known one included
    * - ``regress``, ``regress-ci-large``, ``regress-ci-small``
      - Random regression seeds (see Random regression)
      - 1 on any failure that is not a known issue

@@ -19,6 +19,20 @@ PROBE = re.compile(r"EN_PROBE kind=(\w+) width=(\d+) en=(\d+) empty=(\d+) "
 CASE = re.compile(r"\+case=(\S+)")
 
 
+# Map each format of a build's throughput cases to its case, and each case to its logs
+def throughput_logs(definitions, build, folder):
+    expected = {definitions[name]["jobs"][0].get("fmt", "row"): name for name, definition
+                in definitions.items() if definition["build"] == build
+                and "throughput" in definition.get("tags", [])}
+    logs = defaultdict(list)
+    for path in sorted(Path(folder).glob("logs/*.log")):
+        command = path.read_text().split("\n", 1)[0]
+        found = CASE.search(command)
+        if "+mode=throughput" in command and found:
+            logs[Path(found.group(1)).name].append(path)
+    return expected, logs
+
+
 # Read the probe lines of one log, or the reasons it cannot be used
 def read_log(path):
     lines = path.read_text().splitlines()
@@ -113,21 +127,12 @@ def main():
     passed = True
     for item in args.runs:
         build, _, folder = item.partition("=")
-        expected = {definitions[name]["jobs"][0].get("fmt", "row"): name for name, definition
-                    in definitions.items() if definition["build"] == build
-                    and "throughput" in definition.get("tags", [])}
+        expected, logs = throughput_logs(definitions, build, folder)
         if not expected:
             print(f"power {build}: FAIL no throughput cases for this build")
             passed = False
             continue
 
-        # Find the log of every throughput case of the build
-        logs = defaultdict(list)
-        for path in sorted(Path(folder).glob("logs/*.log")):
-            command = path.read_text().split("\n", 1)[0]
-            found = CASE.search(command)
-            if "+mode=throughput" in command and found:
-                logs[Path(found.group(1)).name].append(path)
         for fmt, name in sorted(expected.items()):
             label = f"{build} {fmt}"
             if len(logs[name]) != 1:

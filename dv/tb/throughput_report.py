@@ -4,16 +4,15 @@
 import argparse
 import re
 import sys
-from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "packer"))
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 from mw_pack import load_cases  # noqa: E402
+from power_report import throughput_logs  # noqa: E402
 from run_top import KNOWN_ISSUES, TARGETS, load_known  # noqa: E402
 
-CASE = re.compile(r"\+case=(\S+)")
 FIGURE = re.compile(r"throughput (\S+): (\d+) nonzeros in (\d+) cycles on (\d+) lanes, ([\d.]+)% of peak")
 CYCLES = re.compile(r"THRU_CYCLES doorbell=(\d+) irq=(\d+)$")
 LANES = re.compile(r"THRU_LANES busy=(\d+) nonzero=(\d+) x=(\d+) stream=(\d+) y=(\d+)$")
@@ -114,7 +113,7 @@ def report(label, test, target, record, known):
                   f"{since(entry['lane_wait'], doorbell):>9} {since(first_end, doorbell):>12} "
                   f"{since(last_end, doorbell):>13} {length if length >= 0 else '-':>5} "
                   f"{max(bubble, 0) if bubble >= 0 else '-':>6}")
-    return met or test in known
+    return met
 
 
 def main():
@@ -128,21 +127,12 @@ def main():
     passed = True
     for item in args.runs:
         build, _, folder = item.partition("=")
-        expected = {definitions[name]["jobs"][0].get("fmt", "row"): name for name, definition
-                    in definitions.items() if definition["build"] == build
-                    and "throughput" in definition.get("tags", [])}
+        expected, logs = throughput_logs(definitions, build, folder)
         if not expected:
             print(f"throughput {build}: FAIL no throughput cases for this build")
             passed = False
             continue
 
-        # Find the log of every throughput case of the build
-        logs = defaultdict(list)
-        for path in sorted(Path(folder).glob("logs/*.log")):
-            command = path.read_text().split("\n", 1)[0]
-            found = CASE.search(command)
-            if "+mode=throughput" in command and found:
-                logs[Path(found.group(1)).name].append(path)
         for fmt, name in sorted(expected.items()):
             label = f"{build} {fmt}"
             target = definitions[name].get("target", TARGETS[fmt])

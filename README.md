@@ -98,7 +98,7 @@ C++ compile goes through it. Other targets:
 | `make test` | Unit tests, reference model checks, top-level tests and seeds 1 to 4 of the random regression on both builds |
 | `make regress SEEDS=200` | The random regression, seeds 1 to `SEEDS` on each build, with the passed and failed count per build |
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
-| `make throughput` | The throughput measurement of both builds and formats with its cycle account; fails when a target is missed and the miss is not a known issue |
+| `make throughput` | The throughput measurement of both builds and formats with its cycle account; fails when a target is missed, and prints a miss that is listed as a known issue as such |
 | `make power` | The throughput runs of both builds and formats with the power figures from the enable probes; fails when a power target is missed |
 | `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI |
 | `make formal` | SymbiYosys proofs of the SECDED code, `mw_fifo`, the combiner's free list, the Q-channel of `mw_pwr` and the AXI channels of the read and write managers (see `doc/verification.rst`); fails on any proof that fails, errors, times out or has no verdict, except the listed known ones |
@@ -143,9 +143,10 @@ Verilator 5.052 with assertions on and random initial state.
 ## Known issues
 
 Failing top-level tests are listed with their reason in
-`dv/tests/known_issues.txt`, which lists the block-interleaved throughput runs of both builds. CI skips a listed test
-and prints it as KNOWN, `make throughput` runs a listed throughput case and
-prints its miss as a known issue, and `make test-known` runs the listed ones.
+`dv/tests/known_issues.txt`, which lists the block-interleaved throughput
+runs of both builds. CI skips a listed test and prints it as KNOWN,
+`make throughput` runs a listed throughput case, prints its miss as a known
+issue and still fails, and `make test-known` runs the listed ones.
 
 | Issue | Reason |
 |---|---|
