@@ -117,8 +117,10 @@ meets 2,500 ps.
 Only ``mw_fp_add`` has been timed on its own on commit 651117b, the RTL that
 has the clock gates, bank sleep, counters and area changes. It gives the same
 5,663 cells and the same slack as its earlier run, and its worst output path
-has 1,600.6 ps. Every other row comes from RTL before 651117b, and the units
-must be synthesized again on the current RTL (see Not covered).
+has 1,600.6 ps. ``mw_decode`` was timed again after its replay learned to
+skip time while no lane is served, and ``mw_racc`` after its split (see Area
+of the row accumulator). Every other row comes from RTL before 651117b, and
+the units must be synthesized again on the current RTL (see Not covered).
 
 .. list-table::
    :header-rows: 1
@@ -186,6 +188,13 @@ must be synthesized again on the current RTL (see Not covered).
      - 0
      - 757.5
      - 158.8
+   * - ``mw_decode``, with the time skip
+     - 113,624
+     - 0
+     - 0
+     - 0
+     - 819.5
+     - 130.9
    * - ``mw_lane``
      - 46,679
      - 0
@@ -640,6 +649,10 @@ cells more for the same logic, because synthesis does not optimize across the
 new module boundary. The worst port path now runs from
 ``abort`` to ``m_str_pop[39]`` with 158.8 ps of slack, so the structure path
 to ``m_str_pop`` has at least that much in this netlist.
+
+The time skip of the replay adds 2,067 cells. Its worst port path runs from
+``s_str_data[271]`` to ``m_str_pop[39]`` with 130.9 ps of slack, and the
+worst register path, from ``rec_popped_reg`` into the scan, has 819.5 ps.
 
 Area of the row accumulator
 ---------------------------
@@ -1452,11 +1465,15 @@ is checked only in layout. The large build was not synthesized whole, and its
 top-level run leaves the ports of five kinds of unit untimed.
 
 On commit 651117b only ``mw_fp_add``, the whole small build and the large
-build's top level with black boxes were timed. Every other unit of
-the large build must be run again on the current RTL with ``make synth
-UNIT=<unit>``, and ``mw_xbuf``, ``mw_seq``, ``mw_ybuf``, ``mw_comb``,
-``mw_racc`` and the top level again after the changes to them that are under
-way.
+build's top level with black boxes were timed. After that commit the x
+buffer's slice ports, the y buffer's wider code and split, the sequencer's
+walk flag, the decoder's time skip and the accumulator split went in.
+``mw_decode`` and ``mw_racc`` were timed again on them, and ``mw_xbuf``,
+``mw_ybuf``, ``mw_seq`` and both top levels were not. A y buffer run with
+its adders and multipliers as black boxes missed the path from ``abort`` to
+``s_upd_ready`` by 76.7 ps, where the whole unit met the same logic with
+221.4 ps before the change. Every other unit of the large build must be run
+again on the current RTL with ``make synth UNIT=<unit>``.
 
 Neither top level is laid out, because a layout takes about 18 GB for 60,000
 cells on ASAP7 and these machines have 23 GB, shared. The small build's top
