@@ -133,8 +133,8 @@ bind mw_xbuf_bank mw_ecc_chk #(
 ) u_mw_ecc_chk (
     .clk  (clk),
     .rst_n(rst_n),
-    .en   (en),
-    .we   (we),
+    .en   (write_en),
+    .we   (write_en),
     .wdata(wdata)
 );
 

@@ -70,15 +70,16 @@ module mw_ecc_x_formal (
       .ROWS      (2),
       .SLICE_ROWS(2)
   ) u_bank (
-      .clk  (clk),
-      .rst_n(started),
-      .en   (1'b1),
-      .we   (write_phase),
-      .row  (1'b0),
-      .wdata({check, value} ^ mask),
-      .sleep(1'b0),
-      .rdata(rdata),
-      .rrow (rrow)
+      .clk      (clk),
+      .rst_n    (started),
+      .read_en  (!write_phase),
+      .read_row (1'b0),
+      .write_en (write_phase),
+      .write_row(1'b0),
+      .wdata    ({check, value} ^ mask),
+      .sleep    (1'b0),
+      .rdata    (rdata),
+      .rrow     (rrow)
   );
 
   mw_ecc_dec u_dec (
