@@ -28,8 +28,9 @@ TB_CFLAGS := -ffp-contract=off -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/
 # of the generated C++, so it is compiled at -O0 to shorten the build.
 TB_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
+# Fail on an implicit net, which a bind to a renamed port would otherwise leave undriven
 TB_VFLAGS := --cc --exe --assert --no-timing -Wno-fatal -Wno-lint -Wno-style \
-	--top-module mw_spmv_top -Irtl -O3
+	-Wwarn-IMPLICIT -Werror-IMPLICIT --top-module mw_spmv_top -Irtl -O3
 
 # Verilate when the RTL changes, and recompile only the harness when it alone changes
 # Both targets are touched because Verilator and the inner make leave an up-to-date file alone,
