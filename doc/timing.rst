@@ -118,8 +118,9 @@ Only ``mw_fp_add`` has been timed on its own on commit 651117b, the RTL that
 has the clock gates, bank sleep, counters and area changes. It gives the same
 5,663 cells and the same slack as its earlier run, and its worst output path
 has 1,600.6 ps. ``mw_decode`` was timed again after its replay learned to
-skip time while no lane is served, and ``mw_racc`` after its split (see Area
-of the row accumulator). Every other row comes from RTL before 651117b, and
+skip time while no lane is served, ``mw_seq`` after its walk flag replaced
+its row countdown, and ``mw_racc`` after its split (see Area of the row
+accumulator). Every other row comes from RTL before 651117b, and
 the units must be synthesized again on the current RTL (see Not covered).
 
 .. list-table::
@@ -188,6 +189,13 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 0
      - 757.5
      - 158.8
+   * - ``mw_seq``, with the walk flag
+     - 36,960
+     - 6
+     - 0
+     - 0
+     - 1,250.8
+     - 853.1
    * - ``mw_decode``, with the time skip
      - 113,624
      - 0
@@ -1468,8 +1476,8 @@ On commit 651117b only ``mw_fp_add``, the whole small build and the large
 build's top level with black boxes were timed. After that commit the x
 buffer's slice ports, the y buffer's wider code and split, the sequencer's
 walk flag, the decoder's time skip and the accumulator split went in.
-``mw_decode`` and ``mw_racc`` were timed again on them, and ``mw_xbuf``,
-``mw_ybuf``, ``mw_seq`` and both top levels were not. A y buffer run with
+``mw_decode``, ``mw_seq`` and ``mw_racc`` were timed again on them, and
+``mw_xbuf``, ``mw_ybuf`` and both top levels were not. A y buffer run with
 its adders and multipliers as black boxes missed the path from ``abort`` to
 ``s_upd_ready`` by 76.7 ps, where the whole unit met the same logic with
 221.4 ps before the change. Every other unit of the large build must be run
