@@ -157,7 +157,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish in the time given and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output; no proof was run, because both methods pair that register by name and its reset value differs; M62 samples `SLEEP_EN` in idle cycles too, which changes only the macro sleep inputs that no test checks; M65, M81 and M87 run a generate loop one past its end, which slang rejects, so lint, elab and the proofs fail on them while the Verilator harness drops the extra instance; M80 flips every bit but `BIT1` on a y double injection, which still reads as uncorrectable, and needs a double injection with `BIT1` above 71; M73 and M78 keep the large build's tile entry store read turn with one reader, which changes only the order of its reads and needs a check that the grants alternate (M73 passes the large build's suite, M78 was not run; M81's large-build run timed out in its harness compile). The test plan's Mutants section gives each row's outcome |
-| CI takes longer than its half-hour aim | `.ci/run` took 34.0 minutes (2,038 s for lint, test, elab and the 70 mutants, after the installs) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, on the RTL and tests of this release but before `make formal` joined CI; a layout on two cores and two unit syntheses on one core each ran beside it. `make formal` takes about 2.5 minutes beside the tests. The same run limited to two jobs on two cores was not timed. The large build's harness compile and suite, and the mutants that rebuild a harness, dominate |
+| CI takes longer than its half-hour aim | `.ci/run` took 34.0 minutes (2,038 s for lint, test, elab and the 70 mutants, after the installs) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, on commit b77cd4d, whose RTL is that of this release, before `make formal` joined CI and before the x bank SECDED checker was connected; a layout on two cores and two unit syntheses on one core each ran beside it. `make formal` takes about 2.5 minutes beside the tests. The same run limited to two jobs on two cores was not timed. The large build's harness compile and suite, and the mutants that rebuild a harness, dominate |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
 | Coverage of the large build | The large build's coverage harness took 85 minutes to compile on a shared machine, so only seven cases of its CI suite (ten tests) were run with coverage, and `make coverage` has not been run whole |
