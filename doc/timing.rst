@@ -1168,15 +1168,38 @@ negative.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has been routed to the end yet. The first run, ``make pnr
-UNIT=mw_fp_add`` on commit 651117b, stopped in clock tree synthesis when hold
-repair reached the default buffer budget with 135 input endpoints still short
-by up to 47 ps. With the larger budget it inserted 1,290 hold buffers and met
-hold, and after global routing it was still in detailed routing when these
-figures were recorded. ``syn/pnr_corners.tcl`` and ``syn/pnr_report.py`` have
-therefore not yet read the reports of a finished run. ``mw_fp_mul``, a y
-buffer bank store (``mw_ybuf_bank``, 24 ``fakeram7_256x32`` macros in the
-large build) and an x buffer replica have not been laid out.
+``make pnr UNIT=mw_fp_add`` on commit 651117b is the only unit routed to the
+end. Its first run stopped in clock tree synthesis when hold repair reached
+the default buffer budget with 135 input endpoints still short by up to
+47 ps. With the larger budget it inserted 1,290 hold buffers and routed with
+no DRC violation, and it misses hold at the fast corner by 0.8 ps, so the
+target fails. ``syn/pnr_report.py`` read the finished run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Worst setup slack (ps)
+     - 1,135.4
+     - 1,482.2
+   * - Worst hold slack (ps)
+     - 49.3
+     - -0.8
+   * - Total negative slack, setup and hold (ps)
+     - 0, 0
+     - 0, -0.8
+   * - Power (mW)
+     - 1.78
+     - 2.85
+
+The routed design has 7,182 cells and no macro, in a core of 1,804 um²
+with 839.1 um² of cells (46.5% utilization), and the detailed router left 0
+DRC violations. The report gives the worst hold slack per corner only, and
+the failing fast-corner path has not been traced yet. ``mw_fp_mul``, a y buffer bank store
+(``mw_ybuf_bank``, 24 ``fakeram7_256x32`` macros in the large build) and an x
+buffer replica have not been laid out.
 
 Throughput
 ----------

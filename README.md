@@ -164,4 +164,4 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 85 minutes to compile, so CI runs the plain suites and the coverage figures come from a separate run |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_cmd_regs.v` branches 89.3%, because no test writes the ring registers while `ENABLE` is set or wraps `DRING_CONS`; `mw_fp_lzc.v` branches 75%, because no test presents an all-zero input to the count, and whether the adder can is not decided |
-| Layout | `make pnr UNIT=mw_fp_add` was still in detailed routing when the figures were recorded, after hold repair at the clock tree step needed 1,290 buffers (the limit was raised from 20% to 60% of the instances); `mw_fp_mul`, a y buffer bank store and an x buffer replica have not been laid out, and the report script has not yet read a finished run |
+| Layout | `make pnr UNIT=mw_fp_add` routed with 0 DRC violations and met setup at both corners (1,135.4 ps slow, 1,482.2 ps fast) and hold at the slow corner (49.3 ps), but missed hold at the fast corner by 0.8 ps after its second run (the first stopped at clock tree synthesis on the hold buffer budget, which was then raised from 20% to 60% of the instances); `mw_fp_mul`, a y buffer bank store and an x buffer replica have not been laid out |
