@@ -94,6 +94,11 @@ throughput: tb-large tb-small $(MW_THROUGHPUT_CASES:%=$(MW_CASE_OUT)/%.img)
 		-j 2 --suite throughput
 	$(PYTHON) $(TB_DIR)/throughput_report.py large=$(BUILD)/throughput-large small=$(BUILD)/throughput-small
 
+# Verdicts of the throughput report next to a target
+.PHONY: test-report
+test-report:
+	$(PYTHON) $(TB_DIR)/test_throughput_report.py
+
 # Random regression: seeds 1 to SEEDS on each build, and the fixed seeds that CI runs
 SEEDS ?= 200
 REGRESS_SEEDS ?= 1-$(SEEDS)

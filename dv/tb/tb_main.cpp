@@ -164,16 +164,22 @@ void test_run(const Options &options, const CaseSetup &setup) {
 
   if (options.mode == "throughput") {
     uint64_t cycles = run.irq_rise_cycle() - run.doorbell_cycle();
-    double percent = 100.0 * static_cast<double>(setup.total_nnz()) /
-                     (static_cast<double>(cycles) * Sim::kLanes);
+    uint64_t capacity = cycles * static_cast<uint64_t>(Sim::kLanes);
+
+    // Print hundredths rounded down, so that a miss never reads as its target
+    uint64_t hundredths = capacity == 0 ? 0 : setup.total_nnz() * 10000U / capacity;
     char text[200];
     std::snprintf(text, sizeof(text),
-                  "throughput %s: %" PRIu64 " nonzeros in %" PRIu64 " cycles on %d lanes, %.1f%% of peak",
-                  setup.name.c_str(), setup.total_nnz(), cycles, Sim::kLanes, percent);
+                  "throughput %s: %" PRIu64 " nonzeros in %" PRIu64 " cycles on %d lanes, %" PRIu64 ".%02" PRIu64
+                  "%% of peak",
+                  setup.name.c_str(), setup.total_nnz(), cycles, Sim::kLanes, hundredths / 100, hundredths % 100);
     std::string line = text;
+
+    // Judge in whole numbers: 100 * nnz against target * cycles * lanes, the target in hundredths
     if (options.target > 0.0) {
-      std::snprintf(text, sizeof(text), ", target %.0f%%: %s", options.target,
-                    percent >= options.target ? "met" : "MISS");
+      uint64_t target_hundredths = static_cast<uint64_t>(options.target * 100.0 + 0.5);
+      bool met = capacity != 0 && setup.total_nnz() * 10000U >= target_hundredths * capacity;
+      std::snprintf(text, sizeof(text), ", target %g%%: %s", options.target, met ? "met" : "MISS");
       line += text;
     }
     std::printf("%s\n", line.c_str());

@@ -4,6 +4,7 @@
 import argparse
 import re
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -56,6 +57,21 @@ def read_log(path):
     return record, problems
 
 
+# Judge a figure exactly from its counts, never from a rounded percentage
+def share_of_peak(nnz, cycles, lanes):
+    return Fraction(100 * nnz, cycles * lanes)
+
+
+def meets(nnz, cycles, lanes, target):
+    return share_of_peak(nnz, cycles, lanes) >= Fraction(str(target))
+
+
+# Print a share rounded down to two decimals, so that a miss never reads as its target
+def percent_text(share):
+    hundredths = share.numerator * 100 // share.denominator
+    return f"{hundredths // 100}.{hundredths % 100:02d}%"
+
+
 # Give a cycle relative to the doorbell, or a dash when the event did not happen
 def since(cycle, base):
     return "-" if cycle < 0 else str(cycle - base)
@@ -63,12 +79,15 @@ def since(cycle, base):
 
 # Print the figure and the account of one run, and judge the figure
 def report(label, test, target, record, known):
-    _, nnz, cycles, lanes, percent = record["figure"]
-    nnz, cycles, lanes, percent = int(nnz), int(cycles), int(lanes), float(percent)
-    met = percent >= target
+    _, nnz, cycles, lanes, _ = record["figure"]
+    nnz, cycles, lanes = int(nnz), int(cycles), int(lanes)
+    if cycles == 0 or lanes == 0:
+        print(f"throughput {label}: FAIL {cycles} cycles on {lanes} lanes")
+        return False
+    met = meets(nnz, cycles, lanes, target)
     verdict = "met" if met else ("MISS (known issue)" if test in known else "MISS")
-    print(f"throughput {label}: {nnz} nonzeros in {cycles} cycles on {lanes} lanes, {percent:.1f}% of peak, "
-          f"target {target:g}%: {verdict}")
+    print(f"throughput {label}: {nnz} nonzeros in {cycles} cycles on {lanes} lanes, "
+          f"{percent_text(share_of_peak(nnz, cycles, lanes))} of peak, target {target:g}%: {verdict}")
 
     # Job ends
     doorbell, irq = (int(value) for value in record["cycles"])
