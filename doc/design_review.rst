@@ -17,7 +17,14 @@ load in flight was tried and left out of the RTL, so T1 to T3 and the parts
 of T9 and T10 that concern it are kept for when it is built. A row of
 severity *Holds* records a case that the review worked through and found
 correct, and its fix column says why. Rows T22 and T23 are weaknesses shown
-by the cycle account of ``make throughput``.
+by the cycle account of ``make throughput``. Rows T24 to T43 come from a
+review of the next changes, made before their RTL was read: the decoder's
+double step (a cycle that serves the lanes due at finish time t also serves
+those due at t+1, with deeper lane job queues), the combiner's storage
+resized for the decoder's lead, and a second x load in flight with the
+first load requested from the descriptor. That review worked from the
+specifications alone, and its covering tests were written from them and run
+on the RTL before the changes.
 
 A covering test marked *not yet run* exists in the test plan but depends on a
 unit or feature that is not in the RTL yet; the README's known issues list
@@ -478,3 +485,222 @@ names it.
        the decoder, or the replay must advance more than one unit in a cycle
        that serves lanes. Which combiner limit halts it was not measured.
      - ``make throughput`` (large block, listed as a known issue)
+   * - T24
+     - Small build, block format, last column tile. At finish time t lane 3
+       is served in phase 0 with the row start of row 40 and lane 0 in
+       phase 1 with the row start of row 41. The row mark sets lanes 0 and 3
+       with rows 41 and 40 and carries no phase. While every lane of a mark
+       had one finish time, the highest set lane held the highest row, so a
+       y buffer that takes the last marked row from the highest set lane
+       records 40. Port 0 takes row 40 and owes nothing, and the frontier
+       passes rows 40 and 41 while lane 0's segment of row 41 is still in its
+       accumulator. Row 41 is written as α·0 + β·y_old with status ``OK``.
+       The large build fails the same way with two phase-1 rows.
+     - High
+     - The y buffer must take the highest row of a mark, either as a field
+       that the decoder adds (the row of the mark's last nonzero entry in
+       global order) or as the maximum over the set rows. Its checker should
+       assert that no group passes the frontier while a marked row of the
+       group has no update.
+     - Top-level ``small_double_step_block``, ``small_double_step_slow_block``
+       (lane 0, the lane most often served in phase 1, slowed by 6,000
+       cycles per beat) and the large-build pair, checked against the model
+   * - T25
+     - The ``lane_table_align`` job of ``small_desc_invalid``, whose lane 1
+       index stream address is 16 bytes off. With the first x load requested
+       beside the lane and tile table reads, its bursts reach the bus about a
+       round trip before the lane table check fails, and the job ends with
+       ``DESC_INVALID``. The interface specification says that a descriptor
+       that fails validation issues no data read, and ``DESC_INVALID``
+       covers lane table fields.
+     - Medium
+     - The specification decides. Either the first load waits for the lane
+       table check, which leaves little of its gain because the tile table
+       entry follows the lane table on port 0, or the specification allows
+       x reads for a job whose lane table fails, because the x region was
+       already checked with the descriptor.
+     - The testbench now fails any read of the x or y region of a job that
+       ends with ``DESC_INVALID``: top-level ``small_desc_invalid`` and
+       ``large_desc_invalid``
+   * - T26
+     - ``make synth UNIT=mw_decode`` gave the path from ``s_str_data`` to
+       ``m_str_pop`` 130.9 ps of slack, and an earlier run 81.7 ps. The
+       double step is decided on that path: for every lane due at t, the
+       LENGTH of its first nonzero entry behind up to three zero-length
+       entries compared with 1, for every lane due at t+1 whether its entries
+       are in the window, an AND over the lanes, and then the pops of the
+       lanes due at t+1. At the slow corner a 32-bit add stage takes about
+       1.1 ns, so each added gate level costs tens of picoseconds, and this
+       adds several.
+     - High
+     - Decide the double step from registered state: the front keeps per
+       lane, with its window, whether the first nonzero LENGTH is 1 and
+       whether a whole serve is visible, computed from the window left after
+       the cycle's pops; or decide it a cycle ahead.
+     - ``make synth UNIT=mw_decode`` and the structure pop path of the top
+       level (not run in this review)
+   * - T27
+     - The decoder's lead against the combiner's storage, large block
+       benchmark. A column tile holds about 670 short rows with nonzeros in
+       about 1,170 lane cycles, so rows open in the combiner at about 0.57 per
+       cycle. A lead of 16 jobs of about 7 nonzeros is about 112 cycles, and
+       with about 40 cycles in the lanes and accumulators about 87 rows are
+       open, against 48 contexts. The small build needs about 22 against 16.
+       With the present sizes the contexts halt the decoder at about half of
+       the lead.
+     - Medium
+     - Size ``CONTEXTS`` as the rows opened per cycle times the lead plus
+       the residency, not from a run at the present lead. ``TICKET_DEPTH``
+       plus ``WINDOW`` must cover a lane's queued jobs and its accumulator
+       (36 in the large build is enough, 24 in the small build is close).
+       The allocation queue stays a power of two at least ``CONTEXTS``, and
+       the free-list proof follows the new size.
+     - ``make throughput`` (the decoder's halts on the combiner order);
+       top-level ``small_many_rows_block`` and ``large_many_rows_block``
+       for the deadlock side
+   * - T28
+     - Small build, block format. At finish time t lane 3 is served in
+       phase 0 with a continuation after a short block and lane 0 in phase 1
+       with a LENGTH of 9. Both are length mismatches, the first in global
+       order is lane 3's, and the record's unit byte must name lane 3. A pick
+       of the lowest erring lane in the cycle names lane 0.
+     - Low
+     - Pick the erring lane in phase order, and deal no phase-1 entry after
+       a phase-0 error.
+     - Not covered; the testbench checks the status and detail of a record
+       but not its unit byte
+   * - T29
+     - The decoder section of the microarchitecture guide says that the time
+       skip runs the replay at up to twice the lanes' rate on blocks of eight
+       and takes a combiner halt out of the queued jobs. The large block run
+       was halted 0 cycles on full lane job queues and 2,284 on the combiner
+       order.
+     - Low
+     - Correct the paragraph with the double step.
+     - ``make throughput`` (cycle account)
+   * - T30
+     - The small block run's second row tile with two loads in flight. A
+       column tile holds about 1,088 nonzeros, 272 cycles per lane, whose
+       streams take about 360 beats, and its x load takes 512 beats. On two
+       ports that is at least about 436 cycles per column tile, so the lanes
+       still wait about 160 cycles at each hand-over. The hand-over drops from
+       about 585 to about 440 cycles, which gains about 4,000 cycles over 30
+       hand-overs where 28 are needed for 80%, but the loads are not hidden.
+     - Low
+     - None needed for the target. The cycle account should be read as port
+       occupancy in that row tile.
+     - ``make throughput`` (small block)
+   * - T31
+     - A lane served in phase 1 continues a row that a higher-numbered lane
+       started in phase 0 of the same cycle.
+     - Holds
+     - The order entry's phase bits place the phase-1 segment after every
+       phase-0 segment, and the expander takes its start ordinals and row
+       positions in that order, as the row prefix does in the decoder.
+     - Top-level ``small_double_step_block`` and ``large_double_step_block``,
+       whose packer report counts such cases in every job
+   * - T32
+     - Zero-length and empty-run entries of a lane served in phase 1, and the
+       continuation check of the first phase-1 entry.
+     - Holds
+     - They are counted by the row prefix after every phase-0 entry and make
+       no job or order segment. The entry before the first phase-1 entry in
+       global order is the last entry of the last phase-0 lane, zero-length
+       included, and the continuation check uses it.
+     - Top-level ``small_double_step_block`` (empty runs mixed, one per row
+       and as long as possible)
+   * - T33
+     - A lane that leaves in phase 0 or phase 1, and the tile end inside a
+       double step.
+     - Holds
+     - A lane that has left has no count and counts as served. The tile ends
+       when every lane has left, its last order entry carries the tile end
+       with both phases, and the next tile starts with every count at zero.
+     - Top-level double step cases (lanes leaving and tile ends inside double
+       steps in every job)
+   * - T34
+     - A lane due at t or t+1 whose structure window runs short.
+     - Holds
+     - The step falls back to one unit, as before.
+     - Top-level double step cases under random latency and backpressure
+   * - T35
+     - A lane served in phase 0 that takes a LENGTH of 1, and a lane served
+       in phase 1 that takes a LENGTH of 1.
+     - Holds
+     - The first is due again at t+1, so the cycle steps one unit. The second
+       loads a count of 0 and is served at t+2 with the lanes that reach t+2
+       there, in lane order, which is the dealing rule's tie order.
+     - Top-level double step cases (single-nonzero rows)
+   * - T36
+     - The length checks and an abort inside a double step.
+     - Holds
+     - The lane nonzero count, LENGTH over the width or 8 and an empty run of
+       0 are checked per entry or per lane whatever the order. The row count
+       uses the global prefix with phase 1 after phase 0. An abort flushes
+       every queue, so nothing of the cycle survives.
+     - Top-level length mismatch cases of ``make test-top-small`` and
+       ``test-top-large``
+   * - T37
+     - Larger combiner storage against the deadlock argument, the tile
+       parity, the row order per port and the abort.
+     - Holds
+     - The argument needs ``CONTEXTS`` and ``TICKET_DEPTH`` of at least 2 and
+       no more. The parity still names one of two tiles, because the
+       expander takes no third tile. Rows still leave in allocation order,
+       and the abort clears pointers and flags.
+     - Top-level ``small_many_rows_block`` and ``large_many_rows_block``
+       (short rows at a high rate, one with a slow lane); ``make test-comb``
+   * - T38
+     - The second load in flight and the halves.
+     - Holds
+     - Load k+1 waits until every lane has passed tile k-1, which needs load
+       k-1 done, so at most two loads are in flight and neither writes a
+       half that a lane still reads.
+     - Top-level ``small_narrow_tiles_sleep`` and
+       ``large_narrow_tiles_sleep`` with their block versions (column tiles
+       of 32 to 96 entries, several row tiles, bank sleep on and off)
+   * - T39
+     - The first load requested from the descriptor while the previous job
+       ends.
+     - Holds
+     - The load comes from the job that ``mw_seq`` has taken, which is offered
+       only after the previous job's last burst, and for a FENCE job after
+       every earlier record's response, so it never writes x under a running
+       job. Its extent is set after the job start that clears the extents and
+       samples ``SLEEP_EN``.
+     - Top-level ring and fence cases; ``sleep`` runs of the narrow tile
+       cases
+   * - T40
+     - A load drained by an abort and the next job's first load.
+     - Holds
+     - The sequencer's record of outstanding loads must clear with the abort,
+       so that a done pulse of a drained load cannot release the next job's
+       first tile.
+     - Top-level ``small_xload_rresp`` and ``large_xload_rresp`` with their
+       block versions (SLVERR and DECERR on the second and the fourth load,
+       each followed by a clean job with halves after the resume)
+   * - T41
+     - An ECC injection into an entry of the second load while the first is
+       in flight.
+     - Holds
+     - The second load's beats are held until the first is done, so the
+       writes of an entry come in load order and ``ECC_ENTRY``, a buffer
+       entry, meets the first write of it.
+     - Top-level ``small_xload_secded`` and ``large_xload_secded`` with
+       their block versions (a double flip in the second load, then a
+       single flip read once)
+   * - T42
+     - A read error on either load, and a reset while the second load waits.
+     - Holds
+     - A read error is reported on its R beat at the port whether or not the
+       beat is held. The waiting load's valid is control state and resets.
+     - Top-level ``xload_rresp`` cases; ``reset`` and ``qchan`` runs of
+       ``small_narrow_tiles_reset`` and ``large_narrow_tiles_reset`` with
+       their block versions
+   * - T43
+     - One column tile, or a single row tile.
+     - Holds
+     - A job of one column tile loads once, so no second load exists, and a
+       single row tile changes nothing in the load order.
+     - Top-level double step cases (one job of one column tile each) and the
+       ``xload_secded`` cases (one row tile)
