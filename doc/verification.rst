@@ -229,6 +229,10 @@ block-interleaved jobs keeps its name and carries the tag as well.
    * - ``slow_lane``
      - ``lane`` and ``extra``: every read burst of that lane's value stream
        gets ``extra`` more cycles of latency (4,000 by default)
+   * - ``report_double_steps``
+     - The packer prints, for the job's tiles, how often a replay that serves
+       finish times t and t+1 in one cycle would meet each of its cases (see
+       the double step cases under Test cases)
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +262,12 @@ block-interleaved jobs keeps its name and carries the tag as well.
        8 nonzeros in one column tile), ``blocks`` (9 to 40), ``lanes`` (more
        blocks of eight in one column tile than the build has lanes),
        ``span`` (a nonzero in every column tile), ``empty_run`` and
-       ``singles`` (long runs of zero-length or one-nonzero rows) and
-       ``zeros`` (values of +0 and −0 only). A fraction ``specials`` of the
+       ``singles`` (long runs of zero-length or one-nonzero rows),
+       ``pair`` (9 to 16 nonzeros in one column tile, a full block and a
+       continuation) and ``zeros`` (values of +0 and −0 only). With
+       ``weights`` ({class: weight}) in place of ``rows``, each of ``m`` rows
+       draws its class, so that rows of every block length start and end
+       next to each other. A fraction ``specials`` of the
        values and ``x_specials`` entries of x are replaced by NaN, ±inf,
        ±0, 0.75 of the largest finite value, a value whose square
        overflows, or a value whose products are subnormal.
@@ -703,6 +711,71 @@ to the design review.
 ``column_range_narrow_tile`` expects ``COLUMN_RANGE`` because the
 specification bounds the index by the tile width, and the tile (r, c) covers
 only the columns below N.
+
+The cases below check the behaviour that the decoder's double step, the
+combiner's resize and a second x load in flight must keep (design review
+rows T24 to T43). They were written before those changes and pass on the RTL
+without them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 18 12
+
+   * - Case
+     - Covers
+     - Requirement
+     - Finding
+   * - ``double_step_block``
+     - ``mixed`` rows drawn by weight (zero-length, one nonzero, 2 to 8, 9 to
+       16 and 9 to 40 nonzeros, rows over every lane and over every column
+       tile) with empty runs mixed, one per row and as long as possible, in
+       one job of one column tile, one of several column tiles and one of
+       several row tiles, in both precisions
+     - Corner case, each nonzero once
+     - T24, T31 to T35, T43
+   * - ``double_step_slow_block``
+     - The same rows with 6,000 more cycles of latency on the value reads of
+       lane 0 and of the last lane, so that rows dealt later reach the y
+       buffer before that lane's segments
+     - Each nonzero once
+     - T24
+   * - ``many_rows_block``
+     - Rows of 0 to 8 nonzeros at the combiner's full row rate over one and
+       several column tiles, one job with a slow lane
+     - Corner case
+     - T27, T37
+   * - ``narrow_tiles_sleep``
+     - Column tiles of 32, 64 and 96 entries over one to eight row tiles,
+       so that up to 32 x loads per row tile alternate halves, run with
+       ``SLEEP_EN`` clear and set
+     - Bank sleep, x buffer entries
+     - T38, T39
+   * - ``narrow_tiles_reset``
+     - Column tiles of 32 and 64 entries, reset once 40 read bursts have
+       issued and again once y writes are in flight, with the Q-channel runs
+     - Reset
+     - T42
+   * - ``xload_rresp``
+     - SLVERR on the second x load and DECERR on the fourth, each followed
+       by a clean job with halves after ``RESUME``
+     - SLVERR on a read
+     - T40, T42
+   * - ``xload_secded``
+     - A double-bit x error in the second load of a job with halves, a good
+       job after ``RESUME``, then a single-bit error in the second load read
+       by one nonzero
+     - SECDED
+     - T41, T43
+
+With ``report_double_steps`` the packer replays each tile's dealing with
+finish times and counts, over the cycles that would serve two finish times,
+the lanes served at t+1 that are numbered below a lane served at t, the
+continuations among them, the nonzero entries among them that lie below a
+nonzero lane of t (the row marks of T24), the zero-length entries served at
+t+1, the lanes that leave and the tile ends. Every double step case prints
+nonzero counts for each in at least one job of each build. The
+``desc_invalid`` cases also check that a job that fails validation, its lane
+table included, reads none of its x or y (T25).
 
 Error recovery
 ~~~~~~~~~~~~~~

@@ -152,6 +152,64 @@ def deal(entries, lanes):
     return dealt
 
 
+# Replay with two finish times per cycle
+
+DOUBLE_STEP_EVENTS = ("double", "serves", "swaps", "continuations", "marks", "zero_phase1", "leaves", "tile_ends")
+
+
+def double_step_events(entries, lanes, events):
+    """Count what a replay serving finish times t and t+1 in one cycle would meet in one tile.
+
+    A cycle serves time t and also t+1 when some lane is due at t+1 and no lane due at t
+    takes a LENGTH of 1 (it would be due again at t+1). The counts show which of the cases
+    of the double step a tile exercises: a phase-1 lane numbered below a phase-0 lane, a
+    phase-1 continuation, a phase-1 nonzero row below a phase-0 lane (the marks), zero-length
+    or empty-run entries in phase 1, lanes leaving and the tile end inside a double step.
+    """
+    finish = [0] * lanes
+    served = {}
+    last = [None] * lanes
+    for position, entry in enumerate(entries):
+        lane = min(range(lanes), key=finish.__getitem__)
+        served.setdefault(finish[lane], {}).setdefault(lane, []).append(entry[0])
+        last[lane] = finish[lane]
+        finish[lane] += entry_length(entry[0])
+    if not served:
+        return
+    times = sorted(served)
+    end = max(times)
+    leaving = {}
+    for lane, time in enumerate(last):
+        if time is not None:
+            leaving.setdefault(time, set()).add(lane)
+    index = 0
+    while index < len(times):
+        time = times[index]
+        events["serves"] += 1
+        phase0 = served[time]
+        phase1 = served.get(time + 1, {})
+        takes_one = any(entry_length(word) == 1 for words in phase0.values() for word in words)
+        if not phase1 or takes_one:
+            index += 1
+            continue
+        events["double"] += 1
+        top0 = max(phase0)
+        nonzero0 = [lane for lane, words in phase0.items() if any(entry_length(word) for word in words)]
+        for lane, words in phase1.items():
+            if lane < top0:
+                events["swaps"] += 1
+            if any(word & SE_CONT and not word & 0x4000 for word in words):
+                events["continuations"] += 1
+            if nonzero0 and lane < max(nonzero0) and any(entry_length(word) for word in words):
+                events["marks"] += 1
+            if any(entry_length(word) == 0 for word in words):
+                events["zero_phase1"] += 1
+        events["leaves"] += len(leaving.get(time, ())) + len(leaving.get(time + 1, ()))
+        if end in (time, time + 1):
+            events["tile_ends"] += 1
+        index += 2 if index + 1 < len(times) and times[index + 1] == time + 1 else 1
+
+
 # Planted structure errors
 
 def plant_entries(entries, plant, width, tile_width, fmt, value_dtype):
@@ -311,6 +369,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
     tile_table = np.zeros((tile_count, lanes), dtype=np.uint64)
     lane_nnz = [0] * lanes
     column_readers = []
+    events = dict.fromkeys(DOUBLE_STEP_EVENTS, 0)
     tile = 0
     for row_tile in range(row_tiles):
         row_start = row_tile * h
@@ -322,6 +381,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
             if tile == plant_tile and plant["kind"] != "tile_nnz":
                 entries = plant_entries(entries, plant, width, w, fmt, dtype)
             dealt = deal(entries, lanes)
+            double_step_events(entries, lanes, events)
             readers = {}
             for lane in range(lanes):
                 nonzeros = 0
@@ -346,6 +406,14 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
                                      f"too few for a change of {delta}")
                 tile_table[tile, lane] = (word & ~0xFFFFFFFF) | count
             tile += 1
+
+    # Report the cases of a replay that serves two finish times per cycle
+    if job.get("report_double_steps"):
+        print(f"[pack]   double steps {events['double']} of {events['serves']} serve cycles: "
+              f"phase-1 lane below a phase-0 lane {events['swaps']}, phase-1 continuations "
+              f"{events['continuations']}, phase-1 rows below a phase-0 lane {events['marks']}, "
+              f"zero-length in phase 1 {events['zero_phase1']}, lanes leaving {events['leaves']}, "
+              f"tile ends {events['tile_ends']}", flush=True)
 
     # Place the tables and streams
     size = element_bytes(prec)

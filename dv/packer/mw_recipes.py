@@ -354,6 +354,8 @@ def build_mixed(rng, recipe, prec, build):
 
     Each run is [class, rows]. A row of class lanes fills more blocks than there are
     lanes inside one column tile, and a row of class span has a nonzero in every column tile.
+    With weights instead of runs, each of the m rows draws its class, so that rows of every
+    block length start and end next to each other.
     """
     dtype = FLOAT_TYPES[prec]
     lanes = BUILDS[build]["lanes"]
@@ -371,7 +373,16 @@ def build_mixed(rng, recipe, prec, build):
         low, high = tile_span(int(rng.integers(0, tiles)))
         return draw_columns(rng, length, n, low, high)
 
-    for kind, count in recipe["rows"]:
+    # Draw every row's class at random from the weights, or take the runs as given
+    if "weights" in recipe:
+        kinds = sorted(recipe["weights"])
+        weights = np.array([recipe["weights"][kind] for kind in kinds], dtype=float)
+        drawn = rng.choice(len(kinds), size=recipe["m"], p=weights / weights.sum())
+        runs = [(kinds[index], 1) for index in drawn.tolist()]
+    else:
+        runs = recipe["rows"]
+
+    for kind, count in runs:
         for _ in range(count):
             if kind in ("zero", "empty_run"):
                 columns = np.zeros(0, dtype=np.int64)
@@ -379,6 +390,8 @@ def build_mixed(rng, recipe, prec, build):
                 columns = draw_columns(rng, 1, n)
             elif kind == "block":
                 columns = in_one_tile(int(rng.integers(2, 9)))
+            elif kind == "pair":
+                columns = in_one_tile(int(rng.integers(9, 17)))
             elif kind == "blocks":
                 columns = draw_columns(rng, int(rng.integers(9, 41)), n)
             elif kind == "lanes":

@@ -51,9 +51,21 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
     sim_.fail("read issued on port " + std::to_string(port) + " at " + hex(ar.addr) +
               " while the ring is halted");
 
+  // A job that fails validation, its lane table included, reads no x and no y_old
+  uint64_t end = ar.addr + (ar.len + 1) * kBeatBytes;
+  for (size_t j = 0; j < setup_.jobs.size() && j < posted_; j++) {
+    const JobInfo &job = setup_.jobs[j];
+    if (job.expect_status != kStatusDescInvalid) continue;
+    uint64_t data_start = job.x_addr - job.x_addr % kBeatBytes;
+    uint64_t data_end = job.y_addr + job.y_bytes();
+    if (ar.addr < data_end && end > data_start)
+      sim_.fail("job " + std::to_string(j) + " fails validation but reads " + hex(ar.addr) + " len " +
+                std::to_string(ar.len) + " of its x or y on port " + std::to_string(port) + ", cycle " +
+                std::to_string(cycle));
+  }
+
   // A FENCE job's tile table and x are read only once it has started, whereas its descriptor and
   // lane table may be read during validation while earlier jobs run
-  uint64_t end = ar.addr + (ar.len + 1) * kBeatBytes;
   for (size_t j = 0; j < setup_.jobs.size() && j < posted_; j++) {
     const JobInfo &job = setup_.jobs[j];
     if (!job.fence || traces_[j].fence_checked || job.expect_status == kStatusDescInvalid) continue;
