@@ -567,8 +567,10 @@ names it.
      - Low
      - Pick the erring lane in phase order, and deal no phase-1 entry after
        a phase-0 error.
-     - Not covered; the testbench checks the status and detail of a record
-       but not its unit byte
+     - Top-level ``small_double_step_errors_block`` and
+       ``large_double_step_errors_block``, whose packer turns two row starts
+       of one double step into broken continuations, the phase-1 one on a
+       lower lane, and whose record unit byte the testbench now checks
    * - T29
      - The decoder section of the microarchitecture guide says that the time
        skip runs the replay at up to twice the lanes' rate on blocks of eight

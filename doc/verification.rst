@@ -96,6 +96,9 @@ as extra.
        entry (1 for a y entry)
    * - ``expect_detail``
      - Record detail that a record with ``expect_status`` must carry
+   * - ``expect_unit``
+     - Record unit byte (the lane) that a record with ``expect_status``
+       must carry
    * - ``write_detail``
      - A ``WRITE_ERROR`` record must carry the address of the job's first
        y burst whose response was an error
@@ -308,6 +311,13 @@ no later tile reads a shifted stream.
      - ``LENGTH_MISMATCH``
    * - ``continuation_row_format``, ``continuation_first``
      - A continuation in a row-format job, or as the first entry of a tile
+     - ``LENGTH_MISMATCH``
+   * - ``continuation_pair``
+     - Two row starts shorter than a block, each after an entry that is not
+       a full block, made continuations with their LENGTHs kept, so the
+       dealing does not change. The first is served at finish time t, where
+       no lane takes a LENGTH of 1, and the second at t+1 on a lower lane.
+       The packer sets ``expect_unit`` to the first one's lane.
      - ``LENGTH_MISMATCH``
    * - ``desc`` with ``field``
      - ``opcode``, ``lanes``, ``m_zero``, ``n_big``, ``h_not_32``,
@@ -739,7 +749,14 @@ without them.
        buffer before that lane's segments
      - Each nonzero once
      - T24
-   * - ``many_rows_block``
+   * - ``double_step_errors_block``
+     - Two broken continuations in one double step, the one served at t+1
+       on a lower lane than the one served at t, in the only tile and in the
+       second of four, then a good job after ``RESUME``. The record must name
+       the lane served at t.
+     - Corner case, no stray write
+     - T28, T36
+   * - ``many_rows_block
      - Rows of 0 to 8 nonzeros at the combiner's full row rate over one and
        several column tiles, one job with a slow lane
      - Corner case

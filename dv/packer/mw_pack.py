@@ -40,6 +40,7 @@ PLANT_STATUS = {
     "empty_run_zero": ST_LENGTH_MISMATCH,
     "continuation_row_format": ST_LENGTH_MISMATCH,
     "continuation_first": ST_LENGTH_MISMATCH,
+    "continuation_pair": ST_LENGTH_MISMATCH,
     "desc": ST_DESC_INVALID,
 }
 
@@ -250,6 +251,45 @@ def plant_entries(entries, plant, width, tile_width, fmt, value_dtype):
     return entries
 
 
+def plant_continuation_pair(entries, lanes):
+    """Break the continuation rule twice in one double step, phase 1 on a lower lane than phase 0.
+
+    Two row starts shorter than a block, each after an entry that is not a full block, become
+    continuations. Their LENGTHs stay, so the dealing is unchanged. The first in global order
+    is served at finish time t on lane a, the second at t+1 on a lane below a, and no lane
+    takes a LENGTH of 1 at t. Returns the entries and lane a, which the record must name.
+    """
+    finish = [0] * lanes
+    timed = []
+    for entry in entries:
+        lane = min(range(lanes), key=finish.__getitem__)
+        timed.append((lane, finish[lane]))
+        finish[lane] += entry_length(entry[0])
+    ones_at = {time for (lane, time), entry in zip(timed, entries) if entry_length(entry[0]) == 1}
+
+    def breakable(position):
+        word = entries[position][0]
+        before = entries[position - 1][0] if position else None
+        return (not word & SE_CONT and 0 < word < BLOCK and before is not None
+                and entry_length(before) != BLOCK)
+
+    for first in range(len(entries)):
+        lane, time = timed[first]
+        if time in ones_at or not breakable(first):
+            continue
+        for second in range(first + 1, len(entries)):
+            other, later = timed[second]
+            if later > time + 1:
+                break
+            if later == time + 1 and other < lane and breakable(second) and second - 1 != first:
+                entries = list(entries)
+                for position in (first, second):
+                    word, indices, values = entries[position]
+                    entries[position] = (word | SE_CONT, indices, values)
+                return entries, lane
+    raise ValueError("no pair of row starts fits a double step in this tile")
+
+
 # Memory image
 
 class Image:
@@ -361,6 +401,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         plant_tile = plant.get("tile", tile_count - 1)
         if plant_tile < 0:
             plant_tile += tile_count
+    expect_unit = None
     shuffle_rng = rng if job.get("order") == "shuffled" else None
     policy = job.get("empty_runs", "max")
     lane_words = [[] for _ in range(lanes)]
@@ -378,7 +419,9 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         for column_tile in range(column_tiles):
             width = min(n, (column_tile + 1) * w) - column_tile * w
             entries = merge_empty(tile_entries(pieces, column_tile, fmt), policy, rng)
-            if tile == plant_tile and plant["kind"] != "tile_nnz":
+            if tile == plant_tile and plant["kind"] == "continuation_pair":
+                entries, expect_unit = plant_continuation_pair(entries, lanes)
+            elif tile == plant_tile and plant["kind"] != "tile_nnz":
                 entries = plant_entries(entries, plant, width, w, fmt, dtype)
             dealt = deal(entries, lanes)
             double_step_events(entries, lanes, events)
@@ -486,6 +529,8 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
              "nnz": int(matrix.nnz), "tiles": tile_count, "lane_nnz": lane_nnz,
              "beats": job_beats(lanes, stream_addr, lane_table_addr, tile_table_addr, tile_count, x_addr, y_addr,
                                 size, m, n, h, w, beta)}
+    if expect_unit is not None:
+        setup["expect_unit"] = expect_unit
     if job.get("or_discarded"):
         setup["or_discarded"] = True
     if job.get("write_detail"):

@@ -58,6 +58,10 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
       job.has_detail = true;
       job.expect_detail = static_cast<uint64_t>(entry.at("expect_detail").as_int());
     }
+    if (entry.has("expect_unit")) {
+      job.has_unit = true;
+      job.expect_unit = static_cast<unsigned>(entry.at("expect_unit").as_int());
+    }
     job.write_detail = entry.at("write_detail").kind == JsonValue::kBool && entry.at("write_detail").boolean;
     if (entry.has("slow_reads")) {
       for (const auto &item : entry.at("slow_reads").items) {

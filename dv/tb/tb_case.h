@@ -45,6 +45,8 @@ struct JobInfo {
   EccInjection ecc;
   bool has_detail = false;
   uint64_t expect_detail = 0;
+  bool has_unit = false;
+  unsigned expect_unit = 0;
   bool write_detail = false;
   std::vector<SlowRegion> slow_reads;
   std::vector<uint64_t> lane_nnz;

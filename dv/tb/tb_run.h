@@ -414,6 +414,9 @@ class CaseRun {
     uint64_t detail = sim_.memory.read_le(slot + 0x08, 8);
     if (job.has_detail && status == job.expect_status && detail != job.expect_detail)
       sim_.fail(name + ": record detail " + hex(detail) + ", expected " + hex(job.expect_detail));
+    unsigned unit = sim_.memory.read(slot + 0x05);
+    if (job.has_unit && status == job.expect_status && unit != job.expect_unit)
+      sim_.fail(name + ": record unit " + std::to_string(unit) + ", expected lane " + std::to_string(job.expect_unit));
     if (!job.write_detail || status != kStatusWriteError) return;
     const AxiInjection *first = nullptr;
     for (const auto &injection : sim_.axi.injections()) {
