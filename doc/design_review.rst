@@ -542,12 +542,13 @@ names it.
    * - T27
      - The decoder's lead against the combiner's storage, large block
        benchmark. A column tile holds about 670 short rows with nonzeros in
-       about 1,170 lane cycles, so rows open in the combiner at about 0.57 per
-       cycle. A lead of 16 jobs of about 7 nonzeros is about 112 cycles, and
-       with about 40 cycles in the lanes and accumulators about 87 rows are
-       open, against 48 contexts. The small build needs about 22 against 16.
-       With the present sizes the contexts halt the decoder at about half of
-       the lead.
+       about 1,560 cycles of lane work, so rows open in the combiner at about
+       0.43 per cycle. A lead of 16 jobs of about 7 nonzeros is about 112
+       cycles, and with about 40 cycles in the lanes and accumulators about
+       65 rows are open, against 48 contexts. The small build's second row
+       tile opens about 0.14 rows per cycle and needs about 22 against 16.
+       With the present sizes the contexts halt the decoder after about 10
+       of the 16 jobs in the large build.
      - Medium
      - Size ``CONTEXTS`` as the rows opened per cycle times the lead plus
        the residency, not from a run at the present lead. ``TICKET_DEPTH``
