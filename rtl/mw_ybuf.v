@@ -211,7 +211,7 @@ module mw_ybuf #(
       .run           (run),
       .abort         (abort),
       .job_prec      (job_prec),
-      .open          (run && !abort && tile_active_reg && !upd_done_reg),
+      .open          (run && tile_active_reg && !upd_done_reg),
       .rmw           (col_reg != 0),
       .ended         (ended_reg),
       .s_upd_valid   (s_upd_valid),

@@ -137,7 +137,6 @@ module mw_ybuf_upd #(
   // Fill the slot queues with room, so ready comes from registered counts
   always @* begin
     next_pick = 1'b0;
-    take      = {LANES{1'b0}};
     for (u = 0; u < UPD_RATE; u = u + 1) begin
       push[u] = 1'b0;
       push_row[u] = pick_row[0];
@@ -147,14 +146,32 @@ module mw_ybuf_upd #(
           push[u] = 1'b1;
           push_row[u] = pick_row[next_pick];
           push_data[u] = pick_data[next_pick];
-          take = take | pick[next_pick];
         end
         next_pick = 1'b1;
       end
     end
   end
 
+  // Take the picks that the queues have room for
+  // A single wanted lane is both the first and the last pick, so the last pick
+  // is taken without the check that it differs from the first. That keeps the
+  // comparison off the path from s_upd_valid to s_upd_ready.
+  reg [UPD_RATE-1:0] room;
+
+  always @* begin
+    for (u = 0; u < UPD_RATE; u = u + 1) begin
+      room[u] = (queue_count_reg[u] != 2'd2);
+    end
+    take = (room != 0) ? pick[0] : {LANES{1'b0}};
+    if (UPD_RATE > 1 && (&room)) begin
+      take = take | pick[UPD_RATE-1];
+    end
+  end
+
   // Drop updates of an aborted job
+  // The selection behind take and token ignores abort, and every register that
+  // it loads is cleared by abort, so abort reaches s_upd_ready through the
+  // last multiplexer alone.
   assign s_upd_ready = !run ? {LANES{1'b0}} : abort ? {LANES{1'b1}} : (take | token);
 
   // Rotate the first pick
