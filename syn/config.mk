@@ -56,8 +56,11 @@ export PLACE_DENSITY        = 0.55
 # and the channels between them fit the core with room for the cells.
 ifeq ($(MW_PNR),1)
 export POST_FINAL_REPORT_TCL = $(MW_ROOT)/syn/pnr_corners.tcl
-export PRE_CTS_TCL          = $(MW_ROOT)/syn/pnr_hold.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(MW_ROOT)/syn/pnr_hold.tcl
+# Repair hold to 10 ps above zero after clock tree synthesis and global
+# routing. Detailed routing and extraction still move the slack of a repaired
+# path, and a flop holding its value through its enable mux ended 0.8 ps
+# short at the fast corner when it was repaired to zero.
+export HOLD_SLACK_MARGIN    = 10
 ifneq ($(filter mw_ybuf_bank mw_xbuf_bank mw_xbuf_replica,$(DESIGN_NAME)),)
 export CORE_UTILIZATION     = 30
 export PLACE_DENSITY        = 0.50

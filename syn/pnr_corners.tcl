@@ -1,5 +1,6 @@
-# Slack of each corner after the final report, for pnr_report.py
+# Slack of each corner after the final report
 
+# Write one summary line per corner for pnr_report.py
 set report_name $::env(REPORTS_DIR)/6_corners.rpt
 set report [open $report_name w]
 foreach corner $::env(CORNERS) {
@@ -12,3 +13,14 @@ foreach corner $::env(CORNERS) {
 }
 close $report
 puts "pnr: wrote $report_name"
+
+# Write the worst setup and hold paths of each corner
+set paths_name $::env(REPORTS_DIR)/6_corner_paths.rpt
+file delete $paths_name
+foreach corner $::env(CORNERS) {
+  foreach path_delay {max min} {
+    report_checks -scenes $corner -path_delay $path_delay -group_path_count 5 \
+      -fields {slew cap fanout} -format full_clock_expanded -digits 1 >> $paths_name
+  }
+}
+puts "pnr: wrote $paths_name"
