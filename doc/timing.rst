@@ -82,7 +82,11 @@ picoseconds.
    * - Input and output delay, maximum
      - 750 ps (30% of the period) on every data port
    * - Input and output delay, minimum
-     - 20 ps
+     - 20 ps, from the ideal edge of ``clk`` at the top level and from the
+       clock at a flop of the unit in a unit run (see below)
+   * - Virtual clock ``clk_io`` (unit runs only)
+     - 2,500 ps period, 50 ps uncertainty, the reference of the maximum port
+       delays
    * - ``qreq_n``
      - False path, because it enters through a synchronizer
    * - ``rst_n``
@@ -92,6 +96,21 @@ The reset is left untimed in these runs because its fanout is buffered only
 during placement. After placement it must be timed like any other input. A
 flop whose D input is the reset alone shows up as an unconstrained endpoint in
 these runs (``bready_q`` in ``mw_wr_mgr``).
+
+In a unit run the minimum delays of the data ports are taken from the clock
+at the first flop of the unit (``-reference_pin``), so that they model a
+neighbouring flop on the same clock tree. Inside the top level every unit
+port is driven or captured by such a flop. Taken from the ideal clock edge,
+as before, a 20 ps minimum input delay is shorter than the unit's own clock
+tree, so after clock tree synthesis every input bit would need a chain of
+hold buffers as long as the insertion delay. OpenSTA keeps one reference pin
+for the minimum and maximum delay of a port on one clock, so in a unit run
+the maximum delays are set on the virtual clock ``clk_io``. It has the period
+and uncertainty of ``clk`` and no latency, so every setup check is the same
+as on the ideal edge of ``clk``. OpenSTA gives the same setup slack on every
+port path of the adder's synthesized netlist with either form. The top level keeps every port delay on the ideal edge of ``clk``.
+The SDC stops with an error in a unit that holds a clock gate, because its
+first flop might then sit below the gate.
 
 Paths are reported in three groups: from an input port (``input``), to an
 output port (``output``), and between registers and macros (``clk``). A path
@@ -1130,22 +1149,26 @@ grid connects the macro pins on M4 to the M5 stripes. A unit with macros
 (``mw_ybuf_bank``, ``mw_xbuf_bank`` and ``mw_xbuf_replica``) is placed at
 30% core utilization, and any other unit at 40%.
 
-Hold repair after clock tree synthesis and global routing may add buffers up
-to 60% of the instances (``syn/pnr_hold.tcl``), where the flow's default is
-20%. Every input has only the 20 ps minimum input delay, while the clock
-reaches the capturing registers through the clock tree, so every input bit
-that ends at a register needs a chain of hold buffers. In ``mw_fp_add`` this
-took 1,290 buffers for 135 endpoints. At the top level the neighbouring
-unit's clock comes through the same tree, so most of these buffers stand for
-a margin that a whole-chip layout would not need.
+The flow runs as it ships, from ``syn/config.mk``, the SDC and the hook
+below, and no flow procedure is replaced. Hold repair after clock tree
+synthesis and global routing keeps the flow's default budget of 20% of the
+instances. It is enough because the minimum port delays of a unit are taken
+from its own clock tree (see Constraints), so only the paths that are
+shorter than a flop's hold time and the 50 ps uncertainty need buffers.
+``HOLD_SLACK_MARGIN`` is 10 ps in layout, so that the repair leaves every
+path 10 ps clear of the hold check and the small shift of routing and
+extraction cannot take it below zero (see Layout results).
 
-After the finishing step the flow runs ``syn/pnr_corners.tcl``, which writes
-the worst setup and hold slack and the TNS of each corner to
-``reports/asap7/<unit>/base/6_corners.rpt``. ``syn/pnr_report.py`` then reads
-that report and the flow's metrics of the routing and finishing steps and
-prints the summary below. It fails when a report is missing, when a line does
-not parse, when detailed routing leaves a DRC violation and when any slack is
-negative.
+The flow's reports and metrics give the worst slack and the TNS merged over
+the corners, and the power of each corner. After the finishing step the flow
+therefore runs ``syn/pnr_corners.tcl``, which writes the worst setup and hold
+slack and the TNS of each corner to ``reports/asap7/<unit>/base/6_corners.rpt``
+and the five worst setup and hold paths of each corner to
+``6_corner_paths.rpt`` in the same folder. ``syn/pnr_report.py`` then reads
+``6_corners.rpt``, the flow's metrics of the routing and finishing steps and
+the power section of the finishing report, and prints the summary below. It
+fails when a report or a section is missing, when a line does not parse, when
+detailed routing leaves a DRC violation and when any slack is negative.
 
 .. list-table::
    :header-rows: 1
@@ -1168,12 +1191,15 @@ negative.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr UNIT=mw_fp_add`` on commit 651117b is the only unit routed to the
-end. Its first run stopped in clock tree synthesis when hold repair reached
-the default buffer budget with 135 input endpoints still short by up to
-47 ps. With the larger budget it inserted 1,290 hold buffers and routed with
-no DRC violation, and it misses hold at the fast corner by 0.8 ps, so the
-target fails. ``syn/pnr_report.py`` read the finished run.
+``make pnr UNIT=mw_fp_add`` was run on the RTL of commit 81b930c with the
+unit port delays of commit e5fe7e2, before ``HOLD_SLACK_MARGIN`` was set, so
+hold was repaired to zero. Hold repair after clock tree synthesis found 131
+endpoints short by up to 18.6 ps and inserted 243 buffers, where the run
+with the port delays taken from the ideal clock edge had needed 1,290 buffers
+and a budget of 60%. Global routing found no hold violation. The unit routed
+with no DRC violation and met setup at both corners and hold at the slow
+corner, and it misses hold at the fast corner by 0.8 ps, so the target
+fails. ``syn/pnr_report.py`` read the finished run.
 
 .. list-table::
    :header-rows: 1
@@ -1182,24 +1208,38 @@ target fails. ``syn/pnr_report.py`` read the finished run.
      - Slow corner (WC)
      - Fast corner (BC)
    * - Worst setup slack (ps)
-     - 1,135.4
-     - 1,482.2
+     - 1,137.1
+     - 1,567.0
    * - Worst hold slack (ps)
-     - 49.3
+     - 38.7
      - -0.8
    * - Total negative slack, setup and hold (ps)
      - 0, 0
      - 0, -0.8
    * - Power (mW)
-     - 1.78
-     - 2.85
+     - 1.74
+     - 2.80
 
-The routed design has 7,182 cells and no macro, in a core of 1,804 um²
-with 839.1 um² of cells (46.5% utilization), and the detailed router left 0
-DRC violations. The report gives the worst hold slack per corner only, and
-the failing fast-corner path has not been traced yet. ``mw_fp_mul``, a y buffer bank store
+The routed design has 6,135 cells and no macro, in a core of 1,804 um² with
+762.8 um² of cells (42.3% utilization).
+
+The failing path is the only one below zero. It runs from bit 2 of
+``out_data_reg`` through its own enable mux (an inverter and an
+``OAI22x1``) back to its D input, which holds the value while
+``norm_valid_reg`` is low. At the fast corner the clock-to-Q and the mux take
+58.7 ps, and the check needs 59.5 ps, made of the 50 ps clock uncertainty and
+9.5 ps of hold time. Hold repair after clock tree synthesis ended
+on this endpoint at +0.007 ps, and routing and extraction moved it to
+-0.8 ps. ``HOLD_SLACK_MARGIN`` is therefore set to 10 ps for layout, so that
+the flow's repair leaves such a path 10 ps clear. The run with the margin has
+not finished yet.
+
+``mw_fp_mul`` (26,542 cells in ``make synth``), a y buffer bank store
 (``mw_ybuf_bank``, 24 ``fakeram7_256x32`` macros in the large build) and an x
-buffer replica have not been laid out.
+buffer replica have not been laid out. The adder's run took one hour on three
+cores while the machine's load average was near 37. A run of the multiplier
+was started and stopped during synthesis, to leave the machine to the
+adder's run with the margin.
 
 Throughput
 ----------
@@ -1506,8 +1546,11 @@ its adders and multipliers as black boxes missed the path from ``abort`` to
 221.4 ps before the change. Every other unit of the large build must be run
 again on the current RTL with ``make synth UNIT=<unit>``.
 
-Neither top level is laid out, because a layout takes about 18 GB for 60,000
-cells on ASAP7 and these machines have 23 GB, shared. The small build's top
-level has 934,527 cells in ``make synth`` on commit 651117b, and the large
-build is several times larger. A lane with its row accumulator (about 110,000
-cells) does not fit either, so layout is run unit by unit.
+Neither top level is laid out here, because a layout takes about 18 GB for
+60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
+The small build's top level has 934,527 cells in ``make synth
+UNIT=mw_spmv_top BUILD_KIND=small`` on commit 651117b. The large build's top
+level has 526,712 cells with its five largest kinds of unit left as black
+boxes, and it has never been synthesized whole. A lane with its row
+accumulator (about 110,000 cells) does not fit either, so layout is run unit
+by unit, on the units named under Layout results.

@@ -139,6 +139,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps), `mw_decode` with its time skip (113,624 cells, register 819.5 ps, port 130.9 ps), `mw_seq` with its walk flag (36,960 cells, register 1,250.8 ps) and `mw_racc` after its split (56,494 cells, register 1,168.1 ps) met on the current RTL; the other units met on RTL before 651117b and were not run again (see `doc/timing.rst`) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
+| Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Routed with 0 DRC violations; setup 1,137.1 ps (WC) and 1,567.0 ps (BC), hold 38.7 ps (WC) and -0.8 ps (BC), TNS 0 except -0.8 ps of hold at BC; 6,135 cells, no macro, core 1,804 um² at 42.3% utilization; 1.74 mW (WC) and 2.80 mW (BC); missed by 0.8 ps of fast-corner hold, on the flow before `HOLD_SLACK_MARGIN` was set (see the known issues and the timing guide) |
 
 ## Known issues
 
@@ -152,7 +153,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 |---|---|
 | Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
 | Units not timed again | Every unit but `mw_fp_add`, `mw_decode`, `mw_seq` and `mw_racc` was last timed on its own on RTL before commit 651117b, and the whole small build and the large build's top level with black boxes were timed on 651117b. The x buffer's slice ports and the y buffer's wider code and split came after 651117b and have not been synthesized; a y buffer run with the adders and multipliers as black boxes missed the path from `abort` to `s_upd_ready` by 76.7 ps (86.3 ps before the y changes, where the whole unit met with 221.4 ps). The large build's top level has never been synthesized whole |
-| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared; the small build's top level has 934,527 cells in `make synth` on commit 651117b and the large build's is larger still, so both are laid out unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
+| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 934,527 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 651117b, and the large build's has 526,712 cells with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` about 365,000 cells on the RTL before its slice ports (16 lanes about 205,000, the two replicas about 104,000, the load beat mapping about 41,000), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
@@ -164,4 +165,4 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 85 minutes to compile, so CI runs the plain suites and the coverage figures come from a separate run |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_cmd_regs.v` branches 89.3%, because no test writes the ring registers while `ENABLE` is set or wraps `DRING_CONS`; `mw_fp_lzc.v` branches 75%, because no test presents an all-zero input to the count, and whether the adder can is not decided |
-| Layout | `make pnr UNIT=mw_fp_add` routed with 0 DRC violations and met setup at both corners (1,135.4 ps slow, 1,482.2 ps fast) and hold at the slow corner (49.3 ps), but missed hold at the fast corner by 0.8 ps after its second run (the first stopped at clock tree synthesis on the hold buffer budget, which was then raised from 20% to 60% of the instances); `mw_fp_mul`, a y buffer bank store and an x buffer replica have not been laid out |
+| Layout | `make pnr UNIT=mw_fp_add` routed with 0 DRC violations and met setup at both corners and hold at the slow corner, but missed hold at the fast corner by 0.8 ps on bit 2 of `out_data_reg`, whose enable mux feeds its own D input; hold repair had left that path at +0.007 ps, and routing moved it below zero. `HOLD_SLACK_MARGIN` is now 10 ps for layout, and the adder has not yet finished a run with it. `mw_fp_mul` (26,542 cells), a y buffer bank store and an x buffer replica have not been laid out, because one adder run took an hour on three cores on the shared machine |
