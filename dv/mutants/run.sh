@@ -19,6 +19,18 @@ git ls-files -co --exclude-standard | grep -v "^$build/" | tar -cf - -T - | tar 
 # Apply the fault, following its line through later edits
 python3 dv/mutants/apply.py "$id" "$work" || exit 2
 
+# Elaborate both builds of the copy with slang, as make lint and make elab do
+# Verilator drops an instance that a generate loop places past its end, so only
+# slang tells that such a copy does not build.
+for kind in large small; do
+  if ! (cd "$work" && ${SLANG:-slang} --quiet --top mw_spmv_top -f "rtl/mw_$kind.f" dv/models/*.v) \
+    >"$work/slang-$kind.log" 2>&1; then
+    echo "mutant $id: build error (slang rejects the $kind build)"
+    grep -m 3 'error' "$work/slang-$kind.log" | sed "s/^/mutant $id: /"
+    exit 2
+  fi
+done
+
 # Share the packed case images when the caller names them
 cases=()
 [ -n "${MUTANT_CASES:-}" ] && cases=("MW_CASE_OUT=$MUTANT_CASES")

@@ -287,10 +287,21 @@ module tb_ybuf;
 
   // A flipped tag or check bit is corrected, counted once and leaves the sums exact
   task automatic corrected_bit(int bit0, int cols, int addr);
+    $display("tb_ybuf: single flip of stored bit %0d, %0d column tiles", bit0, cols);
+    corrected_word(bit0, 0, 1'b0, cols, addr);
+  endtask
+
+  // A double injection whose second position lies above the word flips BIT0 alone
+  task automatic corrected_double(int bit0, int bit1, int addr);
+    $display("tb_ybuf: double injection of bits %0d and %0d, above the top bit", bit0, bit1);
+    corrected_word(bit0, bit1, 1'b1, 1, addr);
+  endtask
+
+  // Inject into one word and check that it is corrected once
+  task automatic corrected_word(int bit0, int bit1, bit double, int cols, int addr);
     int earlier;
     earlier = corrected;
-    $display("tb_ybuf: single flip of stored bit %0d, %0d column tiles", bit0, cols);
-    inject_tile(bit0, 0, 1'b0, cols, addr);
+    inject_tile(bit0, bit1, double, cols, addr);
     wait_issued(2000);
     for (int row = 0; row < 4; row++) expect_row(addr + 8 * row, real'((row + 1) * cols));
     if (corrected != earlier + 1 || ecc_inject != 2'b00) begin
@@ -440,6 +451,8 @@ module tb_ybuf;
     corrected_bit(79, 2, 'h2200);
     corrected_bit(68, 1, 'h2300);
     corrected_bit(63, 2, 'h2400);
+    corrected_double(12, 80, 'h2500);
+    corrected_double(75, 127, 'h2600);
 
     // A double-bit error in row 2 stops every later burst of the job
     $display("tb_ybuf: uncorrectable word");
