@@ -763,7 +763,9 @@ run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
        with ``SLEEP_EN`` clear
      - Every y of both runs bit-identical to the reference model, so
        identical to each other, and the y of the first run against SciPy
-       and exact sums
+       and exact sums. In every top-level test, ``mw_sleep_chk`` samples
+       ``SLEEP_EN`` at the job handshake and, from the second cycle after
+       it, fails on any x or y macro asleep while the sampled value is clear
    * - Q-channel while gated
      - ``qidle`` (cases tagged ``power``): the case with ``SLEEP_EN`` set,
        200 idle cycles, a request, an APB write while accepted, the
@@ -1093,18 +1095,22 @@ the next free number.
 
    * - Rows
      - Lines drawn from
-   * - M1 to M30 (M2 left with its line, replaced by M55)
+   * - M1 to M30 (M2 left with its line, replaced by M55, and M28 left
+       because it does not build)
      - Every ``rtl/mw_*.v``
    * - M31 to M54
      - The combiner, the decoder's order logic, the SECDED leaves and the x
        and y buffers
-   * - M56 to M69
+   * - M56 to M69 (M65 left because it does not build)
      - The power manager, the unit clock gate wiring and the enable and
        counter logic
-   * - M70 to M89
+   * - M70 to M89 (M81 and M87 left because they do not build)
      - The lines last changed by the stream fetch's single head beat
        (97be8ff), the sequencer's tile entry store (3f47ad6, 4ef05de), the
        decoder split (740cdf0) and the RAM stack and bank sleep (b6db292)
+   * - M90 to M93
+     - Every ``rtl/mw_*.v``, datapath lines only, in place of M28, M65, M81
+       and M87 (``dv/mutants/draw.sh 4 mweru-spmv 'rtl/mw_*.v' datapath``)
 
 The fifth argument of ``draw.sh`` keeps only the lines that ``git blame``
 gives to the named commits. The last draw was::
@@ -1115,7 +1121,7 @@ gives to the named commits. The last draw was::
      rtl/mw_xbuf*.v rtl/mw_ybuf*.v' both
      '97be8ff 3f47ad6 4ef05de 740cdf0 b6db292'
 
-Rows M73, M74, M78, M81, M82 and M86 lie in the RAM branch of
+Rows M73, M74, M78, M82 and M86 lie in the RAM branch of
 ``mw_seq_store``, which only the large build elaborates, so their catching
 test is ``test-top-large`` instead of the script's ``test-top-small``.
 
@@ -1123,7 +1129,8 @@ Running a mutant
 ~~~~~~~~~~~~~~~~
 
 ``dv/mutants/run.sh <id>`` (or ``make mutant-<id>``) applies one row to a copy
-of the tree and runs its catching test there. The fault goes on the recorded
+of the tree, elaborates both builds of the copy with slang and runs its
+catching test there. The fault goes on the recorded
 line while that line still holds the old text. After later edits the line is
 followed through the diff from the file as it stood when the row was
 committed, and only then by its text, which must be unique, so a row whose
@@ -1132,6 +1139,20 @@ failing test kills the mutant. A build error or a wall-clock time-out is no
 kill, while the harness's cycle watchdog is. A top-level suite run for a
 mutant stops at its first failure (``--fail-fast``), because one failure
 kills the mutant.
+
+A row does not build when slang rejects its copy in either build. Such a
+copy fails ``make lint``, ``make elab``, synthesis and both equivalence
+methods, which all read the RTL with slang, so it is not a design that the
+flow can ship, even where Verilator's harness build accepts it. Verilator
+drops the instance that a generate loop places one past its end and leaves
+the out-of-range port selects undriven, so a test result on such a copy says
+nothing about the RTL. ``run.sh`` reports the slang errors and exits as for
+any other build error, and the row leaves the table. M28, M65, M81 and M87
+left this way: each runs a generate loop (the x buffer replicas, the unit
+clock gates, and twice the tile entry store readers) one past its end, and
+slang reports an index or range out of bounds in both builds (M28, M65),
+in the large build (M81) or in the small build (M87). M28 had been killed by
+``test-xbuf`` and in CI before this check was added.
 
 ``make mutants`` runs the rows whose ``in_ci`` column is ``yes``, which are
 the killed rows of units whose own tests pass. CI runs them in the same make
@@ -1187,19 +1208,15 @@ The rows that no test kills are listed below. The two waivers are the limit.
    * - M47
      - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default. The large build's parameters were not run.
    * - M48
-     - Open. By reading the RTL, the reset value of ``inject_bit1_reg`` never reaches an output: the register loads in the same edge as the injection mode, and a flip uses it only with an armed mode, so no test can kill it. This is not proved. eqy and the equiv passes both pair the register itself by name, and its reset value differs.
+     - Open. By reading the RTL, the reset value of ``inject_bit1_reg`` never reaches an output: the register loads in the same edge as the injection mode, and a flip uses it only with an armed mode, so no test can kill it. This is not proved. eqy and the equiv passes both pair the register itself by name, and its reset value differs. Leaving it unpaired does not help, because every load word carries the bit position into the bank's load FIFO, where the two copies then differ in entries whose inject flag is clear.
    * - M62
-     - Open. Widening the x buffer's job start to ``job_valid | job_ready`` samples ``SLEEP_EN`` in every idle cycle, which only changes the macro sleep inputs. Killing it needs a top-level check that no macro sleeps after ``SLEEP_EN`` is set while idle, before the next job starts.
-   * - M65, M81, M87
-     - Open. Each runs a generate loop one past its end. slang rejects the mutated RTL (an index out of bounds), so ``make lint``, ``make elab``, synthesis and both proofs fail on it, while Verilator's harness build drops the extra instance's connections. M65 and M87 pass every test of the small build's suite, and M81's run of the large build's suite timed out in its harness compile.
+     - Open. Widening the x buffer's job start to ``job_valid | job_ready`` samples ``SLEEP_EN`` in any cycle in which the x buffer's clock runs and either signal is high. The sequencer raises ``job_ready`` only once every lane is done. A trial run of ``small_sleep_narrow`` on the mutant, one job at a time with ``SLEEP_EN`` set in mid-job, found no such cycle: the bank sleep checker (``a_x_awake_when_clear``) stayed quiet, so the run was not kept in the suite. The window left to try is an abort, which wakes the x buffer while the sequencer drops to idle.
    * - M68
      - Proved equivalent with ``--passes``, before and after the accumulator was split. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
    * - M73, M78
-     - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. M73 passes every test of the large build's suite, and M78 was not run. Killing them needs a check that the grants alternate while both readers wait.
+     - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. The store checker's ``a_turn`` states the round-robin rule of the port, that a reader refused the port gets it in the next cycle, which either mutant breaks as soon as both readers want the port for two cycles.
    * - M74
      - Proved equivalent with ``--passes`` for the large build's parameters (``LANES=16 DEPTH=4``), the only build that elaborates its line. It changes only ``room``, which drives no logic and is read by the bound checker alone.
-   * - M80
-     - Open. On a y double injection it flips every bit but ``BIT1``, which still reads as uncorrectable. Killing it needs a double injection with ``BIT1`` above 71, which flips nothing, so that the single flip of ``BIT0`` must be corrected.
 
 Formal proofs
 -------------

@@ -352,7 +352,8 @@ bind mw_seq mw_seq_chk #(
 
 // Tile entry store
 module mw_seq_store_chk #(
-    parameter int TILE_W = 1024
+    parameter int TILE_W  = 1024,
+    parameter int USE_RAM = 1
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -389,10 +390,25 @@ module mw_seq_store_chk #(
     else $error("mw_seq_store_chk %m: entry of reader %0d changed before it was taken", reader);
   end
 
+  // A reader refused the shared read port gets it in the next cycle
+  // The RAM branch exists only where the store is large enough, so its port
+  // signals are reached through the store's own scope.
+  if (USE_RAM != 0) begin : g_ram_turn
+    wire [1:0] want = mw_seq_store.g_ram.want;
+    wire [1:0] grant = mw_seq_store.g_ram.grant;
+
+    for (genvar reader = 0; reader < 2; reader++) begin : g_reader
+      a_turn :
+      assert property (want[reader] && !grant[reader] |=> grant[reader])
+      else $error("mw_seq_store_chk %m: reader %0d refused the read port twice in a row", reader);
+    end
+  end
+
 endmodule
 
 bind mw_seq_store mw_seq_store_chk #(
-    .TILE_W(LANES * 64)
+    .TILE_W (LANES * 64),
+    .USE_RAM(USE_RAM)
 ) u_mw_seq_store_chk (
     .clk       (clk),
     .rst_n     (rst_n),
