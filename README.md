@@ -87,7 +87,7 @@ make lint test elab
 ```
 
 `.ci/run` installs what the flow needs (apt and pip) and runs the same three
-targets and `make mutants` in one make. Verilator 5.052, slang and Yosys
+targets, `make formal` and `make mutants` in one make. Verilator 5.052, slang and Yosys
 with read_slang and Verible must be on PATH. When ccache is installed, every
 C++ compile goes through it. Other targets:
 
@@ -100,7 +100,7 @@ C++ compile goes through it. Other targets:
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
 | `make throughput` | The throughput measurement of both builds and formats with its cycle account; fails when a target is missed, and prints a miss that is listed as a known issue as such |
 | `make power` | The throughput runs of both builds and formats with the power figures from the enable probes; fails when a power target is missed |
-| `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI |
+| `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI, each on a copy of the tree that slang must elaborate in both builds before its test runs |
 | `make formal` | SymbiYosys proofs of the SECDED code, `mw_fifo`, the combiner's free list, the Q-channel of `mw_pwr` and the AXI channels of the read and write managers (see `doc/verification.rst`); fails on any proof that fails, errors, times out or has no verdict, except the listed known ones |
 | `make coverage` | Line and branch coverage of `rtl/` merged over the unit tests and both top-level CI suites, and the functional bins of the testbench; fails when a file is below 90% or a bin is missed, unless `dv/cov/waivers.txt` lists it as known |
 | `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing, with the clock gating checks; `BUILD_KIND=small` builds the small parameters, `UNIT=mw_spmv_top` the whole top level and `BLACKBOXES` leaves modules out; fails on a missing summary line or negative slack |
@@ -134,7 +134,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
 | Line and branch coverage of `rtl/` | `make coverage` (`cov-units`, `cov-top-small` and seven cases of the large suite) | 50 of the 52 files with points at or above 90% of both (target 90% in every file); 718 of 719 line points and 1,418 of 1,430 branch points; `mw_cmd_regs.v` branches 89.3% and `mw_fp_lzc.v` branches 75%, both listed as known |
 | Functional bins | `make coverage` (the same runs) | 104 of 119 hit, the other 15 listed as known with their reasons |
-| Mutants | `make mutants` | 70 of the 88 rows are in CI and killed: 25 of the first draw of 30 (whose row M2 left with its line and was replaced by M55), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 11 of the 14 rows drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), and 14 of the 20 rows drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89). Six more are proved equivalent for every build that elaborates their line and two for the small build's parameters only, two are waived and eight are open (see the known issues) |
+| Mutants | `make mutants` | 74 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 11 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 15 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). Six more are proved equivalent for every build that elaborates their line and two for the small build's parameters only, two are waived and four are open (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps), `mw_decode` with its time skip (113,624 cells, register 819.5 ps, port 130.9 ps), `mw_seq` with its walk flag (36,960 cells, register 1,250.8 ps) and `mw_racc` after its split (56,494 cells, register 1,168.1 ps) met on the current RTL; the other units met on RTL before 651117b and were not run again (see `doc/timing.rst`) |
@@ -156,7 +156,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Unit area | `mw_xbuf` about 365,000 cells on the RTL before its slice ports (16 lanes about 205,000, the two replicas about 104,000, the load beat mapping about 41,000), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
-| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish in the time given and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output; no proof was run, because both methods pair that register by name and its reset value differs; M62 samples `SLEEP_EN` in idle cycles too, which changes only the macro sleep inputs that no test checks; M65, M81 and M87 run a generate loop one past its end, which slang rejects, so lint, elab and the proofs fail on them while the Verilator harness drops the extra instance; M80 flips every bit but `BIT1` on a y double injection, which still reads as uncorrectable, and needs a double injection with `BIT1` above 71; M73 and M78 keep the large build's tile entry store read turn with one reader, which changes only the order of its reads and needs a check that the grants alternate (M73 passes the large build's suite, M78 was not run; M81's large-build run timed out in its harness compile). The test plan's Mutants section gives each row's outcome |
+| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish in the time given and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output, and is not proved because both methods pair that register, and the load FIFO words that carry it, by name; M62 samples `SLEEP_EN` in any cycle with the x buffer's clock on and `job_ready` high, and a trial run found no such cycle outside a job start; M73 and M78 keep the large build's tile entry store read turn with one reader, which the store checker's round-robin assertion now fails on, but their runs of the large build's suite had not finished. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
 | CI takes longer than its half-hour aim | `.ci/run` took 34.0 minutes (2,038 s for lint, test, elab and the 70 mutants, after the installs) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, on commit b77cd4d, whose RTL is that of this release, before `make formal` joined CI and before the x bank SECDED checker was connected; a layout on two cores and two unit syntheses on one core each ran beside it. `make formal` takes about 2.5 minutes beside the tests. The same run limited to two jobs on two cores was not timed. The large build's harness compile and suite, and the mutants that rebuild a harness, dominate |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
