@@ -1212,6 +1212,15 @@ backpressure. The report fails when a figure misses its target, and it
 prints a miss that is listed in ``dv/tests/known_issues.txt`` as a known
 issue.
 
+Both the testbench and the report judge a figure from whole numbers, 100
+times the nonzeros against the target times the cycles and the lanes, and
+print the share rounded down to hundredths. A run of 62,527 cycles in the
+small build is 79.965% of peak and prints as 79.96%, a miss. The report once
+judged the one-decimal share that the testbench printed, so it read that run
+as 80.0% and met while the testbench called it a miss. ``make test-report``,
+part of ``make test``, checks the report's verdicts on figures exactly at,
+just below and just above both targets.
+
 With every figure the report prints a cycle account, which you use to find
 where a run loses time. The lane counts come from the engine's own counters
 (``CNT_LANE_SEL`` and the lane class counters), read after the job. The
@@ -1487,6 +1496,45 @@ job queues show that it now runs ahead of the lanes. A second load in flight
 into the other half would hide the round trip, and it is left with the
 review rows T1 to T3 and T22 of the design review.
 
+Repeated runs
+~~~~~~~~~~~~~
+
+A cycle count belongs to the RTL, and repeated runs of one RTL give the same
+count. The block cases were run through the harness with the plusargs of
+``make throughput`` on the RTL of commit 81b930c, with ``+seed`` from 1 to 5
+(small) and 1 to 3 (large) at ``+rand_reset=2`` and with seed 1 at
+``+rand_reset=0`` and ``1``. The seed sets Verilator's random initial values
+and the memory model's generator, which a fixed latency without
+backpressure does not use, and ``+rand_reset`` starts every register and
+memory at zero, all ones or random values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Runs
+     - Cycles
+     - Share of peak
+   * - ``small_throughput_block``
+     - 7
+     - 62,527 in every run
+     - 79.96%
+   * - ``large_throughput_block``
+     - 5
+     - 17,152 in every run
+     - 72.87%
+
+The spread is zero, so neither count depends on the initial state, and one run
+gives the figure. The report takes that run and need not take the worst of
+several. The counts differ from those of the account above (62,555 and
+17,122) because the RTL changed after that account was taken. The harness
+built from commit 4eca811, where the account was recorded, gives 62,555
+cycles for the small block case again. Built from the integration commits
+on either side of the merge of the area branch (d49703a and 5516052), it
+gives 62,555 and 62,527 cycles, so the small build's change comes from that
+merge, which split the row accumulator and retires a row from its last tree
+add, and which also carried the combiner changes. The large build's change
+of 30 cycles was not traced to a commit.
 
 Not covered
 -----------
