@@ -454,7 +454,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
     if job.get("report_double_steps"):
         print(f"[pack]   double steps {events['double']} of {events['serves']} serve cycles: "
               f"phase-1 lane below a phase-0 lane {events['swaps']}, phase-1 continuations "
-              f"{events['continuations']}, phase-1 rows below a phase-0 lane {events['marks']}, "
+              f"{events['continuations']}, phase-1 rows on a lane below a phase-0 row {events['marks']}, "
               f"zero-length in phase 1 {events['zero_phase1']}, lanes leaving {events['leaves']}, "
               f"tile ends {events['tile_ends']}", flush=True)
 
