@@ -35,6 +35,9 @@ TB_VFLAGS := --cc --exe --assert --no-timing -Wno-fatal -Wno-lint -Wno-style \
 # Verilate when the RTL changes, and recompile only the harness when it alone changes
 # Both targets are touched because Verilator and the inner make leave an up-to-date file alone,
 # which would otherwise run both steps again on every call.
+# The verilation compiles the harness in the same job. Make does not come back to a target
+# whose prerequisite has just finished until it has walked the rest of its goals, and in CI
+# that walk starts hundreds of case packs and model checks, which held the compile back.
 define tb_build
 $(BUILD)/tb-$(1)/Vmw_spmv_top.mk: $(TB_MODELS) $(TB_CHECKERS) $(TB_RTL_DEPS) $(TB_DIR)/tb.mk
 	@echo "[tb] verilating the $(1) build"
@@ -42,10 +45,13 @@ $(BUILD)/tb-$(1)/Vmw_spmv_top.mk: $(TB_MODELS) $(TB_CHECKERS) $(TB_RTL_DEPS) $(T
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(BUILD)/tb-$(1) $(2) $(TB_MODELS) $(TB_CHECKERS) \
 		-CFLAGS "$(TB_CFLAGS) $(3)" $(abspath $(TB_SOURCES)) -o Vmw_spmv_top > $(BUILD)/tb-$(1).log 2>&1 \
 		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
+	@echo "[tb] compiling the $(1) harness after its verilation"
+	$(MAKE) -s -j $(TB_COMPILE_JOBS) -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk $(TB_OPT) Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
+		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
 	@touch $$@
 
 $(BUILD)/tb-$(1)/Vmw_spmv_top: $(BUILD)/tb-$(1)/Vmw_spmv_top.mk $(TB_SOURCES) $(TB_HEADERS)
-	@echo "[tb] compiling the $(1) harness"
+	@echo "[tb] bringing the $(1) harness up to date"
 	$(MAKE) -s -j $(TB_COMPILE_JOBS) -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk $(TB_OPT) Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
 		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
 	@touch $$@
