@@ -232,7 +232,8 @@ mw_seq
               m_credit_valid, m_credit_ready, m_credit_nnz[LANES*32],
               m_credit_str[LANES*32], m_credit_last
    x load (to mw_fetch; mw_xbuf samples count and base on the same
-   handshake and has no ready, because only one load runs at a time):
+   handshake and has no ready, because it can hold every load that the
+   sequencer lets out, one running and one waiting):
               m_xload_valid, m_xload_ready, m_xload_addr[47:0],
               m_xload_count[14:0], m_xload_base[14:0]
               s_xload_done (pulse from mw_xbuf, load complete)
@@ -831,6 +832,20 @@ mw_xbuf
 ``m_xld_entry`` is the buffer entry of the beat's first entry, with the load's
 base already added. The x buffer takes load beats only while a load runs.
 
+A load request that arrives while a load runs waits in a register until the
+running load is done. Its beats are held at the ports (``s_xld_ready`` low)
+meanwhile. A load can only wait when the job uses halves, and then it writes
+the other half, so a beat is the waiting load's exactly when the top bit of
+its entry equals that of the waiting load's base. A held beat takes no part
+in the port arbitration, so it never holds back a beat of the running load
+on another port. The running load is done when every entry is counted, no
+beat is in the accept register and the write FIFOs and write command
+registers of every bank are empty. ``m_xload_done`` pulses in the next cycle,
+and on that edge the waiting load starts with its count cleared, so its
+first write reaches a bank four cycles after the last write of the load
+before it. Each port returns its beats in load order, so a held beat blocks
+only later beats of the same load.
+
 Each replica serves eight lanes (``mw_xbuf_replica``) and has ``X_BANKS``
 single-port banks of 72-bit words. Entry ``e`` is in bank ``e mod X_BANKS``.
 Every lane keeps eight unserved requests and offers the two oldest to the
@@ -900,12 +915,13 @@ sampled on ``job_start``, so the unit clock gates of both buffers must be
 open in that cycle. While it is set, a slice sleeps when none of its
 entries lies in either half's extent, which is ``[0, s_xext_lo)`` and
 ``[TILE_ENTRIES/2, TILE_ENTRIES/2 + s_xext_hi)``, or in the entries of a load
-that is being requested or is running.
+that is being requested, is waiting or is running.
 
 The sleep register is loaded every cycle from these terms. The load terms
 come from the request itself (``s_xload_base`` and ``s_xload_count`` on the
-handshake), so a slice wakes in the cycle after the request whatever the
-extents show by then. The first beat of a load is accepted a cycle after the
+handshake) and then from the waiting and running load registers, so a slice
+wakes in the cycle after the request whatever the extents show by then, and
+stays awake while its load waits. The first beat of a load is accepted a cycle after the
 request at the earliest and written to its bank two cycles later, so the
 slice is awake two cycles ahead. This holds for a load into a half that has
 slept while the lanes read the other half. The lanes read only columns of a
@@ -921,6 +937,22 @@ checked word only with its request, and a reorder slot only with its read.
 While no return is offered, ``m_xrsp_data`` holds the last word taken, so the
 lane's multiplier operand does not follow the reorder buffer's stale slots.
 The injection entry and bits are copied only while an injection is requested.
+
+``make test-xbuf`` runs every case on one replica of the large build and on
+both builds. Besides the lane rates, SECDED, loads under reads and bank sleep
+above, it requests a second load into the upper half a few cycles after a
+load into the lower half and checks that the second waits, that both finish
+in order and that every lane then reads both halves correctly. It does so
+with full and partial halves, in binary64 and binary32 and with gaps in the
+beats, and then with each of these while the second load waits: a single
+flip injected into an entry of the waiting load, which must land with that
+load's write and be corrected once; an abort, after which neither load may
+report done and the buffer must be idle; a reset, followed by a load in the
+first cycle after it; and ``sleep_en`` set with no extents, where the
+waiting load's slice must be awake and the other slice of its half asleep.
+``mw_xbuf_chk`` models the outstanding loads as a queue of two and asserts
+that a second load writes the other half, that a beat of the waiting load is
+never accepted and that a slice of a waiting or running load never sleeps.
 
 mw_ybuf
 ~~~~~~~

@@ -87,6 +87,9 @@ module mw_xbuf #(
   reg  [       `MW_XADDR_W-1:0] load_count_reg;
   reg  [       `MW_XADDR_W-1:0] load_base_reg;
   reg  [       `MW_XADDR_W-1:0] load_written_reg;
+  reg                           wait_valid_reg;
+  reg  [       `MW_XADDR_W-1:0] wait_count_reg;
+  reg  [       `MW_XADDR_W-1:0] wait_base_reg;
   reg  [             SUM_W-1:0] beat_sum_reg;
   reg  [            PORT_W-1:0] port_pointer_reg;
 
@@ -96,6 +99,7 @@ module mw_xbuf #(
   reg  [     X_BANKS*ROW_W-1:0] beat_row         [0:RD_PORTS-1];
   reg  [  X_BANKS*`MW_FP_W-1:0] beat_value       [0:RD_PORTS-1];
   reg  [           X_BANKS-1:0] higher_mask      [0:RD_PORTS-1];
+  reg  [          RD_PORTS-1:0] beat_held;
   reg  [          RD_PORTS-1:0] beat_accept;
   reg  [           X_BANKS-1:0] load_push;
   reg  [     X_BANKS*ROW_W-1:0] load_row;
@@ -191,6 +195,16 @@ module mw_xbuf #(
     end
   end
 
+  // Hold the beats of a waiting load
+  // A load waits only with halves, in the half that the running load does not
+  // write, so the top entry bit tells its beats apart.
+  always @* begin
+    for (p = 0; p < RD_PORTS; p = p + 1) begin
+      beat_held[p] = wait_valid_reg &&
+          (s_xld_entry[p*`MW_XADDR_W+ENTRY_W-1] == wait_base_reg[ENTRY_W-1]);
+    end
+  end
+
   // Accept beats whose banks are free of higher-priority beats
   always @* begin
     for (p = 0; p < RD_PORTS; p = p + 1) begin
@@ -198,11 +212,11 @@ module mw_xbuf #(
       rank_p = p[PORT_W-1:0] - port_pointer_reg;
       for (q = 0; q < RD_PORTS; q = q + 1) begin
         rank_q = q[PORT_W-1:0] - port_pointer_reg;
-        if (q != p && s_xld_valid[q] && rank_q < rank_p) begin
+        if (q != p && s_xld_valid[q] && !beat_held[q] && rank_q < rank_p) begin
           higher_mask[p] = higher_mask[p] | beat_mask[q];
         end
       end
-      beat_accept[p] = ((beat_mask[p] & ~load_room_all) == 0) &&
+      beat_accept[p] = ((beat_mask[p] & ~load_room_all) == 0) && !beat_held[p] &&
           ((beat_mask[p] & higher_mask[p]) == 0);
     end
   end
@@ -249,9 +263,15 @@ module mw_xbuf #(
   endgenerate
 
   // Count written entries
+  // A load requested while another runs waits. It starts on the done edge of
+  // the running one, whose writes have then all reached their banks.
+  wire load_finish = load_active_reg && (load_written_reg == load_count_reg) &&
+      (beat_sum_reg == 0) && (&load_empty);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       load_active_reg  <= 1'b0;
+      wait_valid_reg   <= 1'b0;
       load_written_reg <= {`MW_XADDR_W{1'b0}};
       beat_sum_reg     <= {SUM_W{1'b0}};
       port_pointer_reg <= {PORT_W{1'b0}};
@@ -264,23 +284,41 @@ module mw_xbuf #(
       end
       if (abort) begin
         load_active_reg <= 1'b0;
-      end else if (s_xload_fire) begin
-        load_active_reg  <= 1'b1;
+        wait_valid_reg  <= 1'b0;
+      end else if (load_finish) begin
+        m_xload_done     <= 1'b1;
+        load_active_reg  <= wait_valid_reg || s_xload_fire;
+        wait_valid_reg   <= 1'b0;
         load_written_reg <= {`MW_XADDR_W{1'b0}};
-      end else if (load_active_reg) begin
-        load_written_reg <= load_written_reg + {{(`MW_XADDR_W - SUM_W) {1'b0}}, beat_sum_reg};
-        if (load_written_reg == load_count_reg && beat_sum_reg == 0 && (&load_empty)) begin
-          load_active_reg <= 1'b0;
-          m_xload_done    <= 1'b1;
+      end else begin
+        if (s_xload_fire) begin
+          load_active_reg <= 1'b1;
+          wait_valid_reg  <= load_active_reg;
+        end
+        if (load_active_reg) begin
+          load_written_reg <= load_written_reg + {{(`MW_XADDR_W - SUM_W) {1'b0}}, beat_sum_reg};
+        end else if (s_xload_fire) begin
+          load_written_reg <= {`MW_XADDR_W{1'b0}};
         end
       end
     end
   end
 
+  // Take the parameters of a load that starts, or park them while one runs
+  wire load_take = s_xload_fire && (!load_active_reg || (load_finish && !wait_valid_reg));
+  wire wait_take = load_finish && wait_valid_reg;
+
   always @(posedge clk) begin
-    if (s_xload_fire) begin
+    if (load_take) begin
       load_count_reg <= s_xload_count;
       load_base_reg  <= s_xload_base;
+    end else if (wait_take) begin
+      load_count_reg <= wait_count_reg;
+      load_base_reg  <= wait_base_reg;
+    end
+    if (s_xload_fire && load_active_reg && !load_finish) begin
+      wait_count_reg <= s_xload_count;
+      wait_base_reg  <= s_xload_base;
     end
   end
 
@@ -296,10 +334,12 @@ module mw_xbuf #(
   end
 
   // Keep awake every slice with an entry in either half's extent or in a load
+  // that is requested, running or waiting
   // The load terms wake a slice in the cycle after the load request, before
   // its first beat can be written, whatever the extents show by then.
   wire [XW:0] fire_end = {1'b0, s_xload_base} + {1'b0, s_xload_count};
   wire [XW:0] load_end = {1'b0, load_base_reg} + {1'b0, load_count_reg};
+  wire [XW:0] wait_end = {1'b0, wait_base_reg} + {1'b0, wait_count_reg};
   wire [X_SLICES-1:0] slice_used;
   reg [X_SLICES-1:0] sleep_reg;
 
@@ -312,6 +352,7 @@ module mw_xbuf #(
       wire in_hi;
       wire in_fire = s_xload_fire && (fire_end > FIRST) && ({1'b0, s_xload_base} < NEXT);
       wire in_load = load_active_reg && (load_end > FIRST) && ({1'b0, load_base_reg} < NEXT);
+      wire in_wait = wait_valid_reg && (wait_end > FIRST) && ({1'b0, wait_base_reg} < NEXT);
 
       if (sl * SLICE_SPAN >= HALF) begin : g_upper
         localparam [XW:0] HALF_FIRST = sl * SLICE_SPAN - HALF;
@@ -320,7 +361,7 @@ module mw_xbuf #(
         assign in_hi = 1'b0;
       end
 
-      assign slice_used[sl] = in_lo || in_hi || in_fire || in_load;
+      assign slice_used[sl] = in_lo || in_hi || in_fire || in_load || in_wait;
     end
   endgenerate
 

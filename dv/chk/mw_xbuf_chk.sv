@@ -25,6 +25,7 @@ module mw_xbuf_chk #(
     input logic [          RD_PORTS*4-1:0] s_xld_count,
     input logic                            m_xload_done,
     input logic                            load_active_reg,
+    input logic                            wait_valid_reg,
     input logic [         `MW_XADDR_W-1:0] s_xext_lo,
     input logic [         `MW_XADDR_W-1:0] s_xext_hi,
     input logic [            X_SLICES-1:0] sleep_reg,
@@ -44,17 +45,62 @@ module mw_xbuf_chk #(
   localparam int SLICE_SPAN = TILE_ENTRIES / X_SLICES;
   localparam int HALF = TILE_ENTRIES / 2;
 
-  // A slice with an entry in either half's extent is awake from the next cycle
+  // Model the outstanding loads as a queue of two, running load first
+  // A done pulse retires the head in the cycle it is seen, because the
+  // waiting load takes over on the same edge.
+  logic [           1:0] loads_q;
+  logic [      XA_W-1:0] base_q     [2];
+  logic [      XA_W-1:0] count_q    [2];
+  logic [           1:0] loads_left;
+  logic [      XA_W-1:0] run_base;
+  logic [      XA_W-1:0] run_count;
+
+  always_comb begin
+    loads_left = loads_q - 2'(m_xload_done && loads_q != 0);
+    run_base   = m_xload_done ? base_q[1] : base_q[0];
+    run_count  = m_xload_done ? count_q[1] : count_q[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      loads_q <= 2'd0;
+    end else begin
+      loads_q <= loads_left + 2'(s_xload_fire);
+      if (m_xload_done) begin
+        base_q[0]  <= base_q[1];
+        count_q[0] <= count_q[1];
+      end
+      if (s_xload_fire) begin
+        base_q[loads_left[0]]  <= s_xload_base;
+        count_q[loads_left[0]] <= s_xload_count;
+      end
+    end
+  end
+
+  function automatic bit meets_slice(input int slice, input logic [XA_W-1:0] base,
+                                     input logic [XA_W-1:0] size);
+    return int'(base) < (slice + 1) * SLICE_SPAN && int'(base) + int'(size) > slice * SLICE_SPAN;
+  endfunction
+
+  // A slice with an entry in either half's extent, or in a running or waiting
+  // load, is awake from the next cycle
   genvar s;
   generate
     for (s = 0; s < X_SLICES; s = s + 1) begin : g_slice
       logic covered_reg;
-      always_ff @(posedge clk)
+      logic loading_reg;
+      always_ff @(posedge clk) begin
         covered_reg <= (s * SLICE_SPAN < int'(s_xext_lo)) ||
             (s * SLICE_SPAN >= HALF && s * SLICE_SPAN - HALF < int'(s_xext_hi));
+        loading_reg <= (loads_left != 2'd0 && meets_slice(s, run_base, run_count)) ||
+            (loads_left == 2'd2 && meets_slice(s, base_q[1], count_q[1]));
+      end
       a_extent_awake :
       assert property (@(posedge clk) disable iff (!rst_n) covered_reg |-> !sleep_reg[s])
       else $error("mw_xbuf_chk %m: slice %0d asleep inside the extents", s);
+      a_load_awake :
+      assert property (@(posedge clk) disable iff (!rst_n) loading_reg |-> !sleep_reg[s])
+      else $error("mw_xbuf_chk %m: slice %0d asleep under a running or waiting load", s);
     end
   endgenerate
 
@@ -76,24 +122,35 @@ module mw_xbuf_chk #(
   assert property (@(posedge clk) !rst_n |-> m_xrsp_valid == 0)
   else $error("mw_xbuf_chk %m: return valid in reset");
 
-  // Load request within the tile, one at a time
+  function automatic bit inside_load(input logic [XA_W-1:0] entry, input logic [3:0] count,
+                                     input logic [XA_W-1:0] base, input logic [XA_W-1:0] size);
+    return entry >= base && int'(entry) + int'(count) <= int'(base) + int'(size);
+  endfunction
+
+  // Load requests within the tile, a second one only into the other half
   a_load_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_xload_fire |-> int'(s_xload_base) + int'(s_xload_count) <= TILE_ENTRIES)
   else $error("mw_xbuf_chk %m: load beyond the tile");
-  a_load_single :
-  assert property (@(posedge clk) disable iff (!rst_n) s_xload_fire |-> !load_active_reg)
-  else $error("mw_xbuf_chk %m: load request while a load runs");
-
-  // Beats inside the loaded range
-  logic [`MW_XADDR_W-1:0] base_reg;
-  logic [`MW_XADDR_W-1:0] count_reg;
-  always_ff @(posedge clk) begin
-    if (s_xload_fire) begin
-      base_reg  <= s_xload_base;
-      count_reg <= s_xload_count;
-    end
-  end
+  a_load_two :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      s_xload_fire |-> loads_left < 2'd2 && !wait_valid_reg)
+  else $error("mw_xbuf_chk %m: third load requested while two are outstanding");
+  a_load_other_half :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      s_xload_fire && loads_left == 2'd1 |->
+      (s_xload_base == XA_W'(0) || s_xload_base == XA_W'(HALF)) &&
+      int'(s_xload_count) <= HALF && int'(run_count) <= HALF &&
+      (s_xload_base >= XA_W'(HALF)) != (run_base >= XA_W'(HALF)))
+  else $error("mw_xbuf_chk %m: second load at %0d meets the running load at %0d", s_xload_base,
+              run_base);
+  a_wait_model :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      wait_valid_reg == (loads_left == 2'd2) && load_active_reg == (loads_left != 2'd0))
+  else $error("mw_xbuf_chk %m: load state disagrees with %0d outstanding loads", loads_left);
+  a_done_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) m_xload_done |-> loads_q != 2'd0)
+  else $error("mw_xbuf_chk %m: done with no load outstanding");
 
   // Beats only inside a load
   a_beat_in_load :
@@ -105,6 +162,8 @@ module mw_xbuf_chk #(
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) m_xload_done |=> !m_xload_done)
   else $error("mw_xbuf_chk %m: done longer than one cycle");
+  c_load_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) m_xload_done && loads_q == 2'd2);
   a_done_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) m_xload_done |-> $past(load_active_reg))
   else $error("mw_xbuf_chk %m: done with no load");
@@ -175,12 +234,19 @@ module mw_xbuf_chk #(
           s_xld_count[p*4+:4] <= ((job_prec == `MW_PREC_B32) ? 8 : 4))
       else $error("mw_xbuf_chk %m: port %0d beat count %0d", p, s_xld_count[p*4+:4]);
 
+      // Beats of the running load are written, those of a waiting one held
       a_beat_range :
       assert property (@(posedge clk) disable iff (!rst_n || abort)
-          s_xld_valid[p] |-> s_xld_entry[p*XA_W+:XA_W] >= base_reg &&
-          int'(s_xld_entry[p*XA_W+:XA_W]) + int'(s_xld_count[p*4+:4]) <=
-          int'(base_reg) + int'(count_reg))
-      else $error("mw_xbuf_chk %m: port %0d beat outside the load", p);
+          s_xld_valid[p] |->
+          inside_load(s_xld_entry[p*XA_W+:XA_W], s_xld_count[p*4+:4], run_base, run_count) ||
+          (loads_left == 2'd2 &&
+          inside_load(s_xld_entry[p*XA_W+:XA_W], s_xld_count[p*4+:4], base_q[1], count_q[1])))
+      else $error("mw_xbuf_chk %m: port %0d beat outside the outstanding loads", p);
+      a_beat_running :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_xld_valid[p] && s_xld_ready[p] |->
+          inside_load(s_xld_entry[p*XA_W+:XA_W], s_xld_count[p*4+:4], run_base, run_count))
+      else $error("mw_xbuf_chk %m: port %0d beat of a waiting load accepted", p);
 
       // Beats held until accepted
       a_beat_hold :
@@ -380,6 +446,7 @@ bind mw_xbuf mw_xbuf_chk #(
     .s_xld_count    (s_xld_count),
     .m_xload_done   (m_xload_done),
     .load_active_reg(load_active_reg),
+    .wait_valid_reg (wait_valid_reg),
     .s_xext_lo      (s_xext_lo),
     .s_xext_hi      (s_xext_hi),
     .sleep_reg      (sleep_reg),

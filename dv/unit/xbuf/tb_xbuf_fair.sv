@@ -12,6 +12,7 @@ module tb_xbuf_fair #(
     input logic                              load_active,
     input logic                              abort,
     input logic [              RD_PORTS-1:0] xld_valid,
+    input logic [              RD_PORTS-1:0] xld_held,
     input logic [              RD_PORTS-1:0] xld_ready,
     input logic [RD_PORTS*`MW_XADDR_W-1:0] xld_entry,
     input logic [            RD_PORTS*4-1:0] xld_count,
@@ -39,9 +40,10 @@ module tb_xbuf_fair #(
 
   // Count the cycles a beat waits although its banks have room. The port
   // priority rotates every cycle, so such a beat is taken within RD_PORTS cycles.
+  // A beat of a waiting load is held on purpose and not counted.
   always @(posedge clk) begin
     for (int p = 0; p < RD_PORTS; p++) begin
-      if (rst_n && run && load_active && !abort && xld_valid[p] && !xld_ready[p] &&
+      if (rst_n && run && load_active && !abort && xld_valid[p] && !xld_held[p] && !xld_ready[p] &&
           ((beat_banks[p] & ~load_room) == 0)) begin
         wait_cycles[p] <= wait_cycles[p] + 1;
         if (wait_cycles[p] + 1 > longest) longest = wait_cycles[p] + 1;
@@ -82,6 +84,7 @@ bind mw_xbuf tb_xbuf_fair #(
     .load_active(load_active_reg),
     .abort      (abort),
     .xld_valid  (s_xld_valid),
+    .xld_held   (beat_held),
     .xld_ready  (s_xld_ready),
     .xld_entry  (s_xld_entry),
     .xld_count  (s_xld_count),

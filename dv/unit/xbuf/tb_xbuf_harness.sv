@@ -139,6 +139,8 @@ module tb_xbuf_harness #(
   bit                 hold_lane       [       LANES];
   bit                 ext_follow;
   longint             asleep_cycles;
+  longint             done_cycles     [$];
+  longint             inject_cycle;
 
   task automatic fail(input string msg);
     errors++;
@@ -221,6 +223,7 @@ module tb_xbuf_harness #(
       corrected_total <= corrected_total + longint'(ecc_corr);
       if (inject_done) begin
         inject_pulses <= inject_pulses + 1;
+        inject_cycle  <= cycle;
         ecc_inject <= 2'b00;
       end
       if (ecc_err_valid) begin
@@ -236,11 +239,14 @@ module tb_xbuf_harness #(
 
   // Fetch: deal load beats over the ports
   always @(posedge clk) begin
-    if (xload_done) done_pulses++;
+    if (xload_done) begin
+      done_pulses++;
+      done_cycles.push_back(cycle);
+    end
     for (int p = 0; p < RD_PORTS; p++) begin
       bit fire;
       fire = rst_n && xld_valid[p] && xld_ready[p];
-      if (fire) void'(beat_q[p].pop_front());
+      if (fire && beat_q[p].size() != 0) void'(beat_q[p].pop_front());
       if (!xld_valid[p] || fire || !rst_n) begin
         if (rst_n && beat_q[p].size() != 0 && (($urandom % 100) < beat_percent)) begin
           xld_valid[p] <= 1'b1;
@@ -315,6 +321,30 @@ module tb_xbuf_harness #(
     for (int p = 0; p < RD_PORTS; p++)
       if (beat_q[p].size() != 0) fail($sformatf("load done with beats left on port %0d", p));
     $display("[%s] load done after %0d cycles", NAME, waited);
+  endtask
+
+  // Wait for the done pulses of several loads in flight
+  task automatic wait_loads(input int loads, input int limit);
+    int start;
+    int waited;
+    start  = done_pulses;
+    waited = 0;
+    while (done_pulses < start + loads && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(posedge clk);
+    if (done_pulses != start + loads)
+      fail($sformatf("%0d load done pulses, expected %0d", done_pulses - start, loads));
+    for (int p = 0; p < RD_PORTS; p++)
+      if (beat_q[p].size() != 0) fail($sformatf("loads done with beats left on port %0d", p));
+    $display("[%s] %0d loads done after %0d cycles", NAME, loads, waited);
+  endtask
+
+  // Drop the beats that the fetch would flush
+  task automatic flush_beats();
+    for (int p = 0; p < RD_PORTS; p++) beat_q[p].delete();
+    xld_valid <= '0;
   endtask
 
   task automatic run(input int cycles);
@@ -673,6 +703,137 @@ module tb_xbuf_harness #(
     wait_load(4 * TILE_ENTRIES);
   endtask
 
+  // Request a load into the lower half and, while it runs, one into the upper
+  // half, which waits with its beats held until the first is done
+  task automatic load_pair(input int count0, input int count1, input bit prec);
+    load(0, count0, prec);
+    run(1 + int'($urandom % 8));
+    if (!u_dut.load_active_reg) fail("first load finished before the second was requested");
+    load(HALF, count1, prec);
+    run(1);
+    if (!u_dut.wait_valid_reg) fail("second load not waiting behind the first");
+  endtask
+
+  // Two loads in flight, then reads of both halves
+  task automatic second_load(input int count0, input int count1, input bit prec);
+    int first_done;
+    $display("[%s] second load in flight: %0d entries at 0, then %0d at %0d", NAME, count0,
+             count1, HALF);
+    first_done = done_cycles.size();
+    load_pair(count0, count1, prec);
+    wait_loads(2, 8 * TILE_ENTRIES);
+    if (done_cycles.size() == first_done + 2 &&
+        done_cycles[first_done+1] <= done_cycles[first_done])
+      fail("second load done with the first");
+    traffic(0, TILE_ENTRIES, 100, 90);
+    run(1500);
+    drain();
+  endtask
+
+  // Abort while the second load waits; nothing more is written or reported
+  task automatic second_load_abort();
+    int start;
+    $display("[%s] abort while a second load waits", NAME);
+    start = done_pulses;
+    load_pair(HALF, HALF, `MW_PREC_B64);
+    run(HALF / (RD_PORTS * 8));
+    if (!u_dut.wait_valid_reg) fail("second load not waiting at the abort");
+    abort <= 1'b1;
+    flush_beats();
+    run(3);
+    abort <= 1'b0;
+    run(20);
+    if (done_pulses != start) fail("load done pulse across an abort");
+    if (u_dut.load_active_reg || u_dut.wait_valid_reg) fail("load state kept across an abort");
+    if (!idle) fail("not idle after an abort with a load waiting");
+    second_load(HALF, HALF, `MW_PREC_B64);
+  endtask
+
+  // Reset while the second load waits, then a load in the first cycle after it
+  task automatic second_load_reset();
+    int start;
+    $display("[%s] reset while a second load waits", NAME);
+    load_pair(HALF, HALF, `MW_PREC_B64);
+    run(HALF / (RD_PORTS * 8));
+    if (!u_dut.wait_valid_reg) fail("second load not waiting at the reset");
+    rst_n <= 1'b0;
+    flush_beats();
+    run(2);
+    rst_n <= 1'b1;
+    start = done_pulses;
+    load(0, HALF, `MW_PREC_B64);
+    if (u_dut.wait_valid_reg) fail("load waiting after reset");
+    wait_loads(1, 4 * TILE_ENTRIES);
+    if (done_pulses != start + 1) fail("load after reset not done once");
+    second_load(HALF, HALF, `MW_PREC_B64);
+  endtask
+
+  // Inject a single flip into an entry of the waiting load; it lands with that
+  // load's write, after the first load is done
+  task automatic second_load_inject();
+    int entry;
+    int bit0;
+    int first_done;
+    longint base_count;
+    ecc_expected = 1'b1;
+    entry = HALF + int'($urandom % HALF);
+    bit0 = int'($urandom % `MW_ECC_W);
+    $display("[%s] SECDED: single flip of bit %0d in entry %0d of a waiting load", NAME, bit0,
+             entry);
+    ecc_inject_entry <= XA_W'(entry);
+    ecc_inject_bit0  <= BIT_W'(bit0);
+    ecc_inject       <= 2'b01;
+    run(3);
+    first_done = done_cycles.size();
+    inject_cycle = -1;
+    load_pair(HALF, HALF, `MW_PREC_B64);
+    wait_loads(2, 8 * TILE_ENTRIES);
+    run(4);
+    if (ecc_inject != 0) fail("injection into the waiting load not applied");
+    else if (done_cycles.size() != first_done + 2 || inject_cycle <= done_cycles[first_done] ||
+             inject_cycle > done_cycles[first_done+1])
+      fail($sformatf("injection at cycle %0d, outside the second load", inject_cycle));
+    base_count = corrected_total;
+    single_read(0, entry);
+    run(3);
+    if (corrected_total != base_count + 1)
+      fail($sformatf("%0d corrections for one read", corrected_total - base_count));
+    load(entry & ~3, 4, `MW_PREC_B64);
+    wait_load(1000);
+    run(4);
+    ecc_expected = 1'b0;
+  endtask
+
+  // A waiting load keeps its slices awake before any extent covers them
+  task automatic second_load_sleep();
+    int n1;
+    logic [SLICES-1:0] expected;
+    $display("[%s] bank sleep on with a second load waiting and no extents set", NAME);
+    drain();
+    start_job(1'b1);
+    ext_follow = 1'b0;
+    n1 = 1 + int'($urandom % ((SLICE_SPAN < HALF) ? SLICE_SPAN : HALF));
+    load_pair(HALF, n1, `MW_PREC_B64);
+    run(2);
+    for (int sl = 0; sl < SLICES; sl++) begin
+      expected[sl] = !((sl * SLICE_SPAN < HALF) || (sl * SLICE_SPAN == HALF));
+    end
+    if (!u_dut.wait_valid_reg) fail("second load not waiting at the sleep check");
+    if (u_dut.sleep_reg !== expected)
+      fail($sformatf("slices asleep %b with a load waiting, expected %b", u_dut.sleep_reg,
+                     expected));
+    else $display("[%s] slices asleep %b while %0d entries wait", NAME, expected, n1);
+    wait_loads(2, 8 * TILE_ENTRIES);
+    ext_follow = 1'b1;
+    xext_lo <= XA_W'(HALF);
+    xext_hi <= XA_W'(n1);
+    run(2);
+    traffic(HALF, n1, 100, 90);
+    run(500);
+    drain();
+    start_job(1'b0);
+  endtask
+
   initial begin
     void'($urandom(SEED));
     finished = 1'b0;
@@ -699,6 +860,7 @@ module tb_xbuf_harness #(
     xext_hi = '0;
     ext_follow = 1'b1;
     asleep_cycles = 0;
+    inject_cycle = -1;
     xld_valid = '0;
     xld_data = '0;
     xld_entry = '0;
@@ -790,6 +952,19 @@ module tb_xbuf_harness #(
     // Bank sleep off, then on
     sleep_checks(1'b0);
     sleep_checks(1'b1);
+
+    // Second load in flight, clean and with an injection, abort, reset and sleep
+    start_job(1'b0);
+    beat_percent = 100;
+    second_load(HALF, HALF, `MW_PREC_B64);
+    second_load(HALF - 5, HALF / 3, `MW_PREC_B32);
+    beat_percent = 60;
+    second_load(HALF, HALF - 1, `MW_PREC_B64);
+    beat_percent = 100;
+    second_load_inject();
+    second_load_abort();
+    second_load_reset();
+    second_load_sleep();
 
     // Grant rate with every slice but one asleep
     start_job(1'b1);
