@@ -13,11 +13,10 @@ Rows T1 to T21 come from a review of the changes made for the
 block-interleaved throughput (the x bank slice ports, a second x load in
 flight, the end-of-walk flag and the decoder's time skip), done by reading
 the RTL, the checkers and the testbench, with no simulation. The second x
-load in flight was tried and left out of the RTL, so T1 to T3 and the parts
-of T9 and T10 that concern it are kept for when it is built. A row of
-severity *Holds* records a case that the review worked through and found
-correct, and its fix column says why. Rows T22 and T23 are weaknesses shown
-by the cycle account of ``make throughput``.
+load in flight was first left out of the RTL and went in once T1 to T3 were
+settled. A row of severity *Holds* records a case that the review worked
+through and found correct, and its fix column says why. Rows T22 and T23 are
+weaknesses shown by the cycle account of ``make throughput``.
 
 A covering test marked *not yet run* exists in the test plan but depends on a
 unit or feature that is not in the RTL yet; the README's known issues list
@@ -299,27 +298,32 @@ names it.
        one loading half, so ``a_xload_one`` fails on the offer and
        ``a_dtile_after_load`` fails on the first tile of every halves job.
      - Medium
-     - The second load in flight was left out of the RTL. Before it goes in,
-       the checker must keep the outstanding loads as an ordered queue of two
-       halves, with one load outstanding without halves, two with halves and
-       the second into the other half.
-     - Not run; would be the top-level ``small_ping_pong`` case and both block
-       throughput runs
+     - ``mw_seq_chk`` keeps the outstanding loads as an ordered queue of
+       their halves. It allows one load without halves and two with halves,
+       the second into the other half, and a done pulse fills the half at
+       the head of the queue. ``mw_xbuf_chk`` keeps the same queue with each
+       load's range.
+     - Top-level ``small_ping_pong``, the halves cases of both suites and
+       both block throughput runs; ``make test-xbuf``
    * - T2
      - The sleep paragraph of the x buffer named only a requested or running
        load among the terms that keep a slice awake, while the RTL with a
        waiting load also wakes that load's slices.
      - Low
-     - The waiting load was left out of the RTL, so the paragraph is correct
-       as it stands; it must gain the waiting load's term when the load goes
-       in.
-     - None (document)
+     - The waiting load's range is a sleep term of its own, the x buffer
+       section says so, and ``mw_xbuf_chk`` asserts that no slice of a
+       waiting or running load sleeps.
+     - ``make test-xbuf``, bank sleep on with a second load waiting and no
+       extents set
    * - T3
      - The unit test of two loads in flight covered only a clean pair, with no
        abort, injection, bank sleep or reset while the second load waits.
      - Low
-     - Left with the second load in flight, which is not in the RTL.
-     - Not run
+     - The unit test runs the pair clean in both precisions and with beat
+       gaps, then with a single flip injected into the waiting load, an
+       abort, a reset followed by a load in the first cycle after it, and
+       bank sleep, each while the second load waits.
+     - ``make test-xbuf``
    * - T4
      - A lane request and the load FIFO head of one bank address the same
        slice in one cycle.
@@ -363,16 +367,20 @@ names it.
      - A waiting load starts when the running one is done.
      - Holds
      - The waiting load starts on the done edge with its count cleared, and
-       its beats were held until then. Not in the RTL (see T1).
-     - Not run at the top level
+       its beats were held until then. ``mw_xbuf_chk`` asserts that no beat
+       of the waiting load is accepted before.
+     - ``make test-xbuf``; top-level halves cases and the block throughput
+       runs
    * - T10
      - A beat of the second load arrives on one port before the last beat of
        the first load on another.
      - Holds
      - The fetch cuts the second load only after every chunk of the first, and
        each port returns in order, so a held beat blocks only its own port.
-       Not in the RTL (see T1).
-     - Not run at the top level
+       A held beat also takes no part in the port arbitration of the x
+       buffer, so it holds back no beat of the first load.
+     - ``make test-xbuf``; top-level halves cases and the block throughput
+       runs
    * - T11
      - In-order return per lane and same-entry merging with a load write in
        the same cycle.

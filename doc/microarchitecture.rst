@@ -290,11 +290,15 @@ reported with the entry in detail bits 14:0 and, for the y buffer, bit
 ``MW_ECC_DETAIL_Y`` set. Its unit field is 0.
 
 x loads are issued by ``mw_seq_xload``, which walks the column tiles on its
-own and runs at most one load at a time. Load ``k`` of a job is issued once
-the tile table entry of its tile has arrived, load ``k-1`` is done, and the
-half it writes is free. ``m_dtile`` of a tile is held until the load of its
-tile is done, and it carries that load's base in ``m_dtile_xbase``. The job
-uses the x buffer in one of three ways.
+own. Load 0 of a job needs nothing from the tables, so it is offered three
+cycles after the job handshake, once the job and the load's count are
+registered, while the lane table is being read. Every later load ``k`` is
+offered once the tile table entry of its tile has been taken, fewer loads
+than the job allows are outstanding and the half it writes is free. A load
+is outstanding from its handshake until its ``s_xload_done`` pulse, and the
+pulses come back in request order. ``m_dtile`` of a tile is held until the
+load of its tile is done, and it carries that load's base in
+``m_dtile_xbase``. The job uses the x buffer in one of three ways.
 
 .. list-table::
    :header-rows: 1
@@ -302,26 +306,34 @@ uses the x buffer in one of three ways.
    * - Job
      - Loads
      - Base of load ``k``
+     - Outstanding at most
      - Load ``k`` also waits until
    * - One column tile (N ≤ W)
      - One per job, which stays resident across row tiles
      - 0
+     - 1
      - (there is only load 0)
    * - Several column tiles, W > ``TILE_ENTRIES/2``
      - One per tile
      - 0
-     - Every lane has finished tile ``k-1``
+     - 1
+     - Load ``k-1`` is done and every lane has finished tile ``k-1``
    * - Several column tiles, W ≤ ``TILE_ENTRIES/2``
      - One per tile
      - ``(k mod 2)·TILE_ENTRIES/2``
+     - 2
      - Every lane has finished tile ``k-2``, the last reader of that half
 
 In the last case the load of the next tile runs while the lanes still read
-the current one. Lanes flow from one tile into the next without a barrier,
-so each half keeps the number of the last tile that reads it, and it is
-freed when every lane's tile count has passed that number. The counts and
-the comparison are registered, so a load into a freed half is offered three
-cycles after the last lane's ``s_lane_tile_done`` pulse at the earliest.
+the current one, and it can be offered while the load before it is still
+running, so that its memory round trip overlaps the data of that load. Two
+outstanding loads always write different halves, because the second one
+writes the half of tile ``k-2`` and the first one the half of tile ``k-1``.
+Lanes flow from one tile into the next without a barrier, so each half keeps
+the number of the last tile that reads it, and it is freed when every lane's
+tile count has passed that number. The counts and the comparison are
+registered, so a load into a freed half is offered three cycles after the
+last lane's ``s_lane_tile_done`` pulse at the earliest.
 
 ``m_xext_lo`` and ``m_xext_hi`` give the entries in use in each half, that
 is the count of the load into it. Without halves the whole buffer is

@@ -119,7 +119,10 @@ has the clock gates, bank sleep, counters and area changes. It gives the same
 5,663 cells and the same slack as its earlier run, and its worst output path
 has 1,600.6 ps. ``mw_decode`` was timed again after its replay learned to
 skip time while no lane is served, ``mw_seq`` after its walk flag replaced
-its row countdown, and ``mw_racc`` after its split (see Area of the row
+its row countdown and again after its x loads were let into flight (a second
+load and the first load's early request, with its worst register path still
+ending at the write address of the tile entry RAM), and ``mw_racc`` after
+its split (see Area of the row
 accumulator). Every other row comes from RTL before 651117b, and
 the units must be synthesized again on the current RTL (see Not covered).
 
@@ -191,6 +194,13 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 158.8
    * - ``mw_seq``, with the walk flag
      - 36,960
+     - 6
+     - 0
+     - 0
+     - 1,250.8
+     - 853.1
+   * - ``mw_seq``, with the x loads in flight
+     - 37,123
      - 6
      - 0
      - 0

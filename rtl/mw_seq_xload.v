@@ -65,9 +65,9 @@ module mw_seq_xload #(
   reg geom_reg;
   reg load_half_reg;
   reg [1:0] ahead_reg;
-  reg seen_reg;
-  reg issued_reg;
-  reg loading_reg;
+  reg first_reg;
+  reg skip_reg;
+  reg [1:0] pending_reg;
 
   // Per-half state
   reg [HALVES-1:0] busy_reg;
@@ -83,8 +83,9 @@ module mw_seq_xload #(
 
   wire xload_fire = m_xload_valid && m_xload_ready;
   wire last_col = (col_rem_reg <= job_w);
-  wire wanted = multi_col_reg ? (ahead_reg != 2'd0) : (seen_reg && !issued_reg);
+  wire wanted = first_reg || (multi_col_reg && (ahead_reg != 2'd0));
   wire half_free = !busy_reg[load_half_reg];
+  wire slot_free = (pending_reg == 2'd0) || (halves_reg && (pending_reg == 2'd1));
 
   // Walk the column tiles of the loads
   // The count is registered one cycle after the walk moves, and geom_reg
@@ -114,25 +115,45 @@ module mw_seq_xload #(
   end
 
   // Pace loads by the tiles read from the table
-  wire ahead_up = tile_taken && multi_col_reg;
+  // The first load goes out as soon as the job is taken, and the first table
+  // entry, which belongs to it, adds no credit.
+  wire ahead_up = tile_taken && multi_col_reg && !skip_reg;
+  wire ahead_down = xload_fire && !first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || drop) begin
+      first_reg <= 1'b0;
+      skip_reg  <= 1'b0;
+    end else if (start) begin
+      first_reg <= 1'b1;
+      skip_reg  <= 1'b1;
+    end else begin
+      if (xload_fire) first_reg <= 1'b0;
+      if (tile_taken) skip_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || start || drop) begin
       load_half_reg <= 1'b0;
       ahead_reg     <= 2'd0;
-      seen_reg      <= 1'b0;
-      issued_reg    <= 1'b0;
-      loading_reg   <= 1'b0;
     end else begin
-      if (tile_taken) seen_reg <= 1'b1;
-      if (ahead_up && !xload_fire) ahead_reg <= ahead_reg + 1'b1;
-      else if (xload_fire && !ahead_up) ahead_reg <= ahead_reg - 1'b1;
-      if (xload_fire) begin
-        issued_reg    <= 1'b1;
-        loading_reg   <= 1'b1;
-        load_half_reg <= halves_reg ? !load_half_reg : 1'b0;
-      end
-      if (s_xload_done) loading_reg <= 1'b0;
+      if (ahead_up && !ahead_down) ahead_reg <= ahead_reg + 1'b1;
+      else if (ahead_down && !ahead_up) ahead_reg <= ahead_reg - 1'b1;
+      if (xload_fire) load_half_reg <= halves_reg ? !load_half_reg : 1'b0;
+    end
+  end
+
+  // Count loads requested and not yet done
+  // With halves a second load may wait in the x buffer behind the running
+  // one. Done pulses come back in request order.
+  always @(posedge clk) begin
+    if (!rst_n || start || drop) begin
+      pending_reg <= 2'd0;
+    end else if (xload_fire && !s_xload_done) begin
+      pending_reg <= pending_reg + 1'b1;
+    end else if (s_xload_done && !xload_fire) begin
+      pending_reg <= pending_reg - 1'b1;
     end
   end
 
@@ -208,8 +229,7 @@ module mw_seq_xload #(
   end
 
   // Drive outputs
-  assign m_xload_valid = rst_n && wanted && geom_reg && !loading_reg && half_free && !start &&
-      !drop;
+  assign m_xload_valid = rst_n && wanted && geom_reg && slot_free && half_free && !start && !drop;
   assign m_xload_addr = xaddr_reg;
   assign m_xload_count = count_reg;
   assign m_xload_base = load_half_reg ? HALF_BASE : {XW{1'b0}};

@@ -85,8 +85,8 @@ module mw_seq_chk #(
   wire         dtile_half = (m_dtile_xbase == 15'(HALF));
 
   logic        halves_q;
-  logic        loading_q;
-  logic        loading_half_q;
+  logic [ 1:0] loads_q;
+  logic [ 1:0] load_halves_q;
   logic        next_load_half_q;
   logic        next_dtile_half_q;
   logic [ 1:0] filled_q;
@@ -104,11 +104,22 @@ module mw_seq_chk #(
     end
   end
 
+  // Keep the outstanding loads as an ordered queue of their halves
+  // Without halves one load is outstanding at a time. With halves a second
+  // one may follow into the other half, and done pulses come back in order.
+  logic [1:0] loads_left;
+  logic       head_half;
+
+  always_comb begin
+    loads_left = loads_q - 2'(s_xload_done && loads_q != 2'd0);
+    head_half  = s_xload_done ? load_halves_q[1] : load_halves_q[0];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       halves_q          <= rst_n && (job_n > job_w) && (job_w <= 32'(HALF));
-      loading_q         <= 1'b0;
-      loading_half_q    <= 1'b0;
+      loads_q           <= 2'd0;
+      load_halves_q     <= 2'b00;
       next_load_half_q  <= 1'b0;
       next_dtile_half_q <= 1'b0;
       filled_q          <= 2'b00;
@@ -117,15 +128,15 @@ module mw_seq_chk #(
       reader_end_q[1]   <= 32'd0;
       for (int lane = 0; lane < LANES; lane++) lane_tiles_q[lane] <= 32'd0;
     end else begin
-      if (xload_fire) begin
-        loading_q           <= 1'b1;
-        loading_half_q      <= load_half;
-        filled_q[load_half] <= 1'b0;
-        next_load_half_q    <= halves_q && !next_load_half_q;
-      end
+      loads_q <= loads_left + 2'(xload_fire);
       if (s_xload_done) begin
-        loading_q                <= 1'b0;
-        filled_q[loading_half_q] <= 1'b1;
+        load_halves_q[0]         <= load_halves_q[1];
+        filled_q[load_halves_q[0]] <= 1'b1;
+      end
+      if (xload_fire) begin
+        load_halves_q[loads_left[0]] <= load_half;
+        filled_q[load_half]          <= 1'b0;
+        next_load_half_q             <= halves_q && !next_load_half_q;
       end
       if (dtile_fire) begin
         dtiles_q                 <= dtiles_q + 1'b1;
@@ -229,9 +240,15 @@ module mw_seq_chk #(
   a_credit_after_lanes :
   assert property (m_credit_valid |-> lanes_done)
   else $error("mw_seq_chk %m: credit before every lane was programmed");
-  a_xload_one :
-  assert property (m_xload_valid |-> !loading_q)
-  else $error("mw_seq_chk %m: x load offered while another runs");
+  a_xload_queue :
+  assert property (m_xload_valid |-> loads_left == 2'd0 || (halves_q && loads_left == 2'd1))
+  else $error("mw_seq_chk %m: x load offered with %0d outstanding", loads_left);
+  a_xload_other_half :
+  assert property (m_xload_valid && loads_left == 2'd1 |-> load_half != head_half)
+  else $error("mw_seq_chk %m: second x load into the half of the running one");
+  a_xload_done_expected :
+  assert property (s_xload_done |-> loads_q != 2'd0)
+  else $error("mw_seq_chk %m: x load done with none outstanding");
   a_xload_half_free :
   assert property (xload_fire |-> half_read[load_half])
   else $error("mw_seq_chk %m: x load into half %0d while lanes still read it", load_half);
@@ -285,6 +302,8 @@ module mw_seq_chk #(
   cover property (m_xload_valid && m_xload_ready);
   c_xload_overlap :
   cover property (xload_fire && load_half && !half_read[1'b0]);
+  c_xload_second :
+  cover property (xload_fire && loads_left == 2'd1);
 
 endmodule
 
