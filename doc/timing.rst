@@ -1253,6 +1253,20 @@ the testbench and prints its records at the end of the simulation.
        every earlier tile end while the tile was not yet with the decoder
        (lane wait), and the first and last lane to pass the previous tile's
        end
+   * - Read ports
+     - For the start of the job (job handshake to the first decoder tile)
+       and for each row tile (from the decoder handshake of its first column
+       tile to that of the next row tile, or to the last read beat of the
+       job), the read beats of all ports, their share of the port cycles,
+       the share of the busiest port and the part of the beats that were x
+       loads. A share near 100% means that the run is bound by read
+       bandwidth there.
+   * - x loads
+     - For each load, its base, the cycle it was first offered to the fetch
+       and the cycle the fetch took it, the first and last bank write, the
+       done pulse, the cycles from the handshake to the first write, and
+       its overlap, the cycles it was outstanding while the load before it
+       had not yet finished
 
 The block-interleaved benchmark has 8 column tiles and one row tile in the
 large build, and 32 column tiles and two row tiles in the small build. The

@@ -180,3 +180,162 @@ bind mw_spmv_top mw_thru_probe #(
     .dec_order_stall(u_decode.order_stall),
     .dec_window_wait(u_decode.front_run && !u_decode.step_done)
 );
+
+// x load and read port account
+
+module mw_thru_xload_probe #(
+    parameter int RD_PORTS = 8,
+    parameter int BANKS = 16,
+    parameter int TILES = 128,
+    parameter int WINDOWS = 64
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   job_start,
+    input logic                   xload_valid,
+    input logic                   xload_fire,
+    input logic [`MW_XADDR_W-1:0] xload_base,
+    input logic                   xload_done,
+    input logic [      BANKS-1:0] bank_write,
+    input logic                   dtile_fire,
+    input logic                   dtile_first_col,
+    input logic [   RD_PORTS-1:0] rd_beat,
+    input logic [   RD_PORTS-1:0] xld_beat
+);
+
+  localparam longint NONE = -1;
+
+  longint offer      [TILES];
+  longint req        [TILES];
+  longint base       [TILES];
+  longint write_first[TILES];
+  longint write_last [TILES];
+  longint done       [TILES];
+  longint overlap    [TILES];
+  longint open_cycle [WINDOWS];
+  longint beats      [WINDOWS];
+  longint x_beats    [WINDOWS];
+  longint port_beats [WINDOWS][RD_PORTS];
+  longint job_cycle;
+  longint last_beat;
+  longint now;
+  int     loads;
+  int     loads_done;
+  int     windows;
+
+  // Clear the record at the start of every job
+  task automatic clear();
+    for (int t = 0; t < TILES; t++) begin
+      offer[t]       = NONE;
+      req[t]         = NONE;
+      base[t]        = NONE;
+      write_first[t] = NONE;
+      write_last[t]  = NONE;
+      done[t]        = NONE;
+      overlap[t]     = 0;
+    end
+    for (int w = 0; w < WINDOWS; w++) begin
+      open_cycle[w] = NONE;
+      beats[w]      = 0;
+      x_beats[w]    = 0;
+      for (int p = 0; p < RD_PORTS; p++) port_beats[w][p] = 0;
+    end
+    loads      = 0;
+    loads_done = 0;
+    windows    = 0;
+    last_beat  = NONE;
+  endtask
+
+  initial begin
+    clear();
+    job_cycle = NONE;
+  end
+
+  // Record loads, their overlap and the read beats of each window
+  // Window 0 runs from the job start to the first decoder tile, and window
+  // r + 1 from the first decoder tile of row tile r to that of the next.
+  always @(posedge clk) begin
+    now = $time / 2;
+    if (!rst_n) begin
+      clear();
+    end else begin
+      if (job_start) begin
+        clear();
+        job_cycle     = now;
+        open_cycle[0] = now;
+        windows       = 1;
+      end
+      if (dtile_fire && dtile_first_col && windows > 0 && windows < WINDOWS) begin
+        open_cycle[windows] = now;
+        windows++;
+      end
+
+      // Count the beats of the open window
+      if (windows > 0 && rd_beat != 0) begin
+        last_beat = now;
+        for (int p = 0; p < RD_PORTS; p++) begin
+          if (rd_beat[p]) begin
+            beats[windows-1]++;
+            port_beats[windows-1][p]++;
+          end
+          if (xld_beat[p]) x_beats[windows-1]++;
+        end
+      end
+
+      // Count cycles with two loads outstanding against the later one
+      if (loads - loads_done == 2 && loads - 1 < TILES) overlap[loads-1]++;
+      if (loads_done < loads && loads_done < TILES && bank_write != 0) begin
+        if (write_first[loads_done] == NONE) write_first[loads_done] = now;
+        write_last[loads_done] = now;
+      end
+      if (xload_done) begin
+        if (loads_done < TILES) done[loads_done] = now;
+        loads_done++;
+      end
+      if (xload_valid && loads < TILES && offer[loads] == NONE) offer[loads] = now;
+      if (xload_fire) begin
+        if (loads < TILES) begin
+          req[loads]  = now;
+          base[loads] = longint'(xload_base);
+        end
+        loads++;
+      end
+    end
+  end
+
+  final begin
+    $display("THRU_XLOAD job start=%0d loads=%0d windows=%0d ports=%0d last_beat=%0d path=%m",
+             job_cycle, loads, windows, RD_PORTS, last_beat);
+    for (int t = 0; t < TILES && t < loads; t++) begin
+      $display(
+          "THRU_XLOAD load=%0d base=%0d offer=%0d req=%0d write_first=%0d write_last=%0d done=%0d overlap=%0d",
+          t, base[t], offer[t], req[t], write_first[t], write_last[t], done[t], overlap[t]);
+    end
+    for (int w = 0; w < windows; w++) begin
+      longint busiest;
+      busiest = 0;
+      for (int p = 0; p < RD_PORTS; p++) if (port_beats[w][p] > busiest) busiest = port_beats[w][p];
+      $display("THRU_PORTS window=%0d open=%0d beats=%0d busiest=%0d x_beats=%0d", w,
+               open_cycle[w], beats[w], busiest, x_beats[w]);
+    end
+  end
+
+endmodule
+
+bind mw_spmv_top mw_thru_xload_probe #(
+    .RD_PORTS(RD_PORTS),
+    .BANKS   ((TILE_ENTRIES > `MW_SMALL_TILE) ? 16 : 8)
+) u_mw_thru_xload_probe (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_start      (job_valid && job_ready),
+    .xload_valid    (xload_valid),
+    .xload_fire     (xload_valid && xload_ready),
+    .xload_base     (xload_base),
+    .xload_done     (xload_done),
+    .bank_write     (u_xbuf.g_replica[0].u_replica.fifo_pop),
+    .dtile_fire     (dtile_valid && dtile_ready),
+    .dtile_first_col(dtile_first_col),
+    .rd_beat        (m_axi_rd_rvalid & m_axi_rd_rready),
+    .xld_beat       (xld_valid & xld_ready)
+);

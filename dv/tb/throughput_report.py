@@ -116,6 +116,82 @@ def report(label, test, target, record, known):
     return met
 
 
+# x load and read port account
+XLOAD_JOB = re.compile(r"THRU_XLOAD job start=(-?\d+) loads=(\d+) windows=(\d+) ports=(\d+) last_beat=(-?\d+) "
+                       r"path=\S+$")
+XLOAD_FIELDS = ("base", "offer", "req", "write_first", "write_last", "done", "overlap")
+XLOAD = re.compile(r"THRU_XLOAD load=(\d+) " + " ".join(f"{field}=(-?\\d+)" for field in XLOAD_FIELDS) + "$")
+PORTS_FIELDS = ("open", "beats", "busiest", "x_beats")
+PORTS = re.compile(r"THRU_PORTS window=(\d+) " + " ".join(f"{field}=(-?\\d+)" for field in PORTS_FIELDS) + "$")
+
+
+# Read the x load and read port lines of one log
+def read_xload(path):
+    record = {"loads": {}, "windows": {}}
+    problems = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        for prefix, pattern, key, fields in (("THRU_XLOAD job ", XLOAD_JOB, None, None),
+                                             ("THRU_XLOAD load=", XLOAD, "loads", XLOAD_FIELDS),
+                                             ("THRU_PORTS ", PORTS, "windows", PORTS_FIELDS)):
+            if not text.startswith(prefix):
+                continue
+            match = pattern.match(text)
+            if not match:
+                problems.append(f"line {number} does not parse: {text}")
+            elif key is None:
+                if "job" in record:
+                    problems.append(f"line {number} repeats the x load job line")
+                record["job"] = [int(value) for value in match.groups()]
+            else:
+                values = [int(value) for value in match.groups()]
+                record[key][values[0]] = dict(zip(fields, values[1:]))
+    if "job" not in record:
+        problems.append("no x load job line")
+        return record, problems
+    _, loads, windows, _, _ = record["job"]
+    if sorted(record["loads"]) != list(range(loads)):
+        problems.append(f"{len(record['loads'])} x load lines for {loads} loads")
+    if sorted(record["windows"]) != list(range(windows)):
+        problems.append(f"{len(record['windows'])} read port lines for {windows} windows")
+    return record, problems
+
+
+# Print the read ports' busy share per row tile and the overlap of the x loads
+def report_xload(label, record, doorbell):
+    _, loads, windows, ports, last_beat = record["job"]
+    print(f"throughput {label}:   read ports, busy share = beats / ({ports} ports x cycles); window 0 runs "
+          f"from the job start to the first decoder tile, and row tile r from its first decoder tile:")
+    print(f"throughput {label}:   {'window':>10} {'open':>6} {'cycles':>6} {'beats':>7} {'share':>6} "
+          f"{'busiest':>7} {'x share':>7}")
+    for window in range(windows):
+        entry = record["windows"][window]
+        close = record["windows"][window + 1]["open"] if window + 1 < windows else last_beat + 1
+        cycles = max(close - entry["open"], 1)
+        share = 100.0 * entry["beats"] / (ports * cycles)
+        busiest = 100.0 * entry["busiest"] / cycles
+        x_share = 100.0 * entry["x_beats"] / entry["beats"] if entry["beats"] else 0.0
+        name = "start" if window == 0 else f"row {window - 1}"
+        print(f"throughput {label}:   {name:>10} {since(entry['open'], doorbell):>6} {cycles:>6} "
+              f"{entry['beats']:>7} {share:>5.1f}% {busiest:>6.1f}% {x_share:>6.1f}%")
+
+    # Loads, with the cycles each spent outstanding beside the one before
+    overlapped = sum(1 for entry in record["loads"].values() if entry["overlap"] > 0)
+    print(f"throughput {label}:   {loads} x loads, {overlapped} requested before the previous one was done; "
+          f"cycles from the doorbell:")
+    print(f"throughput {label}:   {'load':>4} {'base':>6} {'offer':>6} {'taken':>6} {'write 1st':>9} "
+          f"{'write last':>10} {'done':>6} {'length':>6} {'to write':>8} {'overlap':>7}")
+    for load in range(loads):
+        entry = record["loads"][load]
+        length = entry["done"] - entry["req"] if entry["done"] >= 0 and entry["req"] >= 0 else -1
+        first = entry["write_first"] - entry["req"] if entry["write_first"] >= 0 and entry["req"] >= 0 else -1
+        print(f"throughput {label}:   {load:>4} {entry['base']:>6} {since(entry['offer'], doorbell):>6} "
+              f"{since(entry['req'], doorbell):>6} "
+              f"{since(entry['write_first'], doorbell):>9} {since(entry['write_last'], doorbell):>10} "
+              f"{since(entry['done'], doorbell):>6} {length if length >= 0 else '-':>6} "
+              f"{first if first >= 0 else '-':>8} {entry['overlap']:>7}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Report the throughput figures and cycle account")
     parser.add_argument("runs", nargs="+", metavar="BUILD=FOLDER",
@@ -142,12 +218,15 @@ def main():
                 continue
             print(f"throughput {label}: reading {logs[name][0]}", flush=True)
             record, problems = read_log(logs[name][0])
+            xload, xload_problems = read_xload(logs[name][0])
+            problems += xload_problems
             for problem in problems:
                 print(f"throughput {label}: FAIL {problem}")
             if problems:
                 passed = False
                 continue
             passed = report(label, f"throughput {name}", target, record, known) and passed
+            report_xload(label, xload, int(record["cycles"][0]))
 
     print("throughput: PASS" if passed else "throughput: FAIL")
     return 0 if passed else 1
