@@ -470,10 +470,16 @@ names it.
        wait about 290 cycles at each of its 30 hand-overs. The run reaches
        79.9% of peak against 80%.
      - High
-     - None in the RTL yet. A second load in flight into the other half, held
-       in the x buffer until the first is done, hides the round trip; it needs
-       T1 to T3 first.
-     - ``make throughput`` (small block, listed as a known issue)
+     - A load into the other half is now offered as soon as that half is
+       free, while the load before it still runs, and it waits in the x
+       buffer with its beats held until that load is done. The first load of
+       a job is offered when the job is taken. In the second row tile the
+       load into the upper half now overlaps the one before by about 272
+       cycles. The lanes now wait 346 to 379 cycles at the 15 hand-overs to a
+       tile in the lower half, whose load can start only when the lanes
+       leave that half, and at most one cycle at the others, 5,402 cycles in
+       all against 8,673. The run takes 59,016 cycles, 84.7% of peak.
+     - ``make throughput`` (small block)
    * - T23
      - The cycle account of the large build's block run shows the decoder
        halted on the combiner order port for 2,284 cycles, while the x loads

@@ -1507,9 +1507,268 @@ done, so the lanes waited for the decoder tile at each of the 30 hand-overs
 from tile 34 on, between 257 and 379 cycles and 8,673 cycles in all. That
 is most of the 10,666 cycles by which the block run is longer than the row
 run, and the run misses 80% by 55 cycles. The decoder's halts on full lane
-job queues show that it now runs ahead of the lanes. A second load in flight
-into the other half would hide the round trip, and it is left with the
-review rows T1 to T3 and T22 of the design review.
+job queues show that it now runs ahead of the lanes. The next section hides
+part of the round trip.
+
+x loads in flight
+~~~~~~~~~~~~~~~~~
+
+Two changes were then made to the x loads (see ``mw_seq`` and ``mw_xbuf`` in
+the microarchitecture guide, and design review rows T1 to T3 and T22).
+
+1. The first load of a job is offered three cycles after the job handshake,
+   while the lane table is read, instead of after the first tile table
+   entry. It is the same in both builds and in every job format, and the
+   row runs gain from it as well. The large row run now takes 13,993
+   cycles (89.3% of peak) against 14,316, and the small one 51,599 (96.9%)
+   against 51,887, and their first nonzero comes at 968 and 969 cycles
+   against 1,291 and 1,299.
+2. With halves, a load is offered as soon as its half is free, even while
+   the load before it runs. It waits in the x buffer with its beats held
+   until that load is done, so its memory round trip overlaps the other
+   load's data.
+
+The table compares the block runs on the RTL before the changes (commit
+81b930c, each throughput case run alone as ``make throughput`` runs it) with
+``make throughput`` on the RTL after them. Cycles are counted from the
+doorbell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, before
+     - Large, after
+     - Small, before
+     - Small, after
+   * - Cycles, doorbell to interrupt
+     - 17,152
+     - 16,815
+     - 62,527
+     - 59,016
+   * - Share of peak (target 80%)
+     - 72.9%
+     - 74.3%
+     - 79.97%
+     - 84.7%
+   * - First x load requested
+     - 448
+     - 214
+     - 425
+     - 214
+   * - First x load done
+     - 1,349
+     - 1,012
+     - 1,021
+     - 709
+   * - Doorbell to first nonzero
+     - 1,361
+     - 1,024
+     - 1,065
+     - 1,011
+   * - Loads requested before the previous one was done
+     - 0
+     - 1
+     - 0
+     - 16
+   * - Lane waits for a decoder tile (hand-overs, cycles)
+     - 0
+     - 0
+     - 30, 8,673
+     - 16, 5,402
+
+The small block run now meets 80%. In its second row tile every load into
+the upper half is requested while the load into the lower half runs and
+overlaps it by about 272 cycles. A load into the lower half can start only
+when every lane has left that half, which is after the load before it is
+done, so its 206 cycles to the first write stay exposed, and the lanes wait
+346 to 379 cycles at each hand-over to the lower half. The read ports are
+busy for 86.4% of that row tile's cycles and x loads take 56.9% of its
+beats, so the row tile is now close to bound by read bandwidth. Tiles 34 to
+39 of the small block run, before and after:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile
+     - Base
+     - Load request
+     - First write
+     - Load done
+     - Decoder tile
+     - Lane wait (cycles)
+   * - 34, before
+     - 0
+     - 43,788
+     - 43,996
+     - 44,436
+     - 44,437
+     - 379
+   * - 35, before
+     - 2,048
+     - 44,437
+     - 44,643
+     - 45,005
+     - 45,006
+     - 290
+   * - 36, before
+     - 0
+     - 45,006
+     - 45,212
+     - 45,623
+     - 45,624
+     - 279
+   * - 37, before
+     - 2,048
+     - 45,624
+     - 45,830
+     - 46,224
+     - 46,225
+     - 265
+   * - 38, before
+     - 0
+     - 46,225
+     - 46,431
+     - 46,818
+     - 46,819
+     - 308
+   * - 39, before
+     - 2,048
+     - 46,819
+     - 47,025
+     - 47,403
+     - 47,404
+     - 289
+   * - 34, after
+     - 0
+     - 43,808
+     - 44,016
+     - 44,456
+     - 44,457
+     - 379
+   * - 35, after
+     - 2,048
+     - 44,183
+     - 44,457
+     - 44,715
+     - 44,716
+     - 0
+   * - 36, after
+     - 0
+     - 44,748
+     - 44,955
+     - 45,403
+     - 45,404
+     - 349
+   * - 37, after
+     - 2,048
+     - 45,132
+     - 45,404
+     - 45,668
+     - 45,697
+     - 0
+   * - 38, after
+     - 0
+     - 45,747
+     - 45,953
+     - 46,371
+     - 46,372
+     - 367
+   * - 39, after
+     - 2,048
+     - 46,100
+     - 46,372
+     - 46,644
+     - 46,645
+     - 0
+
+The large block run gains 337 cycles, all at the start. The first load is
+done 337 cycles earlier, and the first nonzero now comes 12 cycles after it.
+The first load still takes 798 cycles for 512 cycles of bank writes, because
+the ports also carry the stream prefetch while it runs. In that window they
+are busy for 62.8% of the cycles and x loads take 45.8% of the beats.
+Load 1 is offered at 470 and taken by the fetch at 706, once it has cut load
+0, and it waits in the x buffer until 1,012. Every later load is offered
+when its half is free and done more than 1,000 cycles before its decoder
+tile, as before, so no lane waits for a tile. The run stays below 80% because of the
+decoder halts of design review row T23. The loads of the large block run
+after the change:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - Base
+     - Offered
+     - Taken
+     - First write
+     - Last write
+     - Done
+     - Decoder tile
+   * - 0
+     - 0
+     - 214
+     - 214
+     - 421
+     - 1,009
+     - 1,012
+     - 1,013
+   * - 1
+     - 8,192
+     - 470
+     - 706
+     - 1,013
+     - 1,535
+     - 1,538
+     - 2,777
+   * - 2
+     - 0
+     - 2,799
+     - 2,799
+     - 3,005
+     - 3,521
+     - 3,524
+     - 4,591
+   * - 3
+     - 8,192
+     - 4,613
+     - 4,613
+     - 4,820
+     - 5,358
+     - 5,361
+     - 6,435
+   * - 4
+     - 0
+     - 6,453
+     - 6,453
+     - 6,659
+     - 7,181
+     - 7,184
+     - 8,293
+   * - 5
+     - 8,192
+     - 8,313
+     - 8,313
+     - 8,519
+     - 9,041
+     - 9,044
+     - 10,115
+   * - 6
+     - 0
+     - 10,133
+     - 10,133
+     - 10,339
+     - 10,862
+     - 10,865
+     - 11,944
+   * - 7
+     - 8,192
+     - 11,962
+     - 11,962
+     - 12,170
+     - 12,684
+     - 12,687
+     - 13,788
 
 
 Not covered

@@ -118,7 +118,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Cross-lane combiner, random block tiles in both precisions and builds | `make test-comb` | Pass, bit exact; 1.88 merges per cycle in the large build (peak 2) and 0.92 in the small build (peak 1) on three-segment rows; 98.7% and 99.7% of the lanes' own time when segment sums arrive as the lanes make them; one-segment rows reach the peak row rate of 2 and 1 per cycle |
 | Structure decoder, both formats | `make test-decode` | Pass; 16 tied lanes take 64 steps in 64 cycles in either format |
 | Stream fetch, 200-cycle latency | `make test-fetch` | Pass; 1.00 values per cycle per lane (need 0.97) |
-| x buffer, lowest lane rate (need 0.97) | `make test-xbuf` | Pass; uniform random columns 0.998 (large) and 0.999 (small); hot column, every lane on one entry, 1.000; dense column, half the requests on one entry, 0.994 (large) and 0.999 (small); 0.999 with sleep on and a 1,000-entry extent; single and double flips in both replicas; loads into a sleeping half |
+| x buffer, lowest lane rate (need 0.97) | `make test-xbuf` | Pass; uniform random columns 0.998 (large) and 0.999 (small); hot column, every lane on one entry, 1.000; dense column, half the requests on one entry, 0.994 (large) and 0.999 (small); 0.999 with sleep on and a 1,000-entry extent; single and double flips in both replicas; loads into a sleeping half; a second load waiting behind the first, clean and with an injection, an abort, a reset or bank sleep while it waits |
 | x buffer, half-tile load while every lane reads the other half | `make test-xbuf` | Pass; the load takes 520 cycles (large) and 262 (small) against one column tile of the block benchmark, 1,562 cycles; lowest lane rate during it 0.996 (large) and 1.000 (small) |
 | y buffer SECDED, row tile tags and bank sleep, small build | `make test-ybuf` | Pass; one corrected word, one uncorrectable word with no burst after it, an untagged row reads +0; 7,926 written words identical with sleep off and on; idle low while a row tile is open and high after 32 quiet cycles |
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
@@ -127,8 +127,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Top level, small build | `make test-top-small` | 154 passed, 0 failed (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included) |
 | Top level, large build | `make test-top-large` | 112 passed, 0 failed (the same tests where the large build has them) |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | Small 200 passed, 0 failed (20.0 minutes at `TB_JOBS=3`); large 200 passed, 0 failed (26.6 minutes); the slowest job used 26.3% (small) and 22.9% (large) of its completion bound; the four CI seeds took 34 s (small) and 37 s (large) at `TB_JOBS=4` with the machine's load average near 33 |
-| Row-interleaved throughput | `make throughput` | Small 96.4% and large 87.3% of peak (target 85%), met |
-| Block-interleaved throughput | `make throughput` | Small 79.9% (62,555 cycles) and large 73.0% (17,122 cycles) of peak (target 80%), missed (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
+| Row-interleaved throughput | `make throughput` | Small 96.9% (51,599 cycles) and large 89.3% (13,993 cycles) of peak (target 85%), met |
+| Block-interleaved throughput | `make throughput` | Small 84.7% (59,016 cycles) of peak (target 80%), met; large 74.3% (16,815 cycles), missed (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | Large row 0.000% (42 of 9,078,856), large block 0.002% (154 of 9,356,341), small row 0.000% (14 of 9,093,496), small block 0.003% (262 of 9,342,803) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs (target at most 32), met |
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
@@ -137,20 +137,20 @@ Verilator 5.052 with assertions on and random initial state.
 | Mutants | `make mutants` | 70 of the 88 rows are in CI and killed: 25 of the first draw of 30 (whose row M2 left with its line and was replaced by M55), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 11 of the 14 rows drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), and 14 of the 20 rows drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89). Six more are proved equivalent for every build that elaborates their line and two for the small build's parameters only, two are waived and eight are open (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
-| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps), `mw_decode` with its time skip (113,624 cells, register 819.5 ps, port 130.9 ps), `mw_seq` with its walk flag (36,960 cells, register 1,250.8 ps) and `mw_racc` after its split (56,494 cells, register 1,168.1 ps) met on the current RTL; the other units met on RTL before 651117b and were not run again (see `doc/timing.rst`) |
+| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps), `mw_decode` with its time skip (113,624 cells, register 819.5 ps, port 130.9 ps), `mw_seq` with its x loads in flight (37,123 cells, register 1,250.8 ps) and `mw_racc` after its split (56,494 cells, register 1,168.1 ps) met on the current RTL; the other units met on RTL before 651117b and were not run again (see `doc/timing.rst`) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
 
 ## Known issues
 
 Failing top-level tests are listed with their reason in
 `dv/tests/known_issues.txt`, which lists the block-interleaved throughput
-runs of both builds. CI skips a listed test and prints it as KNOWN,
+run of the large build. CI skips a listed test and prints it as KNOWN,
 `make throughput` runs a listed throughput case, prints its miss as a known
 issue and still fails, and `make test-known` runs the listed ones.
 
 | Issue | Reason |
 |---|---|
-| Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
+| Block-interleaved throughput below 80% in the large build | 74.3% of peak (target 80%), missed after three attempts at the new design, the slice ports of the x banks, the decoder's time skip and the x loads in flight. The loads are hidden, but the decoder is halted on the combiner order port for 2,156 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review row T23) |
 | Units not timed again | Every unit but `mw_fp_add`, `mw_decode`, `mw_seq` and `mw_racc` was last timed on its own on RTL before commit 651117b, and the whole small build and the large build's top level with black boxes were timed on 651117b. The x buffer's slice ports and the y buffer's wider code and split came after 651117b and have not been synthesized; a y buffer run with the adders and multipliers as black boxes missed the path from `abort` to `s_upd_ready` by 76.7 ps (86.3 ps before the y changes, where the whole unit met with 221.4 ps). The large build's top level has never been synthesized whole |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared; the small build's top level has 934,527 cells in `make synth` on commit 651117b and the large build's is larger still, so both are laid out unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` about 365,000 cells on the RTL before its slice ports (16 lanes about 205,000, the two replicas about 104,000, the load beat mapping about 41,000), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
