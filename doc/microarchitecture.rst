@@ -232,7 +232,8 @@ mw_seq
               m_credit_valid, m_credit_ready, m_credit_nnz[LANES*32],
               m_credit_str[LANES*32], m_credit_last
    x load (to mw_fetch; mw_xbuf samples count and base on the same
-   handshake and has no ready, because only one load runs at a time):
+   handshake and has no ready, because it can hold every load that the
+   sequencer lets out, one running and one waiting):
               m_xload_valid, m_xload_ready, m_xload_addr[47:0],
               m_xload_count[14:0], m_xload_base[14:0]
               s_xload_done (pulse from mw_xbuf, load complete)
@@ -289,11 +290,15 @@ reported with the entry in detail bits 14:0 and, for the y buffer, bit
 ``MW_ECC_DETAIL_Y`` set. Its unit field is 0.
 
 x loads are issued by ``mw_seq_xload``, which walks the column tiles on its
-own and runs at most one load at a time. Load ``k`` of a job is issued once
-the tile table entry of its tile has arrived, load ``k-1`` is done, and the
-half it writes is free. ``m_dtile`` of a tile is held until the load of its
-tile is done, and it carries that load's base in ``m_dtile_xbase``. The job
-uses the x buffer in one of three ways.
+own. Load 0 of a job needs nothing from the tables, so it is offered three
+cycles after the job handshake, once the job and the load's count are
+registered, while the lane table is being read. Every later load ``k`` is
+offered once the tile table entry of its tile has been taken, fewer loads
+than the job allows are outstanding and the half it writes is free. A load
+is outstanding from its handshake until its ``s_xload_done`` pulse, and the
+pulses come back in request order. ``m_dtile`` of a tile is held until the
+load of its tile is done, and it carries that load's base in
+``m_dtile_xbase``. The job uses the x buffer in one of three ways.
 
 .. list-table::
    :header-rows: 1
@@ -301,26 +306,34 @@ uses the x buffer in one of three ways.
    * - Job
      - Loads
      - Base of load ``k``
+     - Outstanding at most
      - Load ``k`` also waits until
    * - One column tile (N ≤ W)
      - One per job, which stays resident across row tiles
      - 0
+     - 1
      - (there is only load 0)
    * - Several column tiles, W > ``TILE_ENTRIES/2``
      - One per tile
      - 0
-     - Every lane has finished tile ``k-1``
+     - 1
+     - Load ``k-1`` is done and every lane has finished tile ``k-1``
    * - Several column tiles, W ≤ ``TILE_ENTRIES/2``
      - One per tile
      - ``(k mod 2)·TILE_ENTRIES/2``
+     - 2
      - Every lane has finished tile ``k-2``, the last reader of that half
 
 In the last case the load of the next tile runs while the lanes still read
-the current one. Lanes flow from one tile into the next without a barrier,
-so each half keeps the number of the last tile that reads it, and it is
-freed when every lane's tile count has passed that number. The counts and
-the comparison are registered, so a load into a freed half is offered three
-cycles after the last lane's ``s_lane_tile_done`` pulse at the earliest.
+the current one, and it can be offered while the load before it is still
+running, so that its memory round trip overlaps the data of that load. Two
+outstanding loads always write different halves, because the second one
+writes the half of tile ``k-2`` and the first one the half of tile ``k-1``.
+Lanes flow from one tile into the next without a barrier, so each half keeps
+the number of the last tile that reads it, and it is freed when every lane's
+tile count has passed that number. The counts and the comparison are
+registered, so a load into a freed half is offered three cycles after the
+last lane's ``s_lane_tile_done`` pulse at the earliest.
 
 ``m_xext_lo`` and ``m_xext_hi`` give the entries in use in each half, that
 is the count of the load into it. Without halves the whole buffer is
@@ -831,6 +844,20 @@ mw_xbuf
 ``m_xld_entry`` is the buffer entry of the beat's first entry, with the load's
 base already added. The x buffer takes load beats only while a load runs.
 
+A load request that arrives while a load runs waits in a register until the
+running load is done. Its beats are held at the ports (``s_xld_ready`` low)
+meanwhile. A load can only wait when the job uses halves, and then it writes
+the other half, so a beat is the waiting load's exactly when the top bit of
+its entry equals that of the waiting load's base. A held beat takes no part
+in the port arbitration, so it never holds back a beat of the running load
+on another port. The running load is done when every entry is counted, no
+beat is in the accept register and the write FIFOs and write command
+registers of every bank are empty. ``m_xload_done`` pulses in the next cycle,
+and on that edge the waiting load starts with its count cleared, so its
+first write reaches a bank four cycles after the last write of the load
+before it. Each port returns its beats in load order, so a held beat blocks
+only later beats of the same load.
+
 Each replica serves eight lanes (``mw_xbuf_replica``) and has ``X_BANKS``
 single-port banks of 72-bit words. Entry ``e`` is in bank ``e mod X_BANKS``.
 Every lane keeps eight unserved requests and offers the two oldest to the
@@ -900,12 +927,13 @@ sampled on ``job_start``, so the unit clock gates of both buffers must be
 open in that cycle. While it is set, a slice sleeps when none of its
 entries lies in either half's extent, which is ``[0, s_xext_lo)`` and
 ``[TILE_ENTRIES/2, TILE_ENTRIES/2 + s_xext_hi)``, or in the entries of a load
-that is being requested or is running.
+that is being requested, is waiting or is running.
 
 The sleep register is loaded every cycle from these terms. The load terms
 come from the request itself (``s_xload_base`` and ``s_xload_count`` on the
-handshake), so a slice wakes in the cycle after the request whatever the
-extents show by then. The first beat of a load is accepted a cycle after the
+handshake) and then from the waiting and running load registers, so a slice
+wakes in the cycle after the request whatever the extents show by then, and
+stays awake while its load waits. The first beat of a load is accepted a cycle after the
 request at the earliest and written to its bank two cycles later, so the
 slice is awake two cycles ahead. This holds for a load into a half that has
 slept while the lanes read the other half. The lanes read only columns of a
@@ -921,6 +949,22 @@ checked word only with its request, and a reorder slot only with its read.
 While no return is offered, ``m_xrsp_data`` holds the last word taken, so the
 lane's multiplier operand does not follow the reorder buffer's stale slots.
 The injection entry and bits are copied only while an injection is requested.
+
+``make test-xbuf`` runs every case on one replica of the large build and on
+both builds. Besides the lane rates, SECDED, loads under reads and bank sleep
+above, it requests a second load into the upper half a few cycles after a
+load into the lower half and checks that the second waits, that both finish
+in order and that every lane then reads both halves correctly. It does so
+with full and partial halves, in binary64 and binary32 and with gaps in the
+beats, and then with each of these while the second load waits: a single
+flip injected into an entry of the waiting load, which must land with that
+load's write and be corrected once; an abort, after which neither load may
+report done and the buffer must be idle; a reset, followed by a load in the
+first cycle after it; and ``sleep_en`` set with no extents, where the
+waiting load's slice must be awake and the other slice of its half asleep.
+``mw_xbuf_chk`` models the outstanding loads as a queue of two and asserts
+that a second load writes the other half, that a beat of the waiting load is
+never accepted and that a slice of a waiting or running load never sleeps.
 
 mw_ybuf
 ~~~~~~~
