@@ -521,7 +521,8 @@ mw_comb
               s_upd_row[LANES*15], s_upd_tile_end[LANES]
    combiner order (from mw_decode):
               s_order_valid, s_order_ready, s_order_mask[LANES],
-              s_order_start[LANES], s_order_row[LANES*15], s_order_tile_end
+              s_order_start[LANES], s_order_phase[LANES],
+              s_order_row[LANES*15], s_order_tile_end
    updates to the y buffer, per lane:
               m_upd_valid[LANES], m_upd_ready[LANES], m_upd_data[LANES*64],
               m_upd_row[LANES*15], m_upd_tile_end[LANES]
@@ -581,12 +582,14 @@ Operation
 
 An order entry waits in a small queue and is then loaded into the head
 register together with values computed from its masks: for each segment, the
-ordinal of the start at or below it in lane order and its position counted
-from that start, and for the entry the number of starts and the segments
-before the first start and after the last. The expander places the head
-entry's segments lowest lane first. A start takes a new row context from a
-free list, and a continuation joins the row of the start before it in the
-entry or, with none, the open row (the row allocated last). Up to two starts
+ordinal of the start at or before it in global order and its position
+counted from that start, and for the entry the number of starts and the
+segments before the first start and after the last. The counts come from a
+prefix count of each phase, with the phase 0 total added to every phase 1
+lane. The expander places the head entry's segments in global order. A
+start takes a new row context from a free list, and a continuation joins the
+row of the start before it in the entry or, with none, the open row (the row
+allocated last). Up to two starts
 are placed per cycle, with every continuation between them, so an entry with
 more starts takes several cycles. Each placed segment pushes a ticket, its
 context and its position in the row, into its lane's ticket FIFO. A start or a
@@ -789,7 +792,9 @@ deals random tiles by the dealing rule, with rows of 0 to 100 nonzeros, empty
 rows, single-block rows, rows spanning every lane and tiles with no segment,
 gives every segment a random sum in the job precision (NaN with payloads,
 infinities, signed zeros, subnormals and values near overflow included), cuts
-the global order into entries with lanes rising inside each, and feeds the
+the global order into entries with lanes rising inside each phase (most
+profiles use both phases, with phase 0 or phase 1 left empty in some
+entries and random phase bits on lanes outside the mask), and feeds the
 lanes with random gaps against random output backpressure. Every row is
 checked bit for bit against a left-to-right fold on the host, every tile's
 rows must arrive before its end tokens, and row ``k`` of a tile in increasing
@@ -1245,12 +1250,16 @@ row-interleaved format.
    m_order_start[LANES]        of those, the segments whose first entry is a
                                row start; the others continue the row of the
                                segment before them in global order
+   m_order_phase[LANES]        1 where the segment belongs to phase 1 of the
+                               entry (lanes outside the mask carry no meaning)
    m_order_row[LANES*15]       row of each segment, relative to the row tile
                                (lanes outside the mask carry no meaning)
    m_order_tile_end            the tile has no further segments (mask is 0)
 
-Segments of one entry are in lane order, and entries are in step order, so
-the concatenation of the entries is the global order. The port is flow
+An entry carries at most one segment per lane, in two phases. Its segments
+in global order are those of phase 0 in lane order followed by those of
+phase 1 in lane order, and entries are in step order, so the concatenation
+of the entries is the global order. Either phase can be empty. The port is flow
 controlled: while ``m_order_ready`` is low the step that would push an entry
 halts. A full block leaves its lane's ``seg_last`` open until it is known.
 The decoder closes it when the lane's next item arrives or when a step shows

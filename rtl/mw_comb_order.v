@@ -13,6 +13,7 @@ module mw_comb_order #(
     output wire                              s_order_ready,
     input  wire [                 LANES-1:0] s_order_mask,
     input  wire [                 LANES-1:0] s_order_start,
+    input  wire [                 LANES-1:0] s_order_phase,
     input  wire [       LANES*`MW_ROW_W-1:0] s_order_row,
     input  wire                              s_order_tile_end,
     input  wire [                 LANES-1:0] ticket_room,
@@ -43,7 +44,7 @@ module mw_comb_order #(
   localparam ROW_W = `MW_ROW_W;
   localparam CTX_W = $clog2(CONTEXTS);
   localparam CNT_W = $clog2(LANES + 1);
-  localparam ENTRY_W = LANES * (ROW_W + 2) + 1;
+  localparam ENTRY_W = LANES * (ROW_W + 3) + 1;
 
   integer               l;
   integer               j;
@@ -63,7 +64,7 @@ module mw_comb_order #(
       .rst_n  (rst_n),
       .s_valid(s_order_valid & ~abort),
       .s_ready(queue_ready),
-      .s_data ({s_order_tile_end, s_order_row, s_order_start, s_order_mask}),
+      .s_data ({s_order_tile_end, s_order_row, s_order_phase, s_order_start, s_order_mask}),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data (queue_data),
@@ -78,33 +79,71 @@ module mw_comb_order #(
   // Unpack the queue head
   wire [      LANES-1:0] raw_mask;
   wire [      LANES-1:0] raw_start;
+  wire [      LANES-1:0] raw_phase;
   wire [LANES*ROW_W-1:0] raw_row;
   wire                   raw_tile_end;
 
   assign raw_mask = queue_data[LANES-1:0];
   assign raw_start = queue_data[2*LANES-1:LANES] & raw_mask;
-  assign raw_row = queue_data[2*LANES+:LANES*ROW_W];
+  assign raw_phase = queue_data[3*LANES-1:2*LANES] & raw_mask;
+  assign raw_row = queue_data[3*LANES+:LANES*ROW_W];
   assign raw_tile_end = queue_data[ENTRY_W-1];
 
-  // Count starts and segments up to every lane
-  wire [LANES*CNT_W-1:0] start_upto;
-  wire [LANES*CNT_W-1:0] mask_upto;
+  // Count starts and segments of each phase up to every lane
+  wire [LANES*CNT_W-1:0] early_start_upto;
+  wire [LANES*CNT_W-1:0] late_start_upto;
+  wire [LANES*CNT_W-1:0] early_mask_upto;
+  wire [LANES*CNT_W-1:0] late_mask_upto;
 
   mw_comb_scan #(
       .WIDTH  (LANES),
       .COUNT_W(CNT_W)
-  ) u_start_scan (
-      .bits (raw_start),
-      .count(start_upto)
+  ) u_early_start_scan (
+      .bits (raw_start & ~raw_phase),
+      .count(early_start_upto)
   );
 
   mw_comb_scan #(
       .WIDTH  (LANES),
       .COUNT_W(CNT_W)
-  ) u_mask_scan (
-      .bits (raw_mask),
-      .count(mask_upto)
+  ) u_late_start_scan (
+      .bits (raw_start & raw_phase),
+      .count(late_start_upto)
   );
+
+  mw_comb_scan #(
+      .WIDTH  (LANES),
+      .COUNT_W(CNT_W)
+  ) u_early_mask_scan (
+      .bits (raw_mask & ~raw_phase),
+      .count(early_mask_upto)
+  );
+
+  mw_comb_scan #(
+      .WIDTH  (LANES),
+      .COUNT_W(CNT_W)
+  ) u_late_mask_scan (
+      .bits (raw_mask & raw_phase),
+      .count(late_mask_upto)
+  );
+
+  // Count in global order, where phase 1 follows every segment of phase 0
+  reg [LANES*CNT_W-1:0] start_upto;
+  reg [LANES*CNT_W-1:0] mask_upto;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (raw_phase[l]) begin
+        start_upto[l*CNT_W+:CNT_W] = early_start_upto[(LANES-1)*CNT_W+:CNT_W] +
+            late_start_upto[l*CNT_W+:CNT_W];
+        mask_upto[l*CNT_W+:CNT_W] = early_mask_upto[(LANES-1)*CNT_W+:CNT_W] +
+            late_mask_upto[l*CNT_W+:CNT_W];
+      end else begin
+        start_upto[l*CNT_W+:CNT_W] = early_start_upto[l*CNT_W+:CNT_W];
+        mask_upto[l*CNT_W+:CNT_W]  = early_mask_upto[l*CNT_W+:CNT_W];
+      end
+    end
+  end
 
   // Place every segment relative to the start that owns it
   reg [      LANES-1:0] prep_owned;
@@ -125,16 +164,16 @@ module mw_comb_order #(
     for (l = 0; l < LANES; l = l + 1) begin
       mask_before[l*CNT_W+:CNT_W] = mask_upto[l*CNT_W+:CNT_W] - {{(CNT_W - 1) {1'b0}}, raw_mask[l]};
     end
-    prep_nstarts = start_upto[(LANES-1)*CNT_W+:CNT_W];
-    prep_total   = mask_upto[(LANES-1)*CNT_W+:CNT_W];
+    prep_nstarts = early_start_upto[(LANES-1)*CNT_W+:CNT_W] + late_start_upto[(LANES-1)*CNT_W+:CNT_W];
+    prep_total = early_mask_upto[(LANES-1)*CNT_W+:CNT_W] + late_mask_upto[(LANES-1)*CNT_W+:CNT_W];
     first_before = {CNT_W{1'b0}};
-    last_before  = {CNT_W{1'b0}};
+    last_before = {CNT_W{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       prep_owned[l] = (start_upto[l*CNT_W+:CNT_W] != {CNT_W{1'b0}});
       prep_ordinal[l*CNT_W+:CNT_W] = start_upto[l*CNT_W+:CNT_W] - {{(CNT_W - 1) {1'b0}}, prep_owned[l]};
       owner_before = {CNT_W{1'b0}};
       prev_before = {CNT_W{1'b0}};
-      for (j = 0; j <= l; j = j + 1) begin
+      for (j = 0; j < LANES; j = j + 1) begin
         if (raw_start[j] && (start_upto[j*CNT_W+:CNT_W] == start_upto[l*CNT_W+:CNT_W])) begin
           owner_before = owner_before | mask_before[j*CNT_W+:CNT_W];
         end

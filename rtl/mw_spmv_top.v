@@ -228,6 +228,7 @@ module mw_spmv_top #(
   wire                               order_valid;
   wire [                  LANES-1:0] order_mask;
   wire [                  LANES-1:0] order_start;
+  wire [                  LANES-1:0] order_phase;
   wire [            LANES*ROW_W-1:0] order_row;
   wire                               order_tile_end;
 
@@ -793,6 +794,8 @@ module mw_spmv_top #(
   endgenerate
 
   // Cross-lane combiner
+  assign order_phase = {LANES{1'b0}};
+
   mw_comb #(
       .LANES(LANES)
   ) u_comb (
@@ -807,6 +810,7 @@ module mw_spmv_top #(
       .s_order_ready   (order_ready),
       .s_order_mask    (order_mask),
       .s_order_start   (order_start),
+      .s_order_phase   (order_phase),
       .s_order_row     (order_row),
       .s_order_tile_end(order_tile_end),
       .m_upd_valid     (comb_valid),

@@ -19,6 +19,7 @@ module mw_comb_chk #(
     input logic                                 s_order_ready,
     input logic [                    LANES-1:0] s_order_mask,
     input logic [                    LANES-1:0] s_order_start,
+    input logic [                    LANES-1:0] s_order_phase,
     input logic [          LANES*`MW_ROW_W-1:0] s_order_row,
     input logic                                 s_order_tile_end,
     input logic [                    LANES-1:0] m_upd_valid,
@@ -161,7 +162,7 @@ module mw_comb_chk #(
   a_order_hold :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       s_order_valid && !s_order_ready |=> s_order_valid && $stable(
-      {s_order_mask, s_order_start, s_order_row, s_order_tile_end}
+      {s_order_mask, s_order_start, s_order_phase & s_order_mask, s_order_row, s_order_tile_end}
   ));
 
   // Order entries come only in the block format, a tile end with mask 0
@@ -295,6 +296,7 @@ bind mw_comb mw_comb_chk #(
     .s_order_ready   (s_order_ready),
     .s_order_mask    (s_order_mask),
     .s_order_start   (s_order_start),
+    .s_order_phase   (s_order_phase),
     .s_order_row     (s_order_row),
     .s_order_tile_end(s_order_tile_end),
     .m_upd_valid     (m_upd_valid),

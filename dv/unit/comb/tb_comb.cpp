@@ -105,6 +105,7 @@ struct Order {
   uint64_t ready = 0;
   unsigned mask = 0;
   unsigned start = 0;
+  unsigned phase = 0;
   unsigned row[kLanes] = {};
   bool tile_end = false;
 };
@@ -143,6 +144,7 @@ struct Profile {
   unsigned stall;
   bool abort_midway;
   bool paced;  // values and entries arrive when 16 products per cycle would make them
+  bool phases;  // entries carry a second phase after their first
 };
 
 class Bench {
@@ -206,9 +208,10 @@ class Bench {
     dut_->job_fmt = 1;
     dut_->job_prec = b32;
     generate(profile, b32);
-    std::printf("comb: phase %s %s: %d tiles, %zu order entries, %u segments, %u rows\n",
+    std::printf("comb: phase %s %s: %d tiles, %zu order entries, %u segments (%u in phase 1), "
+                "%u rows\n",
                 profile.name, b32 ? "b32" : "b64", profile.tiles, orders_.size(),
-                total_segments_, total_rows_);
+                total_segments_, late_segments_, total_rows_);
     const uint64_t start = cycle_;
     value_offered_ = 0;
     rows_out_ = 0;
@@ -373,19 +376,39 @@ class Bench {
     total_rows_ += tile.expected.size();
     tiles_.push_back(tile);
 
-    // Cut the global order into entries with lanes rising inside each
+    // Cut the global order into entries of two phases, with lanes rising inside each phase
+    // and at most one segment per lane. Lanes without a segment carry a random phase bit.
     Order entry;
     int last_lane = -1;
+    bool late = false;
     const bool random_cuts = profile.shape != 1 && profile.shape != 4 && profile.shape != 6;
     for (const Segment &segment : segments) {
-      const bool cut = segment.lane <= last_lane || (random_cuts && rng_() % 4 == 0);
+      const unsigned bit = 1u << segment.lane;
+      bool cut = (entry.mask & bit) != 0;
+      bool switch_phase = false;
+      if (!cut && segment.lane <= last_lane) {
+        if (profile.phases && !late && rng_() % 4 != 0) {
+          switch_phase = true;
+        } else {
+          cut = true;
+        }
+      } else if (!cut && profile.phases && !late && entry.mask != 0 && rng_() % 8 == 0) {
+        switch_phase = true;
+      }
+      if (random_cuts && rng_() % 4 == 0) cut = true;
       if (entry.mask != 0 && cut) {
         orders_.push_back(entry);
         entry = Order();
+        entry.phase = rng_() & ((1u << kLanes) - 1);
+        late = false;
+        switch_phase = profile.phases && rng_() % 8 == 0;
       }
+      if (switch_phase) late = true;
       entry.ready = std::max(entry.ready, time_base_ + segment.first_time);
-      entry.mask |= 1u << segment.lane;
-      if (segment.start) entry.start |= 1u << segment.lane;
+      entry.mask |= bit;
+      if (segment.start) entry.start |= bit;
+      entry.phase = late ? (entry.phase | bit) : (entry.phase & ~bit);
+      if (late) ++late_segments_;
       entry.row[segment.lane] = segment.row;
       last_lane = segment.lane;
     }
@@ -393,6 +416,7 @@ class Bench {
     const uint64_t span = *std::max_element(finish.begin(), finish.end());
     Order end;
     end.tile_end = true;
+    end.phase = rng_() & ((1u << kLanes) - 1);
     end.ready = time_base_ + span;
     orders_.push_back(end);
 
@@ -413,6 +437,7 @@ class Bench {
     for (int lane = 0; lane < kLanes; ++lane) values_[lane].clear();
     total_segments_ = 0;
     total_rows_ = 0;
+    late_segments_ = 0;
     current_tile_ = 0;
     received_.clear();
     ended_ = 0;
@@ -442,6 +467,7 @@ class Bench {
     dut_->s_order_valid = rng_() & 1;
     put(dut_->s_order_mask, 0, kLanes, rng_());
     put(dut_->s_order_start, 0, kLanes, rng_());
+    put(dut_->s_order_phase, 0, kLanes, rng_());
     dut_->s_order_tile_end = rng_() & 1;
   }
 
@@ -468,6 +494,7 @@ class Bench {
       dut_->s_order_valid = 1;
       put(dut_->s_order_mask, 0, kLanes, entry.mask);
       put(dut_->s_order_start, 0, kLanes, entry.start);
+      put(dut_->s_order_phase, 0, kLanes, entry.phase);
       for (int lane = 0; lane < kLanes; ++lane) {
         put(dut_->s_order_row, lane * kRowW, kRowW, entry.row[lane]);
       }
@@ -622,6 +649,7 @@ class Bench {
   unsigned port_rows_[kUpdRate] = {};
   unsigned total_segments_ = 0;
   unsigned total_rows_ = 0;
+  unsigned late_segments_ = 0;
   bool order_holding_ = false;
   bool value_holding_[kLanes] = {};
   bool out_fire_[kLanes] = {};
@@ -651,18 +679,19 @@ int main(int argc, char **argv) {
   std::printf("comb: %d lanes, seed %u\n", kLanes, seed);
 
   static const Profile profiles[] = {
-      {"mixed", 6, 120, 0, 0, 0, 0, false, false},
-      {"mixed-gaps-backpressure", 6, 120, 0, 30, 40, 40, false, false},
-      {"long-rows", 4, 60, 2, 10, 20, 20, false, false},
-      {"single-blocks", 4, 300, 3, 0, 10, 10, false, false},
-      {"empty-tiles", 3, 20, 5, 20, 20, 20, false, false},
-      {"heavy-backpressure", 3, 80, 0, 0, 0, 85, false, false},
-      {"abort", 4, 120, 0, 10, 10, 10, true, false},
-      {"after-abort", 2, 80, 0, 10, 10, 10, false, false},
+      {"mixed", 6, 120, 0, 0, 0, 0, false, false, false},
+      {"mixed-two-phase", 6, 120, 0, 0, 0, 0, false, false, true},
+      {"mixed-gaps-backpressure", 6, 120, 0, 30, 40, 40, false, false, true},
+      {"long-rows", 4, 60, 2, 10, 20, 20, false, false, true},
+      {"single-blocks", 4, 300, 3, 0, 10, 10, false, false, true},
+      {"empty-tiles", 3, 20, 5, 20, 20, 20, false, false, true},
+      {"heavy-backpressure", 3, 80, 0, 0, 0, 85, false, false, true},
+      {"abort", 4, 120, 0, 10, 10, 10, true, false, true},
+      {"after-abort", 2, 80, 0, 10, 10, 10, false, false, true},
   };
-  static const Profile rate = {"merge-rate", 2, 3000, 1, 0, 0, 0, false, false};
-  static const Profile target = {"target-paced", 3, 400, 4, 0, 0, 0, false, true};
-  static const Profile one_segment = {"row-rate", 2, 3000, 6, 0, 0, 0, false, false};
+  static const Profile rate = {"merge-rate", 2, 3000, 1, 0, 0, 0, false, false, false};
+  static const Profile target = {"target-paced", 3, 400, 4, 0, 0, 0, false, true, false};
+  static const Profile one_segment = {"row-rate", 2, 3000, 6, 0, 0, 0, false, false, false};
   const double rate_need = kLanes > 4 ? 2.0 : 1.0;
 
   Bench bench(seed);
