@@ -21,7 +21,34 @@ module mw_thru_probe #(
     input logic             dec_active,
     input logic             dec_out_stall,
     input logic             dec_order_stall,
-    input logic             dec_window_wait
+    input logic             dec_window_wait,
+
+    // Combiner order halts and row residency
+    input logic             comb_block,
+    input logic             comb_head_valid,
+    input logic             comb_tile_hold,
+    input logic             comb_go,
+    input logic             comb_finish,
+    input logic [31:0]      comb_free_count,
+    input logic [31:0]      comb_starts_left,
+    input logic [LANES-1:0] comb_window,
+    input logic [LANES-1:0] comb_ticket_room,
+    input logic [31:0]      comb_in_use,
+    input logic [31:0]      comb_done_waiting,
+    input logic [31:0]      comb_open_row,
+    input logic             comb_oldest_valid,
+    input logic [31:0]      comb_oldest_row,
+    input logic [31:0]      comb_oldest_segments,
+    input logic             comb_tile_end_seen,
+    input logic [1:0]       comb_new_rows,
+    input logic [1:0]       comb_sent_rows,
+    input logic             comb_order_fire,
+    input logic [LANES-1:0] comb_order_mask,
+    input logic [LANES-1:0] comb_value_fire,
+    input logic [LANES-1:0] comb_job_fire,
+    input logic [LANES*`MW_LJOB_W-1:0] comb_job_data,
+    input logic [LANES-1:0] comb_product_first,
+    input logic [LANES-1:0] comb_product_last
 );
 
   localparam longint NONE = -1;
@@ -46,6 +73,90 @@ module mw_thru_probe #(
   longint          x_other;
   longint          dec_cycles[4];
 
+  // Combiner records: halt causes, contexts in use, row residency and segment delay
+  localparam int COMB_CAUSES = 6;
+  localparam int COMB_BINS = 16;
+  localparam int COMB_BIN_W = 32;
+
+  longint          comb_cause[COMB_CAUSES];
+  longint          comb_ticket_full[LANES];
+  longint          comb_cycles;
+  longint          comb_in_use_sum;
+  longint          comb_in_use_max;
+  longint          comb_at_limit;
+  longint          comb_below_two;
+  longint          comb_waiting_sum;
+  longint          comb_rows;
+  longint          comb_residency_sum;
+  longint          comb_residency_max;
+  longint          comb_residency_bin[COMB_BINS];
+  longint          comb_alloc_time[$];
+  longint          comb_order_time[LANES][$];
+  longint          comb_value_time[LANES][$];
+  longint          comb_job_time[LANES][$];
+  longint          comb_first_time[LANES][$];
+  longint          comb_last_time[LANES][$];
+  longint          comb_part_sum[4];
+  logic [`MW_LJOB_W-1:0] job_word;
+  longint          comb_segments;
+  longint          comb_delay_sum;
+  longint          comb_delay_min;
+  longint          comb_delay_max;
+  longint          comb_delay_bin[COMB_BINS];
+  int              comb_tile;
+  longint          comb_tile_halts[TILES];
+  longint          comb_tile_first[TILES];
+  longint          comb_tile_last[TILES];
+  longint          comb_tile_end[TILES];
+  longint          comb_tile_row_low[TILES];
+  longint          comb_tile_row_high[TILES];
+  longint          comb_tile_wide[TILES];
+  longint          comb_tile_wide_row[TILES];
+  longint          comb_tile_distance[TILES];
+
+  task automatic comb_clear();
+    for (int i = 0; i < COMB_CAUSES; i++) comb_cause[i] = 0;
+    for (int l = 0; l < LANES; l++) begin
+      comb_ticket_full[l] = 0;
+      comb_order_time[l].delete();
+      comb_value_time[l].delete();
+      comb_job_time[l].delete();
+      comb_first_time[l].delete();
+      comb_last_time[l].delete();
+    end
+    for (int b = 0; b < COMB_BINS; b++) begin
+      comb_residency_bin[b] = 0;
+      comb_delay_bin[b] = 0;
+    end
+    for (int t = 0; t < TILES; t++) begin
+      comb_tile_halts[t] = 0;
+      comb_tile_first[t] = NONE;
+      comb_tile_last[t] = NONE;
+      comb_tile_end[t] = NONE;
+      comb_tile_row_low[t] = NONE;
+      comb_tile_row_high[t] = NONE;
+      comb_tile_wide[t] = 0;
+      comb_tile_wide_row[t] = NONE;
+      comb_tile_distance[t] = 0;
+    end
+    comb_alloc_time.delete();
+    comb_cycles = 0;
+    comb_in_use_sum = 0;
+    comb_in_use_max = 0;
+    comb_at_limit = 0;
+    comb_below_two = 0;
+    comb_waiting_sum = 0;
+    comb_rows = 0;
+    comb_residency_sum = 0;
+    comb_residency_max = 0;
+    comb_segments = 0;
+    comb_delay_sum = 0;
+    comb_delay_min = 0;
+    for (int i = 0; i < 4; i++) comb_part_sum[i] = 0;
+    comb_delay_max = 0;
+    comb_tile = 0;
+  endtask
+
   // Clear the record at the start of every job
   // Only the last job of a run is reported, and cycles are $time / 2 as in
   // mw_en_probe.
@@ -69,6 +180,7 @@ module mw_thru_probe #(
     x_loading  = 0;
     x_other    = 0;
     for (int i = 0; i < 4; i++) dec_cycles[i] = 0;
+    comb_clear();
   endtask
 
   initial begin
@@ -118,6 +230,97 @@ module mw_thru_probe #(
         else if (dec_window_wait) dec_cycles[3]++;
       end
 
+      // Combiner: cause of each decoder halt on the order port
+      if (comb_block && dec_active && !dec_out_stall && dec_order_stall) begin
+        automatic int cause;
+        automatic int tile = (comb_tile < TILES) ? comb_tile : TILES - 1;
+        if (!comb_head_valid) cause = 5;
+        else if (comb_tile_hold) cause = 2;
+        else if (comb_starts_left != 0 && comb_free_count < 2 && comb_free_count < comb_starts_left)
+          cause = 0;
+        else if ((comb_window & ~comb_ticket_room) != 0) cause = 1;
+        else if (comb_go && !comb_finish) cause = 3;
+        else cause = 4;
+        comb_cause[cause]++;
+        if (cause == 1) begin
+          for (int l = 0; l < LANES; l++) begin
+            if (comb_window[l] && !comb_ticket_room[l]) comb_ticket_full[l]++;
+          end
+        end
+        comb_tile_halts[tile]++;
+        if (comb_tile_first[tile] == NONE) comb_tile_first[tile] = now;
+        comb_tile_last[tile] = now;
+        comb_tile_distance[tile] -= now;
+        if (comb_tile_row_low[tile] == NONE || comb_open_row < comb_tile_row_low[tile])
+          comb_tile_row_low[tile] = comb_open_row;
+        if (comb_tile_row_high[tile] == NONE || comb_open_row > comb_tile_row_high[tile])
+          comb_tile_row_high[tile] = comb_open_row;
+        if (comb_oldest_valid && comb_oldest_segments == LANES) begin
+          comb_tile_wide[tile]++;
+          comb_tile_wide_row[tile] = comb_oldest_row;
+        end
+      end
+
+      // Combiner: contexts in use and finished rows waiting to be sent
+      if (comb_block && (comb_in_use != 0 || comb_head_valid)) begin
+        comb_cycles++;
+        comb_in_use_sum += comb_in_use;
+        if (comb_in_use > comb_in_use_max) comb_in_use_max = comb_in_use;
+        if (comb_free_count == 0) comb_at_limit++;
+        if (comb_free_count < 2) comb_below_two++;
+        comb_waiting_sum += comb_done_waiting;
+      end
+      if (comb_tile_end_seen) begin
+        if (comb_tile < TILES) begin
+          comb_tile_end[comb_tile] = now;
+          comb_tile_distance[comb_tile] += now * comb_tile_halts[comb_tile];
+        end
+        comb_tile++;
+      end
+
+      // Combiner: row residency from allocation to send, both in global order
+      for (int r = 0; r < comb_sent_rows && comb_alloc_time.size() != 0; r++) begin
+        automatic longint residency = now - comb_alloc_time.pop_front();
+        comb_rows++;
+        comb_residency_sum += residency;
+        if (residency > comb_residency_max) comb_residency_max = residency;
+        comb_residency_bin[(residency / COMB_BIN_W < COMB_BINS) ? int'(residency / COMB_BIN_W) :
+                           COMB_BINS - 1]++;
+      end
+      for (int r = 0; r < comb_new_rows; r++) comb_alloc_time.push_back(now);
+
+      // Combiner: delay from a segment's order entry to its sum, per lane in lane order
+      for (int l = 0; l < LANES; l++) begin
+        if (comb_order_fire && comb_order_mask[l]) comb_order_time[l].push_back(now);
+        if (comb_block && comb_value_fire[l]) comb_value_time[l].push_back(now);
+        job_word = comb_job_data[l*`MW_LJOB_W+:`MW_LJOB_W];
+        if (comb_block && comb_job_fire[l] && job_word[`MW_LJOB_SEG_FIRST] &&
+            !job_word[`MW_LJOB_TILE_END] && job_word[`MW_LJOB_LEN] != 0)
+          comb_job_time[l].push_back(now);
+        if (comb_block && comb_product_first[l]) comb_first_time[l].push_back(now);
+        if (comb_block && comb_product_last[l]) comb_last_time[l].push_back(now);
+        if (comb_order_time[l].size() != 0 && comb_value_time[l].size() != 0 &&
+            comb_job_time[l].size() != 0 && comb_first_time[l].size() != 0 &&
+            comb_last_time[l].size() != 0) begin
+          automatic longint order = comb_order_time[l].pop_front();
+          automatic longint job = comb_job_time[l].pop_front();
+          automatic longint first = comb_first_time[l].pop_front();
+          automatic longint last = comb_last_time[l].pop_front();
+          automatic longint value = comb_value_time[l].pop_front();
+          automatic longint delay = value - order;
+          automatic longint bin = (delay < 0) ? 0 : delay / COMB_BIN_W;
+          comb_segments++;
+          comb_delay_sum += delay;
+          if (comb_segments == 1 || delay < comb_delay_min) comb_delay_min = delay;
+          if (delay > comb_delay_max) comb_delay_max = delay;
+          comb_delay_bin[(bin < COMB_BINS) ? int'(bin) : COMB_BINS - 1]++;
+          comb_part_sum[0] += job - order;
+          comb_part_sum[1] += first - job;
+          comb_part_sum[2] += last - first;
+          comb_part_sum[3] += value - last;
+        end
+      end
+
       // Lanes waiting on a tile not yet given to the decoder
       for (int l = 0; l < LANES; l++) begin
         automatic int count = lane_count[l];
@@ -150,6 +353,39 @@ module mw_thru_probe #(
         job_cycle, nnz_first, nnz_last, loads, dtiles, x_loading, x_other);
     $display("THRU_PROBE decoder active=%0d out_stall=%0d order_stall=%0d window_wait=%0d",
              dec_cycles[0], dec_cycles[1], dec_cycles[2], dec_cycles[3]);
+    $display(
+        "THRU_PROBE comb halts no_context=%0d ticket_full=%0d third_tile=%0d starts=%0d other=%0d no_head=%0d",
+        comb_cause[0], comb_cause[1], comb_cause[2], comb_cause[3], comb_cause[4], comb_cause[5]);
+    for (int l = 0; l < LANES; l++) begin
+      $display("THRU_PROBE comb ticket_full lane=%0d halts=%0d", l, comb_ticket_full[l]);
+    end
+    $display(
+        "THRU_PROBE comb contexts cycles=%0d in_use_sum=%0d in_use_max=%0d at_limit=%0d below_two=%0d waiting_sum=%0d",
+        comb_cycles, comb_in_use_sum, comb_in_use_max, comb_at_limit, comb_below_two,
+        comb_waiting_sum);
+    $display("THRU_PROBE comb residency rows=%0d sum=%0d max=%0d bins=%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d",
+             comb_rows, comb_residency_sum, comb_residency_max, comb_residency_bin[0],
+             comb_residency_bin[1], comb_residency_bin[2], comb_residency_bin[3],
+             comb_residency_bin[4], comb_residency_bin[5], comb_residency_bin[6],
+             comb_residency_bin[7], comb_residency_bin[8], comb_residency_bin[9],
+             comb_residency_bin[10], comb_residency_bin[11], comb_residency_bin[12],
+             comb_residency_bin[13], comb_residency_bin[14], comb_residency_bin[15]);
+    $display("THRU_PROBE comb delay segments=%0d sum=%0d min=%0d max=%0d bins=%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d",
+             comb_segments, comb_delay_sum, comb_delay_min, comb_delay_max, comb_delay_bin[0],
+             comb_delay_bin[1], comb_delay_bin[2], comb_delay_bin[3], comb_delay_bin[4],
+             comb_delay_bin[5], comb_delay_bin[6], comb_delay_bin[7], comb_delay_bin[8],
+             comb_delay_bin[9], comb_delay_bin[10], comb_delay_bin[11], comb_delay_bin[12],
+             comb_delay_bin[13], comb_delay_bin[14], comb_delay_bin[15]);
+    $display(
+        "THRU_PROBE comb delay_parts order_to_job=%0d job_to_first=%0d first_to_last=%0d last_to_sum=%0d",
+        comb_part_sum[0], comb_part_sum[1], comb_part_sum[2], comb_part_sum[3]);
+    for (int t = 0; t < TILES && t < comb_tile; t++) begin
+      $display(
+          "THRU_PROBE comb tile=%0d halts=%0d first=%0d last=%0d end=%0d distance_sum=%0d row_low=%0d row_high=%0d wide=%0d wide_row=%0d",
+          t, comb_tile_halts[t], comb_tile_first[t], comb_tile_last[t], comb_tile_end[t],
+          comb_tile_distance[t], comb_tile_row_low[t], comb_tile_row_high[t], comb_tile_wide[t],
+          comb_tile_wide_row[t]);
+    end
     for (int t = 0; t < TILES && (t < loads || t < dtiles); t++) begin
       $display(
           "THRU_PROBE tile=%0d req=%0d write_first=%0d write_last=%0d done=%0d dtile=%0d end_first=%0d end_last=%0d lane_wait=%0d",
@@ -178,5 +414,32 @@ bind mw_spmv_top mw_thru_probe #(
     .dec_active     (u_decode.tile_active_reg),
     .dec_out_stall  (u_decode.out_stall),
     .dec_order_stall(u_decode.order_stall),
-    .dec_window_wait(u_decode.front_run && !u_decode.step_done)
+    .dec_window_wait(u_decode.front_run && !u_decode.step_done),
+
+    .comb_block          (job_fmt == `MW_FMT_BLOCK),
+    .comb_head_valid     (u_comb.u_order.head_valid_reg),
+    .comb_tile_hold      (u_comb.u_order.tile_hold),
+    .comb_go             (u_comb.u_order.go),
+    .comb_finish         (u_comb.u_order.finish),
+    .comb_free_count     (32'(u_comb.free_count)),
+    .comb_starts_left    (32'(u_comb.u_order.starts_left)),
+    .comb_window         (u_comb.u_order.window),
+    .comb_ticket_room    (u_comb.ticket_room),
+    .comb_in_use         (32'($countones(u_comb.ctx_alloc_reg))),
+    .comb_done_waiting   (32'($countones(u_comb.ctx_done))),
+    .comb_open_row       (32'(u_comb.ctx_row_reg[u_comb.u_order.open_ctx_reg])),
+    .comb_oldest_valid   (u_comb.age_count_reg != 0),
+    .comb_oldest_row     (32'(u_comb.ctx_row_reg[u_comb.oldest_ctx])),
+    .comb_oldest_segments(u_comb.ctx_closed_reg[u_comb.oldest_ctx] ?
+                          32'(u_comb.ctx_count_reg[u_comb.oldest_ctx]) : 32'(0)),
+    .comb_tile_end_seen  (u_comb.tile_end_seen),
+    .comb_new_rows       (u_comb.free_take),
+    .comb_sent_rows      (2'($countones(u_comb.send))),
+    .comb_order_fire     (order_valid && order_ready),
+    .comb_order_mask     (order_mask),
+    .comb_value_fire     (upd_valid & upd_ready & ~upd_tile_end),
+    .comb_job_fire       (ljob_valid & ljob_ready),
+    .comb_job_data       (ljob_data),
+    .comb_product_first  (prod_valid & prod_ready & ~prod_tile_end & prod_first),
+    .comb_product_last   (prod_valid & prod_ready & ~prod_tile_end & prod_last)
 );

@@ -22,6 +22,110 @@ DECODER = re.compile(r"THRU_PROBE decoder active=(\d+) out_stall=(\d+) order_sta
 TILE_FIELDS = ("req", "write_first", "write_last", "done", "dtile", "end_first", "end_last", "lane_wait")
 TILE = re.compile(r"THRU_PROBE tile=(\d+) " + " ".join(f"{field}=(-?\\d+)" for field in TILE_FIELDS) + "$")
 
+# Combiner records: halt causes, contexts, row residency, segment delay and halts per column tile
+COMB_CAUSES = ("no_context", "ticket_full", "third_tile", "starts", "other", "no_head")
+COMB_CAUSE_NAMES = {"no_context": "no free context", "ticket_full": "full ticket FIFO",
+                    "third_tile": "third tile", "starts": "starts beyond two per cycle",
+                    "other": "entry placed while the queue was still full", "no_head": "no head entry"}
+COMB_BIN_W = 32
+COMB_LINES = {
+    "comb halts": re.compile(r"THRU_PROBE comb halts " + " ".join(f"{cause}=(\\d+)" for cause in COMB_CAUSES) + "$"),
+    "comb contexts": re.compile(r"THRU_PROBE comb contexts cycles=(\d+) in_use_sum=(\d+) in_use_max=(\d+) "
+                                r"at_limit=(\d+) below_two=(\d+) waiting_sum=(\d+)$"),
+    "comb residency": re.compile(r"THRU_PROBE comb residency rows=(\d+) sum=(\d+) max=(\d+) bins=([\d,]+)$"),
+    "comb delay": re.compile(r"THRU_PROBE comb delay segments=(\d+) sum=(-?\d+) min=(-?\d+) max=(-?\d+) "
+                             r"bins=([\d,]+)$"),
+    "comb delay_parts": re.compile(r"THRU_PROBE comb delay_parts order_to_job=(-?\d+) job_to_first=(-?\d+) "
+                                   r"first_to_last=(-?\d+) last_to_sum=(-?\d+)$"),
+}
+COMB_LANE = re.compile(r"THRU_PROBE comb ticket_full lane=(\d+) halts=(\d+)$")
+COMB_TILE_FIELDS = ("halts", "first", "last", "end", "distance_sum", "row_low", "row_high", "wide", "wide_row")
+COMB_TILE = re.compile(r"THRU_PROBE comb tile=(\d+) "
+                       + " ".join(f"{field}=(-?\\d+)" for field in COMB_TILE_FIELDS) + "$")
+
+
+# Read the combiner lines of one log into the record
+def read_comb_line(record, text, number, problems):
+    if not text.startswith("THRU_PROBE comb "):
+        return
+    comb = record.setdefault("comb", {"lanes": {}, "tiles": {}})
+    for key, pattern in COMB_LINES.items():
+        if text.startswith(f"THRU_PROBE {key} "):
+            match = pattern.match(text)
+            if not match:
+                problems.append(f"line {number} does not parse: {text}")
+            elif key in comb:
+                problems.append(f"line {number} repeats the {key} line")
+            else:
+                comb[key] = match.groups()
+            return
+    for pattern, table in ((COMB_LANE, "lanes"), (COMB_TILE, "tiles")):
+        match = pattern.match(text)
+        if match:
+            values = [int(value) for value in match.groups()]
+            comb[table][values[0]] = values[1:]
+            return
+    problems.append(f"line {number} does not parse: {text}")
+
+
+def comb_missing(record):
+    comb = record.get("comb", {})
+    return [f"no {key} line" for key in COMB_LINES if key not in comb]
+
+
+# Share of a total as a percentage, or a dash for an empty total
+def percent_of(value, total):
+    return f"{100.0 * value / total:.1f}%" if total else "-"
+
+
+# Print the combiner account of one block-format run
+def report_comb(label, record, doorbell):
+    comb = record["comb"]
+    causes = dict(zip(COMB_CAUSES, (int(value) for value in comb["comb halts"])))
+    halts = sum(causes.values())
+    print(f"throughput {label}:   combiner order halts {halts}, by what held the head entry: "
+          + ", ".join(f"{COMB_CAUSE_NAMES[cause]} {causes[cause]}" for cause in COMB_CAUSES))
+    full = {lane: values[0] for lane, values in sorted(comb["lanes"].items()) if values[0]}
+    if full:
+        print(f"throughput {label}:   full ticket FIFOs in the halts, per lane: "
+              + ", ".join(f"lane {lane} {count}" for lane, count in full.items()))
+
+    cycles, in_use_sum, in_use_max, at_limit, below_two, waiting_sum = (int(v) for v in comb["comb contexts"])
+    rows, residency_sum, residency_max, bins = comb["comb residency"]
+    rows, residency_sum, residency_max = int(rows), int(residency_sum), int(residency_max)
+    print(f"throughput {label}:   contexts over {cycles} busy cycles: mean {in_use_sum / max(cycles, 1):.1f} "
+          f"in use, {in_use_max} at most; none free in {at_limit} cycles ({percent_of(at_limit, cycles)}), "
+          f"fewer than two free in {below_two} ({percent_of(below_two, cycles)}); finished rows waiting to be "
+          f"sent {waiting_sum / max(cycles, 1):.1f} on average")
+    print(f"throughput {label}:   row residency, allocation to send, over {rows} rows: mean "
+          f"{residency_sum / max(rows, 1):.1f}, max {residency_max} cycles; rows per {COMB_BIN_W} cycles: "
+          + " ".join(bins.split(",")))
+    segments, delay_sum, delay_min, delay_max, delay_bins = comb["comb delay"]
+    segments, delay_sum = int(segments), int(delay_sum)
+    print(f"throughput {label}:   segment delay, order entry taken to segment sum, over {segments} segments: "
+          f"mean {delay_sum / max(segments, 1):.1f}, min {delay_min}, max {delay_max} cycles; segments per "
+          f"{COMB_BIN_W} cycles: " + " ".join(delay_bins.split(",")))
+    to_job, to_first, to_last, to_sum = (int(value) / max(segments, 1) for value in comb["comb delay_parts"])
+    print(f"throughput {label}:   of which order entry to the lane's job {to_job:.1f}, job to first product "
+          f"{to_first:.1f}, first to last product {to_last:.1f}, last product to segment sum {to_sum:.1f} cycles "
+          f"on average")
+
+    # Halts per column tile, with the rows being expanded and the oldest unsent row
+    tiles = comb["tiles"]
+    if not any(values[0] for values in tiles.values()):
+        return
+    print(f"throughput {label}:   combiner order halts per column tile (cycles from the doorbell, rows of the "
+          f"open row, halts behind a row of one segment per lane):")
+    print(f"throughput {label}:   {'tile':>4} {'halts':>6} {'first':>6} {'last':>6} {'tile end':>8} "
+          f"{'to end':>6} {'rows':>11} {'wide':>6} {'wide row':>8}")
+    for tile in sorted(tiles):
+        count, first, last, end, distance_sum, row_low, row_high, wide, wide_row = tiles[tile]
+        to_end = f"{distance_sum / count:.0f}" if count and end >= 0 else "-"
+        rows_text = f"{row_low}-{row_high}" if count else "-"
+        print(f"throughput {label}:   {tile:>4} {count:>6} {since(first, doorbell):>6} {since(last, doorbell):>6} "
+              f"{since(end, doorbell):>8} {to_end:>6} {rows_text:>11} {wide:>6} "
+              f"{wide_row if wide_row >= 0 else '-':>8}")
+
 
 # Read the figure, the counters and the probe lines of one log
 def read_log(path):
@@ -43,6 +147,7 @@ def read_log(path):
                 problems.append(f"line {number} repeats the {key} line")
             else:
                 record[key] = match.groups()
+        read_comb_line(record, text, number, problems)
         if text.startswith("THRU_PROBE tile="):
             match = TILE.match(text)
             if not match:
@@ -53,6 +158,7 @@ def read_log(path):
     for key in ("figure", "cycles", "lanes", "job", "decoder"):
         if key not in record:
             problems.append(f"no {key} line")
+    problems += comb_missing(record)
     return record, problems
 
 
@@ -92,6 +198,8 @@ def report(label, test, target, record, known):
     active, out_stall, order_stall, window_wait = (int(value) for value in record["decoder"])
     print(f"throughput {label}:   decoder tile active {active} cycles: halted on full lane queues {out_stall}, "
           f"on the combiner order {order_stall}, waiting for structure entries {window_wait}")
+    if label.endswith("block"):
+        report_comb(label, record, doorbell)
 
     # Column tiles, cycles from the doorbell
     tiles = record["tiles"]
