@@ -465,7 +465,7 @@ names it.
      - None in the RTL yet. A second load in flight into the other half, held
        in the x buffer until the first is done, hides the round trip; it needs
        T1 to T3 first.
-     - ``make throughput`` (small block, listed as a known issue)
+     - ``make throughput`` (small block)
    * - T23
      - The cycle account of the large build's block run shows the decoder
        halted on the combiner order port for 2,284 cycles, while the x loads

@@ -553,7 +553,7 @@ segment is sent as that segment's sum, unchanged.
      - Small
      - Meaning
    * - ``CONTEXTS``
-     - 48
+     - 64
      - 16
      - Row contexts, one per row between its first order entry and its update
    * - ``VALUE_DEPTH``
@@ -569,8 +569,8 @@ segment is sent as that segment's sum, unchanged.
      - 8
      - Lane window entries, segment sums paired with their tickets
    * - ``ORDER_DEPTH``
-     - 2
-     - 2
+     - 64
+     - 64
      - Order entries queued ahead of the head entry
 
 The defaults follow ``LANES``, so the top level sets ``LANES`` only. Two
@@ -648,8 +648,7 @@ has room, and in the same cycle the context behind it goes to the other port
 if it is finished too and that port has room. A sent context leaves the queue
 and returns to the free list. The turn is set to port 0 when the end tokens
 are launched, so every tile starts on port 0. A finished row behind an
-unfinished one waits, and the contexts are sized so that a long row rarely
-holds up the order stream.
+unfinished one waits and keeps its context (see Rates and storage).
 
 The order is required by the y buffer. Its frontier records, for each update
 port, the last row taken from it, and it does not pass a row group above the
@@ -711,11 +710,46 @@ two tiles: the tile being output and the tile being expanded. The expander
 does not take a third tile's entries until the older tile's end tokens have
 gone.
 
+A row holds its context from the cycle its start is placed until its update
+is sent. That residency covers the decoder's lead over the lanes, the lane
+and accumulator pipelines, the fold and the wait behind older rows. A row
+with a segment in every lane adds about ``LANES`` × (``MW_FP_ADD_LAT`` + 1)
+cycles of fold after its last segment sum, and every row dealt in that time
+keeps its context until the long row has been sent. In the large block run
+of ``make throughput`` with 48 contexts and two queued entries, the mean
+residency was 101 cycles at 0.36 new rows per cycle, so 36 contexts were in
+use on average. All 48 were in use in 21% of the cycles, spread over every
+column tile and not only behind its long row, whose residency was about 560
+cycles. The decoder was then halted on the order port, and every lane lost
+those cycles.
+
+The sizes therefore put the slack in the order queue. An order entry is
+``LANES`` × 18 + 1 bits in a RAM, while a context is about 100 flops and a
+term in the ready, done and tile logic. The queue is a ``mw_fifo`` of 64
+entries (18,496 bits in the large build and 4,672 in the small one), which
+is over 4,096 bits and is held in ``mw_ram_1r1w`` macros. The large build's
+context table grows to 64, the most that 6-bit context numbers address, so
+the select depth of the context table, the window ready logic and the pick
+is unchanged. The small build keeps 16 contexts. The expander still places
+an entry as soon as contexts and tickets allow, so a queued entry costs no
+latency, and a lane whose next segment sum belongs to a row that is still
+queued holds that sum at the head of its value FIFO until the row is placed.
+A lane stalls only once its value FIFO and its accumulator's reorder buffer
+are full. The ticket and value FIFOs keep their sizes, because no halt in
+either run was caused by a full ticket FIFO and no lane stalled on the y
+side. With these sizes the large run's halts fell to 1,104 and the small
+run's to none (see Throughput in the timing guide). The large build's
+contexts then hold on average 31 finished rows that wait behind an older
+unfinished row, and that wait is the part of the residency left to reduce.
+
+A decoder that runs further ahead of the lanes lengthens the residency of
+the rows placed while contexts are free. The rows it deals beyond them wait
+in the queue, and once the queue is full the decoder halts with its lead in
+the lane job queues, which costs the lanes nothing while that lead lasts.
+
 The allocation queue has a power-of-two number of entries of one context
 number each (64 × 6 bits in the large build, 16 × 4 bits in the small one)
-and is held in flops. While a long row folds, the finished rows behind it
-keep their contexts, so the order stream stalls only if the rows dealt in
-that time outnumber the free contexts.
+and is held in flops.
 
 .. list-table::
    :header-rows: 1
@@ -724,7 +758,7 @@ that time outnumber the free contexts.
      - Large
      - Small
    * - Rows (contexts)
-     - 48
+     - 64
      - 16
    * - Segment sums and tile-end tokens
      - 192 (12 per lane)
@@ -733,8 +767,8 @@ that time outnumber the free contexts.
      - 576 (36 per lane)
      - 96 (24 per lane)
    * - Order entries
-     - 3
-     - 3
+     - 65
+     - 65
 
 When a lane's value FIFO is full, its ``s_upd_ready`` is low and the
 accumulator holds its update in its reorder buffer. When the expander cannot
@@ -754,8 +788,14 @@ value, and the accumulator delivers it because the decoder dealt every entry
 of R by the step that ended the row. A full window cannot keep it out,
 because entries enter the window in lane order.
 
-R is the head of the allocation queue, because contexts are queued in global
-order and every older one has been sent. If R is closed, all of its tickets
+If R has not been placed yet, its entry is in the order queue or the head
+register. The expander places rows in global order, so every placed row of
+the tile has been sent, no context is in use, every ticket FIFO is empty and
+no third tile is open, and the expander places R. Segment sums of rows that
+are still queued wait at the heads of their value FIFOs, behind R's.
+
+Once R is placed, it is the head of the allocation queue, because contexts
+are queued in global order and every older one has been sent. If R is closed, all of its tickets
 have been pushed, so R folds position by position and is sent without any help
 from the expander. The finished rows behind R wait, but nothing that R needs
 waits on them. If R is still open, it is the newest row, and it is then the
@@ -801,9 +841,21 @@ rows must arrive before its end tokens, and row ``k`` of a tile in increasing
 row order must arrive on port ``k mod UPD_RATE`` as that port's row
 ``k div UPD_RATE``. It also checks the row-format pass-through, an abort in
 mid tile followed by a clean job, the merge rate on rows of three segments with
-everything ready, and the time taken when every segment sum arrives at the
-time the lanes would produce it on a matrix where one row holds a quarter of
-the nonzeros and the others have 8 to 48.
+everything ready, and the time taken on tiles of 670 rows where one row holds
+a quarter of the nonzeros and the others have 8 to 48.
+
+In that paced profile the testbench replays the top level's timing. A
+decoder model deals the entries at its replay time and halts while four of
+them wait, and it runs at most 32 units of finish time (four lane jobs) ahead
+of the lanes. The lanes advance one unit per cycle while the decoder has
+dealt their work and no lane has more than 32 sums waiting to be taken. A
+segment sum is offered 52 cycles (large) or 53 cycles (small) after the
+lanes pass the segment's end, the lane's job to its first product plus its
+last product to the sum as measured by ``make throughput``. The decoder
+replays one unit per cycle in the large build, as the top level's does on
+that matrix, and two in the small one. The profile runs again with a
+decoder of two units per cycle and 16 jobs per lane, whose entries hold the
+later unit in phase 1.
 
 .. list-table::
    :header-rows: 1
@@ -814,9 +866,19 @@ the nonzeros and the others have 8 to 48.
    * - Merges per cycle, three-segment rows, 10% to 90% of the rows
      - 1.88 (peak 2)
      - 0.92 (peak 1)
-   * - Paced arrival, cycles against the lanes' own time
-     - 2,846 against 2,808 (98.7%)
-     - 11,251 against 11,222 (99.7%)
+   * - Paced arrival, top level's decoder, cycles against the lanes' own time
+     - 4,795 against 4,755 (99.2%)
+     - 18,864 against 18,839 (99.9%)
+   * - Paced arrival, the same with 48 contexts and two queued entries
+     - 5,526 against 4,741 (85.8%)
+     - -
+   * - Paced arrival, decoder of two units per cycle and 16 jobs per lane
+     - 4,784 against 4,745 (99.2%)
+     - 18,736 against 18,713 (99.9%)
+
+The row with 48 contexts and two queued entries was measured with the same
+testbench built with ``-GCONTEXTS=48 -GORDER_DEPTH=2``, which ``make
+test-comb`` does not build.
 
 mw_xbuf
 ~~~~~~~

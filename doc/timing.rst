@@ -1237,6 +1237,11 @@ the testbench and prints its records at the end of the simulation.
      - Cycles in which the decoder has a tile open, and of those the cycles
        halted on full lane job queues, on the combiner order port and on
        missing structure entries
+   * - Combiner (block format only)
+     - The decoder's halts on the order port, split by what held the
+       combiner's head entry, contexts in use, row residency, the delay from a
+       segment's order entry to its sum and the halts per column tile (see
+       Combiner account below)
    * - Per column tile
      - Cycle of the x load request, first and last bank write, load done,
        decoder tile handshake, the first cycle in which a lane had passed
@@ -1487,6 +1492,155 @@ job queues show that it now runs ahead of the lanes. A second load in flight
 into the other half would hide the round trip, and it is left with the
 review rows T1 to T3 and T22 of the design review.
 
+
+Combiner account
+~~~~~~~~~~~~~~~~
+
+The combiner lines come from the same probe. In every cycle in which the
+decoder is halted on the order port, the probe records what held the
+combiner's head entry, taking the first cause that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - Third tile
+     - Two tiles are open between the expander and the output
+   * - No free context
+     - The entry has starts left and fewer free contexts than the next two
+       of them need
+   * - Full ticket FIFO
+     - A lane with a segment in the entry's next group has a full ticket
+       FIFO (the report names the lanes)
+   * - Starts beyond two
+     - The entry is placed in part because more than two starts are left
+   * - Entry placed while the queue was full
+     - The head entry is placed in the cycle, but the order queue was full
+       at its start, so ``s_order_ready`` was low
+
+Contexts are counted in every cycle in which one is in use or the head
+register holds an entry. Row residency runs from the cycle a row's start is
+placed to the cycle its update is loaded into an output register, and the
+mean residency times the row rate equals the mean number of contexts in use.
+The delay of a segment runs from the cycle its order entry is taken to the
+cycle its sum is taken, and the report splits it at the lane's job handshake
+and at the segment's first and last product. Per column tile, the report
+gives the halts, the first and last of them, their mean distance from the
+cycle in which the expander passed the tile end, the range of open rows in
+them and how many came while the oldest unsent row had a segment in every
+lane (the tile's long row).
+
+The table compares the RTL with 48 and 16 contexts and two queued order
+entries with the RTL with 64 and 16 contexts and 64 queued entries. Only the
+two block cases of ``make throughput`` were run, each with ``run_top.py
+--suite throughput --case <case>`` on the harness that ``make throughput``
+builds, and the row cases were not run again. The small run before the change
+was made with a harness whose probe had no combiner lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, before
+     - Large, after
+     - Small, before
+     - Small, after
+   * - Cycles, doorbell to interrupt
+     - 17,152
+     - 16,340
+     - 62,527
+     - 62,309
+   * - Share of peak (target 80%)
+     - 72.9%
+     - 76.5%
+     - 79.97%
+     - 80.2%
+   * - Decoder halted on the combiner order
+     - 2,156
+     - 1,104
+     - 2,582
+     - 0
+   * - Of those, no free context
+     - 1,465
+     - 679
+     - -
+     - 0
+   * - Of those, entry placed while the queue was full
+     - 691
+     - 425
+     - -
+     - 0
+   * - Of those, full ticket FIFO, third tile or starts beyond two
+     - 0
+     - 0
+     - -
+     - 0
+   * - Contexts in use, mean and most
+     - 36.3 and 48
+     - 49.3 and 64
+     - -
+     - 11.2 and 16
+   * - Cycles with no free context
+     - 3,117 (20.9%)
+     - 2,750 (19.8%)
+     - -
+     - 15,691 (29.4%)
+   * - Finished rows waiting to be sent, mean
+     - 8.0
+     - 30.9
+     - -
+     - 0.7
+   * - Row residency, mean and longest, cycles
+     - 101 and 564
+     - 128 and 558
+     - -
+     - 111 and 1,253
+   * - Segment delay, order entry to sum, mean cycles
+     - 55.2
+     - 63.7
+     - -
+     - 88.3
+
+Before the change, the large run's halts were spread over every column
+tile: 222 to 349 per tile, on average 856 to 958 cycles before the expander
+passed the tile end in tiles of about 1,830 cycles, with open rows from the
+first hundreds to the last rows of the matrix. Between 25% and 38% of them
+came while the tile's long row (row 2,672, one segment per lane) was the
+oldest unsent row. The contexts, not the tickets or the two-start rate,
+were the limit: no halt was caused by a full ticket FIFO, a third tile or
+more than two starts, and the halts counted as an entry placed while the
+queue was full are the cycles in which the expander resumed after a context
+shortage.
+
+After the change the small run is no longer halted on the order port and
+meets its target. The large run's halts fell to 1,104, still on contexts, and
+they no longer come behind the long row (2 of them did): they fall in the
+middle of each tile, on average 941 to 1,167 cycles before the expander
+passed its end, with open rows from 91 to 4,981. The contexts now hold on
+average 30.9 finished rows that wait behind an older unfinished row, against
+8.0 before, so the residency that limits the large build is the wait for the
+oldest row rather than the fold. The delay of a segment in the large run
+splits into 2.9 cycles from the order entry to the lane's job, 19.6 from the
+job to the first product, 8.8 to the last product and 32.5 from there to the
+segment sum, against 24.9, 22.5, 10.2 and 30.8 in the small run, whose
+decoder runs ahead of the lanes. Which lane holds the oldest row back, and
+whether the y buffer's ready holds the sends, was not measured. The halt
+cycles no longer explain the whole loss of the large run: it spends 13,613
+cycles with a decoder tile open against 12,500 cycles of lane work, and its
+lanes stall 5.7% of their busy cycles on x and 9.9% on an empty stream.
+
+``make test-comb`` paces its segment sums by these delays (see the
+combiner's verification in the microarchitecture guide), and its figure is
+compared with the top level's share of cycles in which the decoder was not
+halted on the order port. With 48 contexts and two queued entries the unit
+test gives 85.8% of the lanes' own time in the large build (built with
+``-GCONTEXTS=48 -GORDER_DEPTH=2``), where the large block run lost 2,156 of
+17,152 cycles (87.4%). With the new sizes it gives 99.2% in the large build
+and 99.9% in the small one, where the top level keeps 93.2% (1,104 of
+16,340 cycles) and 100%. The unit test has no lane stalls and no output
+backpressure in that profile, so it does not reproduce the top level's wait
+for the oldest row, and it overstates the large build by 6 points.
 
 Not covered
 -----------

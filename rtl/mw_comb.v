@@ -4,11 +4,11 @@
 
 module mw_comb #(
     parameter LANES        = 16,
-    parameter CONTEXTS     = (LANES > 4) ? 48 : 16,
+    parameter CONTEXTS     = (LANES > 4) ? 64 : 16,
     parameter VALUE_DEPTH  = 8,
     parameter TICKET_DEPTH = (LANES > 4) ? 32 : 16,
     parameter WINDOW       = (LANES > 4) ? 4 : 8,
-    parameter ORDER_DEPTH  = 2
+    parameter ORDER_DEPTH  = 64
 ) (
     input  wire                       clk,
     input  wire                       rst_n,

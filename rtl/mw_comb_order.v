@@ -4,8 +4,8 @@
 
 module mw_comb_order #(
     parameter LANES       = 16,
-    parameter CONTEXTS    = 48,
-    parameter ORDER_DEPTH = 2
+    parameter CONTEXTS    = 64,
+    parameter ORDER_DEPTH = 64
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -45,6 +45,7 @@ module mw_comb_order #(
   localparam CTX_W = $clog2(CONTEXTS);
   localparam CNT_W = $clog2(LANES + 1);
   localparam ENTRY_W = LANES * (ROW_W + 3) + 1;
+  localparam QUEUE_W = $clog2(ORDER_DEPTH + 1);
 
   integer               l;
   integer               j;
@@ -54,8 +55,8 @@ module mw_comb_order #(
   wire                  queue_valid;
   wire                  queue_pop;
   wire    [ENTRY_W-1:0] queue_data;
+  wire    [QUEUE_W-1:0] queue_count;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   mw_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(ORDER_DEPTH)
@@ -68,10 +69,9 @@ module mw_comb_order #(
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data (queue_data),
-      .count  (),
+      .count  (queue_count),
       .flush  (abort)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Drop entries of an aborted job
   assign s_order_ready = rst_n & (abort | queue_ready);
@@ -307,7 +307,7 @@ module mw_comb_order #(
   assign close_count = open_count_reg + (lead_done_reg ? {CNT_W{1'b0}} : head_lead_reg);
   assign tile_end_seen = go & head_tile_end_reg;
   assign orphan = go & ~open_valid_reg & |(window & ~head_owned_reg);
-  assign empty = ~queue_valid & ~head_valid_reg;
+  assign empty = (queue_count == {QUEUE_W{1'b0}}) & ~head_valid_reg;
 
   // Head entry and expansion progress
   always @(posedge clk) begin

@@ -31,6 +31,21 @@ constexpr int kBlock = 8;
 constexpr uint64_t kNan64 = 0x7FF8000000000000ULL;
 constexpr uint64_t kNan32 = 0x7FC00000ULL;
 constexpr uint64_t kLatency = 30;
+
+// Top-level timing of the paced profile, from the cycle account of make throughput
+struct Pacing {
+  const char *name;
+  uint64_t replay_rate;  // units of finish time the decoder replays per cycle
+  uint64_t lead;         // units the decoder may run ahead of the lanes (its lane job queues)
+  uint64_t tail;         // cycles from the lanes passing a segment's end to its sum (lane and tree)
+};
+constexpr unsigned kDecoderQueue = 4;
+constexpr unsigned kLaneBuffer = 32;
+
+// The large build's decoder replays one unit per cycle on this matrix, and the small build's
+// skips ahead. The tail is the lane's job to first product plus the last product to the sum.
+constexpr uint64_t kReplayRate = kLanes > 4 ? 1 : 2;
+constexpr uint64_t kTail = kLanes > 4 ? 52 : 53;
 constexpr double kRateShare = 0.97;
 constexpr uint64_t kPeakWindow = 32;
 
@@ -115,6 +130,7 @@ struct Value {
   unsigned row;
   bool tile_end;
   uint64_t ready;
+  uint64_t end;
 };
 
 struct Segment {
@@ -204,16 +220,21 @@ class Bench {
     return true;
   }
 
-  bool run(const Profile &profile, bool b32) {
+  bool run(const Profile &profile, bool b32, const Pacing *pacing = nullptr) {
     dut_->job_fmt = 1;
     dut_->job_prec = b32;
+    pacing_ = profile.paced ? pacing : nullptr;
+    replay_ = 0;
+    lanes_ = 0;
+    decoder_halts_ = 0;
+    lane_holds_ = 0;
+    for (int lane = 0; lane < kLanes; ++lane) stamped_[lane] = 0;
     generate(profile, b32);
     std::printf("comb: phase %s %s: %d tiles, %zu order entries, %u segments (%u in phase 1), "
                 "%u rows\n",
                 profile.name, b32 ? "b32" : "b64", profile.tiles, orders_.size(),
                 total_segments_, late_segments_, total_rows_);
     const uint64_t start = cycle_;
-    value_offered_ = 0;
     rows_out_ = 0;
     merges_out_ = 0;
     recent_rows_.clear();
@@ -242,13 +263,13 @@ class Bench {
                        double(window_end_.first - window_start_.first);
     last_row_rate_ = double(total_rows_ * 9 / 10 - total_rows_ / 10) /
                      double(window_end_.first - window_start_.first);
-    if (profile.paced) {
-      std::printf("comb: paced arrival: %llu cycles against %llu for the lanes alone (%.1f%%), "
-                  "%.2f stalled value cycles per segment\n",
-                  static_cast<unsigned long long>(cycles),
+    if (pacing_) {
+      std::printf("comb: paced arrival, %s: %llu cycles against %llu for the lanes alone (%.1f%%), "
+                  "decoder halted %llu cycles, lanes held %llu cycles\n",
+                  pacing_->name, static_cast<unsigned long long>(cycles),
                   static_cast<unsigned long long>(ideal_cycles_), 100.0 * ideal_cycles_ / cycles,
-                  double(value_offered_ - total_segments_ - kLanes * tiles_.size()) /
-                      total_segments_);
+                  static_cast<unsigned long long>(decoder_halts_),
+                  static_cast<unsigned long long>(lane_holds_));
       last_paced_ = double(ideal_cycles_) / cycles;
     }
     return errors_ == 0;
@@ -381,12 +402,20 @@ class Bench {
     Order entry;
     int last_lane = -1;
     bool late = false;
+    uint64_t entry_window = 0;
     const bool random_cuts = profile.shape != 1 && profile.shape != 4 && profile.shape != 6;
+    const bool two_units = pacing_ && pacing_->replay_rate == 2;
     for (const Segment &segment : segments) {
       const unsigned bit = 1u << segment.lane;
       bool cut = (entry.mask & bit) != 0;
       bool switch_phase = false;
-      if (!cut && segment.lane <= last_lane) {
+      if (two_units) {
+        // One entry per two units of finish time, the later unit in phase 1
+        const bool odd = segment.first_time % 2 == 1;
+        cut = cut || (entry.mask != 0 && segment.first_time / 2 != entry_window) ||
+              (segment.lane <= last_lane && late == odd);
+        switch_phase = odd && !late;
+      } else if (!cut && segment.lane <= last_lane) {
         if (profile.phases && !late && rng_() % 4 != 0) {
           switch_phase = true;
         } else {
@@ -401,8 +430,10 @@ class Bench {
         entry = Order();
         entry.phase = rng_() & ((1u << kLanes) - 1);
         late = false;
-        switch_phase = profile.phases && rng_() % 8 == 0;
+        switch_phase = two_units ? segment.first_time % 2 == 1
+                                 : profile.phases && rng_() % 8 == 0;
       }
+      entry_window = segment.first_time / 2;
       if (switch_phase) late = true;
       entry.ready = std::max(entry.ready, time_base_ + segment.first_time);
       entry.mask |= bit;
@@ -424,9 +455,11 @@ class Bench {
     for (int lane = 0; lane < kLanes; ++lane) {
       for (size_t index : lane_segments[lane]) {
         values_[lane].push_back({segments[index].value, segments[index].row, false,
-                                 time_base_ + segments[index].end_time + kLatency});
+                                 time_base_ + segments[index].end_time + kLatency,
+                                 time_base_ + segments[index].end_time});
       }
-      values_[lane].push_back({rng_(), 0, true, time_base_ + finish[lane] + kLatency});
+      values_[lane].push_back(
+          {rng_(), 0, true, time_base_ + finish[lane] + kLatency, time_base_ + finish[lane]});
     }
     time_base_ += span;
   }
@@ -444,7 +477,7 @@ class Bench {
     for (int port = 0; port < kUpdRate; ++port) port_rows_[port] = 0;
     time_base_ = 0;
     for (int tile = 0; tile < profile.tiles; ++tile) deal_tile(profile, b32);
-    ideal_cycles_ = time_base_ + kLatency;
+    ideal_cycles_ = time_base_ + (pacing_ ? pacing_->tail : kLatency);
   }
 
   void quiet() {
@@ -484,9 +517,46 @@ class Bench {
     dut_->s_order_valid = 0;
   }
 
+  // Move the decoder and the lanes on by one cycle of the top level's timeline
+  void pace(uint64_t now) {
+    bool backlog = false;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      std::deque<Value> &queue = values_[lane];
+      while (stamped_[lane] < queue.size() && queue[stamped_[lane]].end <= lanes_) {
+        queue[stamped_[lane]].ready = now + pacing_->tail;
+        ++stamped_[lane];
+      }
+      unsigned waiting = 0;
+      for (size_t index = 0; index < stamped_[lane]; ++index) {
+        if (queue[index].ready <= now) ++waiting;
+      }
+      backlog = backlog || waiting > kLaneBuffer;
+    }
+
+    // The lanes take the next unit once the decoder has dealt it and their sums can leave
+    if (lanes_ < replay_ && !backlog) {
+      ++lanes_;
+    } else if (lanes_ < time_base_) {
+      ++lane_holds_;
+    }
+
+    // The decoder halts while its order queue is full, and otherwise runs up to its lead ahead
+    unsigned pending = 0;
+    for (const Order &entry : orders_) {
+      if (entry.ready >= replay_ || pending >= kDecoderQueue) break;
+      ++pending;
+    }
+    if (pending >= kDecoderQueue) {
+      ++decoder_halts_;
+    } else if (lanes_ + pacing_->lead > replay_) {
+      replay_ += std::min(pacing_->replay_rate, lanes_ + pacing_->lead - replay_);
+    }
+  }
+
   void drive(const Profile &profile, uint64_t now) {
+    if (pacing_) pace(now);
     if (!order_holding_ && !orders_.empty() && rng_() % 100 >= profile.order_gap &&
-        (!profile.paced || orders_.front().ready <= now)) {
+        (!pacing_ || orders_.front().ready < replay_)) {
       order_holding_ = true;
     }
     if (order_holding_) {
@@ -505,10 +575,9 @@ class Bench {
     for (int lane = 0; lane < kLanes; ++lane) {
       if (!value_holding_[lane] && !values_[lane].empty() &&
           rng_() % 100 >= profile.value_gap &&
-          (!profile.paced || values_[lane].front().ready <= now)) {
+          (!pacing_ || (stamped_[lane] > 0 && values_[lane].front().ready <= now))) {
         value_holding_[lane] = true;
       }
-      if (value_holding_[lane]) ++value_offered_;
       if (value_holding_[lane]) {
         const Value &value = values_[lane].front();
         put(dut_->s_upd_valid, lane, 1, 1);
@@ -536,6 +605,7 @@ class Bench {
           get(dut_->s_upd_ready, lane, 1)) {
         values_[lane].pop_front();
         value_holding_[lane] = false;
+        if (stamped_[lane] > 0) --stamped_[lane];
       }
       out_fire_[lane] = get(dut_->m_upd_valid, lane, 1) && get(dut_->m_upd_ready, lane, 1);
       out_tile_end_[lane] = get(dut_->m_upd_tile_end, lane, 1);
@@ -664,7 +734,12 @@ class Bench {
   double last_paced_ = 0.0;
   uint64_t time_base_ = 0;
   uint64_t ideal_cycles_ = 0;
-  uint64_t value_offered_ = 0;
+  const Pacing *pacing_ = nullptr;
+  uint64_t replay_ = 0;
+  uint64_t lanes_ = 0;
+  uint64_t decoder_halts_ = 0;
+  uint64_t lane_holds_ = 0;
+  size_t stamped_[kLanes] = {};
   unsigned rows_out_ = 0;
   uint64_t merges_out_ = 0;
   std::pair<uint64_t, uint64_t> window_start_;
@@ -690,7 +765,7 @@ int main(int argc, char **argv) {
       {"after-abort", 2, 80, 0, 10, 10, 10, false, false, true},
   };
   static const Profile rate = {"merge-rate", 2, 3000, 1, 0, 0, 0, false, false, false};
-  static const Profile target = {"target-paced", 3, 400, 4, 0, 0, 0, false, true, false};
+  static const Profile target = {"target-paced", 3, 670, 4, 0, 0, 0, false, true, false};
   static const Profile one_segment = {"row-rate", 2, 3000, 6, 0, 0, 0, false, false, false};
   const double rate_need = kLanes > 4 ? 2.0 : 1.0;
 
@@ -713,7 +788,12 @@ int main(int argc, char **argv) {
   } else {
     ok = false;
   }
-  ok = ok && bench.run(target, false);
+  // Paced arrival with the top level's decoder, and with a decoder that runs ahead
+  static const Pacing current = {"top-level decoder", kReplayRate, 4 * kBlock, kTail};
+  static const Pacing ahead = {"decoder of two units per cycle and 16 jobs per lane", 2,
+                               16 * kBlock, kTail};
+  ok = ok && bench.run(target, false, &current);
+  ok = ok && bench.run(target, false, &ahead);
 
   // Rows of one segment need no merge, so the row ports set the peak rate
   if (ok && bench.run(one_segment, false)) {
