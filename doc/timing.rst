@@ -1615,9 +1615,9 @@ shortage.
 
 After the change the small run is no longer halted on the order port and
 meets its target. The large run's halts fell to 1,104, still on contexts, and
-they no longer come behind the long row (2 of them did): they fall in the
-middle of each tile, on average 941 to 1,167 cycles before the expander
-passed its end, with open rows from 91 to 4,981. The contexts now hold on
+only 2 of them came behind a long row. They fall in tiles 1 to 7, 39 to
+281 per tile and on average 437 to 1,167 cycles before the expander passed
+the tile end, with open rows from 91 to 4,981. The contexts now hold on
 average 30.9 finished rows that wait behind an older unfinished row, against
 8.0 before, so the residency that limits the large build is the wait for the
 oldest row rather than the fold. The delay of a segment in the large run
