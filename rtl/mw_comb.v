@@ -4,11 +4,11 @@
 
 module mw_comb #(
     parameter LANES        = 16,
-    parameter CONTEXTS     = (LANES > 4) ? 48 : 16,
+    parameter CONTEXTS     = (LANES > 4) ? 64 : 16,
     parameter VALUE_DEPTH  = 8,
     parameter TICKET_DEPTH = (LANES > 4) ? 32 : 16,
     parameter WINDOW       = (LANES > 4) ? 4 : 8,
-    parameter ORDER_DEPTH  = 2
+    parameter ORDER_DEPTH  = 64
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -21,6 +21,7 @@ module mw_comb #(
     output wire                       s_order_ready,
     input  wire [          LANES-1:0] s_order_mask,
     input  wire [          LANES-1:0] s_order_start,
+    input  wire [          LANES-1:0] s_order_phase,
     input  wire [LANES*`MW_ROW_W-1:0] s_order_row,
     input  wire                       s_order_tile_end,
     output wire [          LANES-1:0] m_upd_valid,
@@ -163,6 +164,7 @@ module mw_comb #(
       .s_order_ready   (s_order_ready),
       .s_order_mask    (s_order_mask),
       .s_order_start   (s_order_start),
+      .s_order_phase   (s_order_phase),
       .s_order_row     (s_order_row),
       .s_order_tile_end(s_order_tile_end),
       .ticket_room     (ticket_room),
