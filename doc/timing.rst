@@ -120,8 +120,10 @@ has the clock gates, bank sleep, counters and area changes. It gives the same
 has 1,600.6 ps. ``mw_decode`` was timed again after its replay learned to
 skip time while no lane is served, ``mw_seq`` after its walk flag replaced
 its row countdown, and ``mw_racc`` after its split (see Area of the row
-accumulator). Every other row comes from RTL before 651117b, and
-the units must be synthesized again on the current RTL (see Not covered).
+accumulator). ``mw_xbuf`` was timed on commit 81b930c, which has its slice
+ports, and the y buffer on commit b16ecdc (see Area of the y buffer). Every
+other row comes from RTL before 651117b, and the units must be synthesized
+again on the current RTL (see Not covered).
 
 .. list-table::
    :header-rows: 1
@@ -231,13 +233,13 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 0
      - 345.1
      - 639.6
-   * - ``mw_xbuf``
-     - 354,557
+   * - ``mw_xbuf`` (81b930c)
+     - 370,579
      - 384
      - 0
      - 0
-     - 931.1
-     - 276.4
+     - 917.5
+     - 204.0
    * - ``mw_ybuf``
      - 319,967
      - 209
@@ -385,18 +387,24 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``idle``
      - 8
      - 639.6
-   * - ``mw_xbuf``
+   * - ``mw_xbuf`` (81b930c)
      - clk
-     - ``g_replica[0].u_replica/g_bank[7].u_load_fifo`` count
-     - ``beat_sum_reg[5]``
-     - 29
-     - 931.1
-   * - ``mw_xbuf``
+     - ``g_replica[0].u_replica/g_lane[1].u_lane/queue_count_reg[3]``
+     - ``g_replica[0].u_replica/g_lane[6].u_lane/queue_addr_reg[0][10]``
+     - 32
+     - 917.5
+   * - ``mw_xbuf`` (81b930c)
      - input
-     - ``s_xld_count[20]``
-     - ``beat_sum_reg[5]``
-     - 28
-     - 276.4
+     - ``abort``
+     - ``g_replica[1].u_replica/g_lane[4].u_lane/queue_addr_reg[1][1]``
+     - 33
+     - 204.0
+   * - ``mw_xbuf`` (81b930c)
+     - output
+     - ``s_xld_entry[16]``
+     - ``s_xld_ready[4]``
+     - 14
+     - 297.2
    * - ``mw_ybuf``
      - clk
      - ``u_wb/u_desc_fifo`` count
@@ -451,8 +459,7 @@ its tracking FIFO (``u_trk_fifo``, 7,914 cells) now keeps the 43-bit beat
 address of every outstanding burst for the write error address. ``mw_comb``
 has 345.1 ps of register slack, and its path from ``abort`` into the free
 list's context numbers, which had 50.8 ps in the last run, is no longer its
-worst port path. ``mw_lane`` and ``mw_xbuf`` give the same figures as in their
-last runs. The change to ``mw_ram_1r1w`` since then moved the macro table into
+worst port path. ``mw_lane`` gives the same figures as in its last run. The change to ``mw_ram_1r1w`` since then moved the macro table into
 ``mw_ram_macros.vh`` without changing the choice.
 
 The tightest port path of the large build is now that of ``mw_ybuf``, from
@@ -789,11 +796,11 @@ moved into the lanes, and it must be synthesized again before it is kept.
 Area of the x buffer
 --------------------
 
-``mw_xbuf`` has 364,833 cells and 384 macros in ``make synth UNIT=mw_xbuf``
-on the current RTL, which is 10,276 cells more than the run in the table
-above. Its STA was stopped before it reported, so this run gives no timing.
-The table gives the cells by instance, summed over the instances of each
-kind. The macros are counted among the cells of the instances that hold them.
+``mw_xbuf`` had 364,833 cells and 384 macros in ``make synth UNIT=mw_xbuf``
+on the RTL before the slice ports of the x banks. Its STA was stopped before
+it reported, so that run gave no timing. The table gives its cells by
+instance, summed over the instances of each kind. The macros are counted
+among the cells of the instances that hold them.
 
 .. list-table::
    :header-rows: 1
@@ -827,6 +834,14 @@ kind. The macros are counted among the cells of the instances that hold them.
      -  
      - 364,833
      - 35,756
+
+On commit 81b930c, with the slice ports, the same target gives 370,579
+cells and 384 macros, and every path meets 2,500 ps (see Results). The 16
+lanes have 205,438 cells, the two replicas without their lanes 123,735
+(118,349 before, decoders and RAM wrappers included) and ``mw_xbuf`` itself
+41,406, so the slice ports cost about 5,400 cells in the replicas. Yosys
+took 1 hour 31 minutes, of which 26 minutes were its own CPU time, on a
+machine with a load average near 40.
 
 Each lane has 12,731 to 12,881 cells and 1,341 flops, of which 1,024 are its
 16-entry reorder buffer. Every reorder buffer entry can be written from either
@@ -960,8 +975,25 @@ In both flattened runs the combinational port path from ``abort`` through
 the update selection to ``s_upd_ready`` misses the 950 ps that the port
 delays leave it. In the full run before the changes, the worst port path of
 the same logic (``s_upd_valid[5]`` to ``s_upd_ready[9]``) had 221.4 ps of
-slack, so the miss comes from the flattened mapping. A full run after the
-changes is still needed to confirm the port path.
+slack. ``abort`` entered the selection through the open term of the column
+tile, ahead of the lane picks, the room check and the comparison of the two
+picks. Two changes in ``mw_ybuf`` and ``mw_ybuf_upd`` take it out, and the
+ports behave as before in every cycle:
+
+* The open term no longer includes ``abort``. While ``abort`` is high the
+  last multiplexer forces ``s_upd_ready`` high, and every register that the
+  selection loads (the queue counts, the rotation pointer, the ended lanes
+  and the taken rows) is cleared by ``abort``, so the picks of that cycle
+  are dropped.
+* ``take`` no longer waits for the check that the last pick differs from the
+  first. A single wanted lane is both picks, so taking both gives the same
+  ready. The check still guards the push into the second queue.
+
+``make test-ybuf``, ``make test-top-small`` and ``make test-top-large`` pass
+with the change. The new ``mw_ybuf_upd`` was also compared with the old one
+with Yosys's ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` for the
+parameters of both builds, outside any make target, and the two are
+equivalent.
 
 The burst descriptor FIFO keeps the five low address bits of every burst,
 which are always zero, and could drop them (about 160 flops). This was not
@@ -1500,11 +1532,12 @@ build's top level with black boxes were timed. After that commit the x
 buffer's slice ports, the y buffer's wider code and split, the sequencer's
 walk flag, the decoder's time skip and the accumulator split went in.
 ``mw_decode``, ``mw_seq`` and ``mw_racc`` were timed again on them, and
-``mw_xbuf``, ``mw_ybuf`` and both top levels were not. A y buffer run with
-its adders and multipliers as black boxes missed the path from ``abort`` to
-``s_upd_ready`` by 76.7 ps, where the whole unit met the same logic with
-221.4 ps before the change. Every other unit of the large build must be run
-again on the current RTL with ``make synth UNIT=<unit>``.
+``mw_xbuf`` on commit 81b930c. The whole run of ``make synth UNIT=mw_ybuf``
+on commit b16ecdc, which takes ``abort`` out of the update selection, and
+the whole small build on commit 81b930c were started and had not finished
+when these results were recorded, so the y buffer's port path and both top
+levels are not confirmed on the current RTL. Every other unit of the large
+build must be run again on the current RTL with ``make synth UNIT=<unit>``.
 
 Neither top level is laid out, because a layout takes about 18 GB for 60,000
 cells on ASAP7 and these machines have 23 GB, shared. The small build's top

@@ -137,7 +137,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Mutants | `make mutants` | 70 of the 88 rows are in CI and killed: 25 of the first draw of 30 (whose row M2 left with its line and was replaced by M55), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 11 of the 14 rows drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), and 14 of the 20 rows drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89). Six more are proved equivalent for every build that elaborates their line and two for the small build's parameters only, two are waived and eight are open (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
-| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps), `mw_decode` with its time skip (113,624 cells, register 819.5 ps, port 130.9 ps), `mw_seq` with its walk flag (36,960 cells, register 1,250.8 ps) and `mw_racc` after its split (56,494 cells, register 1,168.1 ps) met on the current RTL; the other units met on RTL before 651117b and were not run again (see `doc/timing.rst`) |
+| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps), `mw_decode` with its time skip (113,624 cells, register 819.5 ps, port 130.9 ps), `mw_seq` with its walk flag (36,960 cells, register 1,250.8 ps) and `mw_racc` after its split (56,494 cells, register 1,168.1 ps) met on the current RTL; `mw_xbuf` with its slice ports met on commit 81b930c (370,579 cells, 384 macros, register 917.5 ps, input 204.0 ps, output 297.2 ps); the other units met on RTL before 651117b and were not run again (see Results in the timing guide) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
 
 ## Known issues
@@ -151,9 +151,9 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Issue | Reason |
 |---|---|
 | Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
-| Units not timed again | Every unit but `mw_fp_add`, `mw_decode`, `mw_seq` and `mw_racc` was last timed on its own on RTL before commit 651117b, and the whole small build and the large build's top level with black boxes were timed on 651117b. The x buffer's slice ports and the y buffer's wider code and split came after 651117b and have not been synthesized; a y buffer run with the adders and multipliers as black boxes missed the path from `abort` to `s_upd_ready` by 76.7 ps (86.3 ps before the y changes, where the whole unit met with 221.4 ps). The large build's top level has never been synthesized whole |
+| Units not timed again | Every unit but `mw_fp_add`, `mw_decode`, `mw_seq`, `mw_racc` and `mw_xbuf` was last timed on its own on RTL before commit 651117b, and the large build's top level with black boxes was timed on 651117b. A y buffer run with the adders and multipliers as black boxes missed the path from `abort` to `s_upd_ready` by 76.7 ps; commit b16ecdc keeps `abort` out of the update selection, and its whole-unit run (`make synth UNIT=mw_ybuf`) had not finished when this was recorded. The whole small build was started again on commit 81b930c and had not finished either. The large build's top level has never been synthesized whole |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared; the small build's top level has 934,527 cells in `make synth` on commit 651117b and the large build's is larger still, so both are laid out unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
-| Unit area | `mw_xbuf` about 365,000 cells on the RTL before its slice ports (16 lanes about 205,000, the two replicas about 104,000, the load beat mapping about 41,000), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
+| Unit area | `mw_xbuf` 370,579 cells with its slice ports (16 lanes 205,438, the two replicas without their lanes 123,735, the load beat mapping 41,406), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish in the time given and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output; no proof was run, because both methods pair that register by name and its reset value differs; M62 samples `SLEEP_EN` in idle cycles too, which changes only the macro sleep inputs that no test checks; M65, M81 and M87 run a generate loop one past its end, which slang rejects, so lint, elab and the proofs fail on them while the Verilator harness drops the extra instance; M80 flips every bit but `BIT1` on a y double injection, which still reads as uncorrectable, and needs a double injection with `BIT1` above 71; M73 and M78 keep the large build's tile entry store read turn with one reader, which changes only the order of its reads and needs a check that the grants alternate (M73 passes the large build's suite, M78 was not run; M81's large-build run timed out in its harness compile). The test plan's Mutants section gives each row's outcome |
