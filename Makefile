@@ -80,6 +80,14 @@ mutants: $(addprefix mutant-,$(MUTANTS_CI))
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(call mutant_id,$(row)): \
   $(if $(filter test-top-%,$(call mutant_test,$(row))),tb-$(patsubst test-top-%,%,$(call mutant_test,$(row))) cases,$(call mutant_test,$(row)))))
 
+# When the same make also runs the tests, the other mutants wait for both harnesses as well.
+# Make walks all of its goals before it comes back to a target that has become ready, so
+# mutants started while the harnesses build would hold back the top-level suites, the
+# longest jobs, until every mutant had a job slot.
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+$(addprefix mutant-,$(filter-out $(MUTANTS_TOP),$(MUTANTS_CI))): | $(BUILD)/tb-large/Vmw_spmv_top $(BUILD)/tb-small/Vmw_spmv_top
+endif
+
 $(addprefix mutant-,$(MUTANTS_CI)): mutant-%:
 	@MUTANT_CASES=$(abspath $(MW_CASE_OUT)) dv/mutants/run.sh $*
 
