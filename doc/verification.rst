@@ -1159,7 +1159,11 @@ the killed rows of units whose own tests pass. CI runs them in the same make
 as the tests, each after its own catching test (or, for a top-level row, after
 the harness build and the packed cases), so that the copies find the objects
 of the unchanged RTL in ccache and a mutant never runs against a test that
-failed.
+failed. In that make a unit-test row also waits for both top-level harnesses.
+Make comes back to a target that has become ready only after it has walked
+all of its goals, so unit-test mutants started during the harness builds
+would otherwise take the job slots ahead of the top-level suites, which are
+the longest jobs.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
@@ -1214,7 +1218,7 @@ The rows that no test kills are listed below. The two waivers are the limit.
    * - M68
      - Proved equivalent with ``--passes``, before and after the accumulator was split. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
    * - M73, M78
-     - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. The store checker's ``a_turn`` states the round-robin rule of the port, that a reader refused the port gets it in the next cycle, which either mutant breaks as soon as both readers want the port for two cycles.
+     - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. The store checker's ``a_turn`` states the round-robin rule of the port, that a reader refused the port gets it in the next cycle, which either mutant breaks as soon as both readers want the port for two cycles. Neither mutant's run of ``test-top-large`` with the assertion has finished: the large harness compile of the mutated copy did not complete in the time given on a loaded machine.
    * - M74
      - Proved equivalent with ``--passes`` for the large build's parameters (``LANES=16 DEPTH=4``), the only build that elaborates its line. It changes only ``room``, which drives no logic and is read by the bound checker alone.
 
