@@ -157,7 +157,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish in the time given and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output, and is not proved because both methods pair that register, and the load FIFO words that carry it, by name; M62 samples `SLEEP_EN` in any cycle with the x buffer's clock on and `job_ready` high, and a trial run found no such cycle outside a job start; M73 and M78 keep the large build's tile entry store read turn with one reader, which the store checker's round-robin assertion now fails on, but their runs of the large build's suite had not finished. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
-| CI takes longer than its half-hour aim | `.ci/run` took 34.0 minutes (2,038 s for lint, test, elab and the 70 mutants, after the installs) in a clean clone on 8 cores with an empty HOME and an empty compiler cache, on commit b77cd4d, whose RTL is that of this release, before `make formal` joined CI and before the x bank SECDED checker was connected; a layout on two cores and two unit syntheses on one core each ran beside it. `make formal` takes about 2.5 minutes beside the tests. The same run limited to two jobs on two cores was not timed. The large build's harness compile and suite, and the mutants that rebuild a harness, dominate |
+| CI takes longer than its half-hour aim | `.ci/run`'s make line (`make -k -j8 -O test lint elab formal mutants`) was timed again in a clean clone of commit bf5c95f with an empty HOME and an empty compiler cache on 8 cores, beside other builds and a layout on the same machine, with the one-minute load average between 30 and 53. It had not finished when it was stopped after 55 minutes: the large build's verilation alone took 18.5 minutes of wall time for 81 s of CPU time, and make started the small harness compile 41 minutes after its verilation ended (the large one 31 minutes after), once it had started the case packs, the model checks and the unit-test mutants. The same make line on two cores (`taskset -c 0,1`, `make -j2`, its own clone, HOME and empty cache) on commit 8e743d2, with the load average between 27 and 55, was stopped after 94 minutes with both harnesses verilated and neither compiled. Neither figure shows what CI takes on an idle machine, and a two-core machine with a 120-minute limit is not shown to pass. The earlier run on commit b77cd4d took 34.0 minutes (2,038 s after the installs) on 8 cores with a layout and two syntheses beside it. Commit 37a1091 compiles each harness in the job that verilates it, and commit ef19272 holds the unit-test mutants until both harnesses are built when the tests run in the same make, so that the harness compiles and the top-level suites, the longest jobs, are not queued behind the short ones; neither has been timed. `make formal` takes about 2.5 minutes beside the tests |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
 | Coverage of the large build | The large build's coverage harness took 85 minutes to compile on a shared machine, so only seven cases of its CI suite (ten tests) were run with coverage, and `make coverage` has not been run whole |
