@@ -180,3 +180,298 @@ bind mw_spmv_top mw_thru_probe #(
     .dec_order_stall(u_decode.order_stall),
     .dec_window_wait(u_decode.front_run && !u_decode.step_done)
 );
+
+// Job ends and x stall causes
+module mw_thru_ends #(
+    parameter int LANES = 16,
+    parameter int RD_PORTS = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                job_start,
+    input logic                dsc_take,
+    input logic                lane_base,
+    input logic                credit,
+    input logic [RD_PORTS-1:0] ar_fire,
+    input logic [RD_PORTS-1:0] r_fire,
+    input logic                xload_fire,
+    input logic                xld_beat,
+    input logic                dtile_fire,
+    input logic [   LANES-1:0] ljob_fire,
+    input logic [   LANES-1:0] val_valid,
+    input logic [   LANES-1:0] nnz_taken,
+    input logic [   LANES-1:0] prod_fire,
+    input logic [   LANES-1:0] upd_fire,
+    input logic [   LANES-1:0] comb_fire,
+    input logic                ytile_fire,
+    input logic                yold_req,
+    input logic                yold_rsp,
+    input logic                wb_fire,
+    input logic                wbd_fire,
+    input logic                aw_fire,
+    input logic                b_fire,
+    input logic                rec_fire,
+    input logic                rec_b,
+    input logic                end_fire,
+    input logic                irq,
+    input logic                wb_open,
+    input logic                wb_issue,
+    input logic                wb_unmarked,
+    input logic                wb_owed,
+    input logic                wb_held,
+    input logic                wb_no_yold,
+    input logic                wb_no_room,
+    input logic                wb_bank
+);
+
+  localparam longint NONE = -1;
+  localparam int EVENTS = 34;
+  // Name each event in the report
+  function automatic string name(int e);
+    case (e)
+      0: return "job";
+      1: return "dsc";
+      2: return "lane_base";
+      3: return "credit";
+      4: return "ar";
+      5: return "r";
+      6: return "xload";
+      7: return "xld_beat";
+      8: return "dtile";
+      9: return "ljob";
+      10: return "val";
+      11: return "nnz";
+      12: return "prod";
+      13: return "upd";
+      14: return "comb";
+      15: return "ytile";
+      16: return "yold_req";
+      17: return "yold_rsp";
+      18: return "wb";
+      19: return "wbd";
+      20: return "aw";
+      21: return "b";
+      22: return "rec";
+      23: return "rec_b";
+      24: return "end";
+      25: return "irq";
+      26: return "wb_open";
+      27: return "wb_issue";
+      28: return "wb_unmarked";
+      29: return "wb_owed";
+      30: return "wb_held";
+      31: return "wb_no_yold";
+      32: return "wb_no_room";
+      default: return "wb_bank";
+    endcase
+  endfunction
+
+  longint first[EVENTS];
+  longint last [EVENTS];
+  longint count[EVENTS];
+  longint at_nnz[EVENTS];
+  logic   hit  [EVENTS];
+  logic   irq_reg;
+  longint now;
+
+  // Clear the record at the start of every job
+  task automatic clear();
+    for (int e = 0; e < EVENTS; e++) begin
+      first[e] = NONE;
+      last[e]  = NONE;
+      count[e] = 0;
+      at_nnz[e] = 0;
+    end
+  endtask
+
+  initial clear();
+
+  // Record the first and last cycle of each event
+  always @(posedge clk) begin
+    now = $time / 2;
+    if (!rst_n) begin
+      clear();
+      irq_reg = 1'b0;
+    end else begin
+      if (job_start) clear();
+      hit = '{
+          job_start, dsc_take, lane_base, credit, ar_fire != 0, r_fire != 0, xload_fire, xld_beat,
+          dtile_fire, ljob_fire != 0, val_valid != 0, nnz_taken != 0, prod_fire != 0,
+          upd_fire != 0, comb_fire != 0, ytile_fire, yold_req, yold_rsp, wb_fire, wbd_fire, aw_fire,
+          b_fire, rec_fire, rec_b, end_fire, irq && !irq_reg, wb_open, wb_open && wb_issue,
+          wb_open && !wb_issue && wb_unmarked,
+          wb_open && !wb_issue && !wb_unmarked && wb_owed,
+          wb_open && !wb_issue && !wb_unmarked && !wb_owed && wb_held,
+          wb_open && !wb_issue && !wb_held && wb_no_yold,
+          wb_open && !wb_issue && !wb_held && !wb_no_yold && wb_no_room,
+          wb_open && !wb_issue && !wb_held && !wb_no_yold && !wb_no_room && wb_bank
+      };
+      for (int e = 0; e < EVENTS; e++) begin
+        if (hit[e]) begin
+          if (first[e] == NONE) first[e] = now;
+          last[e] = now;
+          count[e]++;
+        end
+      end
+
+      // Snapshot the counts at each nonzero, to give the work left after the last
+      if (nnz_taken != 0) begin
+        for (int e = 0; e < EVENTS; e++) at_nnz[e] = count[e];
+      end
+      irq_reg = irq;
+    end
+  end
+
+  final begin
+    for (int e = 0; e < EVENTS; e++) begin
+      $display("THRU_ENDS event=%s first=%0d last=%0d count=%0d after=%0d", name(e), first[e],
+               last[e], count[e], count[e] - at_nnz[e]);
+    end
+  end
+
+endmodule
+
+// x stall causes of one lane
+module mw_thru_xlane (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [`MW_LCYC_W-1:0] cycle_class,
+    input logic [           5:0] tag_count,
+    input logic [ `MW_ROW_W-1:0] head_row,
+    input logic                  req_blocked
+);
+
+  longint x_total;
+  longint x_blocked;
+  longint x_depth[4];
+  longint x_row[int];
+
+  initial begin
+    x_total   = 0;
+    x_blocked = 0;
+    for (int d = 0; d < 4; d++) x_depth[d] = 0;
+  end
+
+  // Split each x stall by queue depth, request stage and row
+  always @(posedge clk) begin
+    if (rst_n && cycle_class == `MW_LCYC_X) begin
+      x_total++;
+      if (req_blocked) x_blocked++;
+      if (tag_count <= 1) x_depth[0]++;
+      else if (tag_count <= 4) x_depth[1]++;
+      else if (tag_count <= 8) x_depth[2]++;
+      else x_depth[3]++;
+      if (x_row.exists(head_row)) x_row[head_row]++;
+      else x_row[head_row] = 1;
+    end
+  end
+
+  final begin
+    automatic int     top_row = -1;
+    automatic longint top = 0;
+    foreach (x_row[r]) begin
+      if (x_row[r] > top) begin
+        top = x_row[r];
+        top_row = r;
+      end
+    end
+    $display(
+        "THRU_XLANE x=%0d blocked=%0d depth1=%0d depth4=%0d depth8=%0d deeper=%0d top_row=%0d top=%0d path=%m",
+        x_total, x_blocked, x_depth[0], x_depth[1], x_depth[2], x_depth[3], top_row, top);
+  end
+
+endmodule
+
+// Bank waits of one x buffer lane queue
+module mw_thru_xqueue (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] cand_valid,
+    input logic [1:0] grant,
+    input logic       full
+);
+
+  longint head_wait;
+  longint both_wait;
+  longint full_cycles;
+
+  initial begin
+    head_wait   = 0;
+    both_wait   = 0;
+    full_cycles = 0;
+  end
+
+  // Count cycles whose oldest request found no bank
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cand_valid[0] && !grant[0]) head_wait++;
+      if (cand_valid[0] && (grant & cand_valid) == 0) both_wait++;
+      if (full) full_cycles++;
+    end
+  end
+
+  final begin
+    $display("THRU_XQUEUE head_wait=%0d both_wait=%0d full=%0d path=%m", head_wait, both_wait,
+             full_cycles);
+  end
+
+endmodule
+
+bind mw_spmv_top mw_thru_ends #(
+    .LANES(LANES),
+    .RD_PORTS(RD_PORTS)
+) u_mw_thru_ends (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .job_start (job_valid && job_ready),
+    .dsc_take  (dsc_rsp_valid && dsc_rsp_ready && dsc_rsp_last),
+    .lane_base (lane_valid && lane_ready),
+    .credit    (credit_valid && credit_ready),
+    .ar_fire   (m_axi_rd_arvalid & m_axi_rd_arready),
+    .r_fire    (m_axi_rd_rvalid & m_axi_rd_rready),
+    .xload_fire(xload_valid && xload_ready),
+    .xld_beat  ((xld_valid & xld_ready) != 0),
+    .dtile_fire(dtile_valid && dtile_ready),
+    .ljob_fire (ljob_valid & ljob_ready),
+    .val_valid (val_valid),
+    .nnz_taken (val_valid & val_ready),
+    .prod_fire (prod_valid & prod_ready),
+    .upd_fire  (upd_valid & upd_ready),
+    .comb_fire (comb_valid & comb_ready),
+    .ytile_fire(ytile_valid && ytile_ready),
+    .yold_req  (yold_req_valid && yold_req_ready),
+    .yold_rsp  (yold_rsp_valid && yold_rsp_ready),
+    .wb_fire   (wb_valid && wb_ready),
+    .wbd_fire  (wbd_valid && wbd_ready),
+    .aw_fire   (m_axi_wr_awvalid && m_axi_wr_awready),
+    .b_fire    (m_axi_wr_bvalid && m_axi_wr_bready),
+    .rec_fire  (rec_valid && rec_ready),
+    .rec_b     (rec_bvalid),
+    .end_fire  (end_valid && end_ready),
+    .irq       (irq),
+    .wb_open   (u_ybuf.tile_active_reg && u_ybuf.last_col && !u_ybuf.frontier_done),
+    .wb_issue  (u_ybuf.group_issue),
+    .wb_unmarked(u_ybuf.frontier_reg >= u_ybuf.upto),
+    .wb_owed   (u_ybuf.u_flags.owes != 0),
+    .wb_held   (!u_ybuf.frontier_ok_reg),
+    .wb_no_yold(!u_ybuf.u_wb.beta_zero && !u_ybuf.u_wb.yfifo_valid),
+    .wb_no_room(!u_ybuf.group_can),
+    .wb_bank   ((u_ybuf.frontier_banks_reg & u_ybuf.write_banks) != 0)
+);
+
+bind mw_lane mw_thru_xlane u_mw_thru_xlane (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cycle_class(cycle_class),
+    .tag_count  (6'(tag_count)),
+    .head_row   (tag_head[`MW_FP_W+:`MW_ROW_W]),
+    .req_blocked(req_valid_reg && !req_end_reg && tag_ready && !m_xreq_ready)
+);
+
+bind mw_xbuf_lane mw_thru_xqueue u_mw_thru_xqueue (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cand_valid(cand_valid),
+    .grant     (grant),
+    .full      (!s_xreq_ready)
+);

@@ -113,7 +113,109 @@ def report(label, test, target, record, known):
                   f"{since(entry['lane_wait'], doorbell):>9} {since(first_end, doorbell):>12} "
                   f"{since(last_end, doorbell):>13} {length if length >= 0 else '-':>5} "
                   f"{max(bubble, 0) if bubble >= 0 else '-':>6}")
+    ends, problems = read_ends(record["path"], lanes)
+    for problem in problems:
+        print(f"throughput {label}: FAIL {problem}")
+    if problems:
+        return False
+    report_ends(label, ends, doorbell, irq)
     return met
+
+
+# Job start, job end and x stall causes
+ENDS = re.compile(r"THRU_ENDS event=(\w+) first=(-?\d+) last=(-?\d+) count=(\d+) after=(\d+)$")
+ENDS_EVENTS = ("job", "dsc", "lane_base", "credit", "ar", "r", "xload", "xld_beat", "dtile", "ljob", "val", "nnz",
+               "prod", "upd", "comb", "ytile", "yold_req", "yold_rsp", "wb", "wbd", "aw", "b", "rec", "rec_b", "end",
+               "irq", "wb_open", "wb_issue", "wb_unmarked", "wb_owed", "wb_held", "wb_no_yold", "wb_no_room", "wb_bank")
+WB_CAUSES = (("wb_unmarked", "rows not yet marked"), ("wb_owed", "a port owes a marked row"),
+             ("wb_held", "row updates in flight"), ("wb_no_yold", "no y_old"),
+             ("wb_no_room", "no staging room"), ("wb_bank", "bank written"))
+XLANE = re.compile(r"THRU_XLANE x=(\d+) blocked=(\d+) depth1=(\d+) depth4=(\d+) depth8=(\d+) deeper=(\d+) "
+                   r"top_row=(-?\d+) top=(\d+) path=\S+$")
+XQUEUE = re.compile(r"THRU_XQUEUE head_wait=(\d+) both_wait=(\d+) full=(\d+) path=\S+$")
+
+
+# Read the job end and x stall lines of one log
+def read_ends(path, lanes):
+    record = {"events": {}, "lanes": [], "queues": []}
+    problems = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        for prefix, pattern in (("THRU_ENDS ", ENDS), ("THRU_XLANE ", XLANE), ("THRU_XQUEUE ", XQUEUE)):
+            if not text.startswith(prefix):
+                continue
+            match = pattern.match(text)
+            if not match:
+                problems.append(f"line {number} does not parse: {text}")
+            elif prefix == "THRU_ENDS ":
+                name = match.group(1)
+                if name in record["events"]:
+                    problems.append(f"line {number} repeats the {name} event")
+                record["events"][name] = [int(value) for value in match.groups()[1:]]
+            else:
+                record["lanes" if prefix == "THRU_XLANE " else "queues"].append(
+                    [int(value) for value in match.groups()])
+    missing = [name for name in ENDS_EVENTS if name not in record["events"]]
+    if missing:
+        problems.append("no end line for " + ", ".join(missing))
+    if len(record["lanes"]) != lanes or len(record["queues"]) != lanes:
+        problems.append(f"{len(record['lanes'])} lane and {len(record['queues'])} x queue stall lines "
+                        f"for {lanes} lanes")
+    return record, problems
+
+
+# Print the start and end of the job, and where the x stalls wait
+def report_ends(label, record, doorbell, irq):
+    events = record["events"]
+
+    def first(name):
+        return since(events[name][0], doorbell)
+
+    def last(name):
+        return since(events[name][1], doorbell)
+
+    print(f"throughput {label}:   start, first cycle from the doorbell: job {first('job')}, descriptor "
+          f"{first('dsc')}, lane bases {first('lane_base')}, credits {first('credit')}, read address "
+          f"{first('ar')}, read data {first('r')}, x load request {first('xload')}, x beat {first('xld_beat')}, "
+          f"decoder tile {first('dtile')}, lane job {first('ljob')}, lane value {first('val')}, "
+          f"nonzero {first('nnz')}")
+    nnz_last = events["nnz"][1]
+    after = {name: events[name][3] for name in events}
+    print(f"throughput {label}:   end, last cycle after the last nonzero: product "
+          f"{events['prod'][1] - nnz_last}, row update {events['upd'][1] - nnz_last}, combiner "
+          f"{events['comb'][1] - nnz_last}, y_old request {events['yold_req'][1] - nnz_last}, writeback burst "
+          f"{events['wb'][1] - nnz_last}, write beat {events['wbd'][1] - nnz_last}, write response "
+          f"{events['b'][1] - nnz_last}, record {events['rec'][1] - nnz_last}, record response "
+          f"{events['rec_b'][1] - nnz_last}, interrupt {irq - nnz_last}")
+    print(f"throughput {label}:   end, work after the last nonzero: {after['upd']} row updates, "
+          f"{after['comb']} combined rows, {after['yold_req']} y_old requests, {after['wb']} of "
+          f"{events['wb'][2]} writeback bursts, {after['wbd']} of {events['wbd'][2]} write beats; first "
+          f"writeback burst at {first('wb')}, last at {last('wb')}")
+
+    print(f"throughput {label}:   writeback frontier in the last column tile: open {events['wb_open'][2]} "
+          f"cycles ({events['wb_open'][3]} after the last nonzero), {events['wb_issue'][2]} groups issued "
+          f"({events['wb_issue'][3]} after); cycles without a group, in total and after the last nonzero: "
+          + ", ".join(f"{text} {events[name][2]} and {events[name][3]}" for name, text in WB_CAUSES))
+
+    lanes = record["lanes"]
+    stall = sum(lane[0] for lane in lanes)
+    blocked = sum(lane[1] for lane in lanes)
+    depth = [sum(lane[2 + d] for lane in lanes) for d in range(4)]
+    top = sum(lane[7] for lane in lanes)
+    rows = sorted({lane[6] for lane in lanes if lane[7]})
+    print(f"throughput {label}:   x stall cycles at the lanes' issue point {stall}: request held at the x "
+          f"buffer {blocked}; by x requests in flight 1: {depth[0]}, 2-4: {depth[1]}, 5-8: {depth[2]}, "
+          f"more: {depth[3]}; on each lane's worst row {top} ({stall_share(top, stall)}), rows "
+          + ",".join(str(row) for row in rows[:4]))
+    queues = record["queues"]
+    print(f"throughput {label}:   x buffer lane queues: oldest request without a bank "
+          f"{sum(queue[0] for queue in queues)} cycles, neither candidate granted "
+          f"{sum(queue[1] for queue in queues)}, queue or reorder buffer full {sum(queue[2] for queue in queues)}")
+
+
+# Share of a total as a percentage, or a dash for an empty total
+def stall_share(value, total):
+    return f"{100.0 * value / total:.1f}%" if total else "-"
 
 
 def main():
@@ -142,6 +244,7 @@ def main():
                 continue
             print(f"throughput {label}: reading {logs[name][0]}", flush=True)
             record, problems = read_log(logs[name][0])
+            record["path"] = logs[name][0]
             for problem in problems:
                 print(f"throughput {label}: FAIL {problem}")
             if problems:
