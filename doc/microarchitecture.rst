@@ -368,9 +368,17 @@ over all ports. Binary32 values are delivered in the low 32 bits.
 Each read manager serves the descriptor and table clients first and the
 others round robin. In the cycle after ``lanes_idle`` is high, the x load
 client is also served ahead of the streams, because idle lanes wait for the
-next tile's x and the streams have room to spare. The x staging of a port
-holds 256 beats in the small build and 128 in the large one, so a half-tile
-load of the small build is issued in one memory round trip.
+next tile's x and the streams have room to spare. From the lane bases of a
+job until the lanes first leave idle, while the job's first x load still has
+chunks to issue, either in the dealer or in a port's chunk queue, the port
+also holds its stream requests. Beats return in request order, so every
+stream burst issued between two x bursts would delay the rest of the load by
+its length, and the streams would otherwise fill the 32 outstanding bursts
+of every port ahead of the first tile's x. Later loads leave the streams
+alone, because the lanes need them across a tile change. The x
+staging of a port holds 256 beats in the small build and 128 in the large
+one, so a half-tile load of the small build is issued in one memory round
+trip.
 
 Every stream buffers its beats in a RAM (``mw_fetch_stage``) and reads the
 head beat into a register. A structure stream keeps two head beats, because

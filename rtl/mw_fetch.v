@@ -208,6 +208,26 @@ module mw_fetch #(
     else xld_first_reg <= lanes_idle;
   end
 
+  // Mark the job's first tile from the lane bases until the lanes start
+  reg first_tile_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) first_tile_reg <= 1'b0;
+    else if (lane_take) first_tile_reg <= 1'b1;
+    else if (!xld_first_reg) first_tile_reg <= 1'b0;
+  end
+
+  // Hold stream prefetch on a port while the lanes wait for the first tile
+  // and the port still has x chunks to issue. Beats return in request order,
+  // so a stream burst taken between two x bursts delays the rest of the load
+  // by its length. Later loads leave the streams alone, which keep the lanes
+  // fed across a tile change.
+  localparam [CLIENTS-1:0] STREAM_CLIENTS = ((1 << (2 * STREAMS)) - 1) << CL_LANE;
+
+  reg                 xl_busy_reg;
+  wire [RD_PORTS-1:0] xld_pending;
+  wire [RD_PORTS-1:0] stream_hold;
+
   genvar p, k;
   generate
     for (p = 0; p < RD_PORTS; p = p + 1) begin : g_port
@@ -218,6 +238,10 @@ module mw_fetch #(
       end
 
       wire [`MW_AXI_DATA_W-1:0] beat_data = rsp_data[p*`MW_AXI_DATA_W+:`MW_AXI_DATA_W];
+      wire [CLIENTS-1:0] port_req_valid = req_valid[p*CLIENTS+:CLIENTS] &
+          ~(stream_hold[p] ? STREAM_CLIENTS : {CLIENTS{1'b0}});
+
+      assign stream_hold[p] = first_tile_reg && xld_first_reg && (xl_busy_reg || xld_pending[p]);
 
       // Read manager
       mw_rd_mgr #(
@@ -226,7 +250,7 @@ module mw_fetch #(
       ) u_mgr (
           .clk             (clk),
           .rst_n           (rst_n),
-          .s_req_valid     (req_valid[p*CLIENTS+:CLIENTS]),
+          .s_req_valid     (port_req_valid),
           .s_req_ready     (req_ready[p*CLIENTS+:CLIENTS]),
           .s_req_addr      (req_addr[p*CLIENTS*`MW_AXI_ADDR_W+:CLIENTS*`MW_AXI_ADDR_W]),
           .s_req_beats     (req_beats[p*CLIENTS*4+:CLIENTS*4]),
@@ -441,6 +465,7 @@ module mw_fetch #(
           .m_count        (m_xld_count[p*4+:4]),
           .m_err          (),
           .m_last         (),
+          .pending        (xld_pending[p]),
           .empty          (xld_empty)
       );
 
@@ -474,6 +499,7 @@ module mw_fetch #(
           .m_count        (),
           .m_err          (yst_err[p]),
           .m_last         (yst_last[p]),
+          .pending        (),
           .empty          (yold_empty)
       );
       /* verilator lint_on PINCONNECTEMPTY */
@@ -483,7 +509,6 @@ module mw_fetch #(
   endgenerate
 
   // Cut x loads into 256-byte chunks
-  reg xl_busy_reg;
   reg [BEAT_ADDR_W-1:0] xl_addr_reg;
   reg [ENTRY_W:0] xl_left_reg;
   reg [ENTRY_W-1:0] xl_entry_reg;

@@ -42,6 +42,7 @@ module mw_fetch_chunk #(
     output wire                      m_err,
     output wire                      m_last,
 
+    output wire pending,
     output wire empty
 );
 
@@ -191,6 +192,7 @@ module mw_fetch_chunk #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_req_valid = chunk_valid && room_ok && track_ready && !abort;
+  assign pending = chunk_valid;
   assign m_req_addr = {chunk_addr, 5'd0};
   assign m_req_beats = chunk_beats;
   assign m_valid = stage_valid;

@@ -30,7 +30,9 @@ module mw_fetch_chk #(
     input logic                   tbl_valid,
     input logic                   tbl_ready,
     input logic [          255:0] tbl_data,
-    input logic                   err_valid
+    input logic                   err_valid,
+    input logic [   RD_PORTS-1:0] stream_hold,
+    input logic [RD_PORTS*10-1:0] req_ready
 );
 
   // Lane outputs hold until taken
@@ -84,6 +86,13 @@ module mw_fetch_chk #(
 
   err_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |=> !err_valid);
+
+  // No stream burst goes ahead of a held x chunk
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_hold
+    stream_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stream_hold[p] |-> req_ready[p*10+2+:6] == '0);
+  end
 
 endmodule
 
@@ -200,7 +209,9 @@ bind mw_fetch mw_fetch_chk #(
     .tbl_valid (m_tbl_rsp_valid),
     .tbl_ready (m_tbl_rsp_ready),
     .tbl_data  (m_tbl_rsp_data),
-    .err_valid (m_rd_err_valid)
+    .err_valid (m_rd_err_valid),
+    .stream_hold(stream_hold),
+    .req_ready (req_ready)
 );
 
 bind mw_fetch_stream mw_fetch_stream_chk #(

@@ -173,6 +173,10 @@ struct Bench {
   bool str_hold = false;
   bool str_greedy = false;
 
+  // Lanes reported idle in alternate 256-cycle spans from the start, which holds stream prefetch
+  // behind the first x chunks
+  bool idle_spans = false;
+
   // Bulk x load and y_old reads with sinks always ready
   bool full_ready = false;
   int bulk_xload = 0;
@@ -612,6 +616,7 @@ struct Bench {
   // One clock cycle
   void step() {
     clear_inputs();
+    top->lanes_idle = idle_spans && !((g_cycle >> 8) & 1);
     drive_r();
     top->eval();
     if (top->rst_n) {
@@ -754,7 +759,8 @@ bool test_rate() {
 
 // Random latency and gaps, split credits, side traffic
 bool test_random(bool b32, uint64_t seed) {
-  std::printf("random: %s, latency 50-400, RVALID gaps, split credits\n", b32 ? "binary32" : "binary64");
+  std::printf("random: %s, latency 50-400, RVALID gaps, split credits, idle lane spans\n",
+              b32 ? "binary32" : "binary64");
   Bench bench(seed);
   bench.settings.random_latency = true;
   bench.settings.gaps = true;
@@ -762,6 +768,7 @@ bool test_random(bool b32, uint64_t seed) {
   bench.credit_gaps = true;
   bench.side_traffic = true;
   bench.side_requests = 60;
+  bench.idle_spans = true;
   bench.reset(4);
   bench.make_job(b32, 3000, 7, false);
   uint64_t start = g_cycle;
