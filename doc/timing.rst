@@ -1243,6 +1243,32 @@ the testbench and prints its records at the end of the simulation.
        every earlier tile end while the tile was not yet with the decoder
        (lane wait), and the first and last lane to pass the previous tile's
        end
+   * - Start
+     - First cycle, from the doorbell, of the job hand-over, the lane bases,
+       the credits, the first read address and read data, the x load
+       request and its first beat, the decoder tile, the first lane job, the
+       first value offered to a lane and the first nonzero
+   * - End
+     - Last cycle, after the last nonzero, of the products, row updates,
+       combined rows, y_old requests, writeback bursts and beats, the write
+       responses, the record and its response and the interrupt, and how many
+       updates, y_old requests, bursts and beats are left at the last nonzero
+   * - Writeback frontier
+     - Cycles in the last column tile of a row tile in which the frontier
+       has rows left, the groups it issues, and the cycles without a group by
+       what holds it (rows not yet marked, a port that owes a marked row,
+       updates in flight, no y_old, no staging room, a bank being written)
+   * - x stall causes
+     - x stalls seen at the lane's issue point, split by the number of x
+       requests in flight, with the count held at the x buffer and the count
+       on each lane's worst row, and per x buffer lane queue the cycles in
+       which its oldest request found no bank
+
+The start, end and x stall lines come from ``mw_thru_ends``, bound to the top
+level, ``mw_thru_xlane``, bound to every lane, and ``mw_thru_xqueue``, bound
+to every x buffer lane queue. The first three frontier classes are taken in
+order from the frontier judgement and the last three in order from the issue
+conditions, so a cycle can count once in each group.
 
 The block-interleaved benchmark has 8 column tiles and one row tile in the
 large build, and 32 column tiles and two row tiles in the small build. The
@@ -1487,6 +1513,142 @@ job queues show that it now runs ahead of the lanes. A second load in flight
 into the other half would hide the round trip, and it is left with the
 review rows T1 to T3 and T22 of the design review.
 
+
+Job start, job end and x stalls
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were taken with ``make throughput`` on the RTL before and
+after the change to the stream fetch described here, both with the start, end
+and x stall lines of the probe. The large runs before the change were made on
+the same RTL as the tables above, and differ from them by 30 cycles (block)
+and 1 cycle (row), because the runs start from random register state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, row
+     - Large, block
+     - Small, row
+     - Small, block
+   * - Cycles, doorbell to interrupt, before
+     - 14,316
+     - 17,152
+     - 51,887
+     - 62,527
+   * - Cycles, doorbell to interrupt, after
+     - 14,151
+     - 17,002
+     - 51,814
+     - 62,555
+   * - Doorbell to first nonzero, before
+     - 1,291
+     - 1,361
+     - 1,299
+     - 1,065
+   * - Doorbell to first nonzero, after
+     - 1,126
+     - 1,196
+     - 1,227
+     - 1,003
+   * - Last nonzero to interrupt, before
+     - 493
+     - 1,078
+     - 490
+     - 895
+   * - Last nonzero to interrupt, after
+     - 493
+     - 1,024
+     - 490
+     - 895
+   * - x stall while a load runs and with no load, before
+     - 0 and 293
+     - 9,420 and 11,217
+     - 0 and 135
+     - 1,505 and 169
+   * - x stall while a load runs and with no load, after
+     - 0 and 286
+     - 9,469 and 11,842
+     - 0 and 150
+     - 1,642 and 185
+
+The small runs before the change were made with the harness of the same RTL
+without the new probe lines, so only the figures of the earlier account are
+given for them.
+
+Start
+^^^^^
+
+The first x load of the large block run was requested 237 cycles after the
+job hand-over, 29 cycles after the lane bases. The streams had started their
+prefetch in between and went on with it, and because a port returns beats in
+request order, each stream burst taken between two x bursts delayed the rest
+of the load. The load took 901 cycles for 8,192 entries that the x buffer
+writes in 512.
+
+The fetch now holds the stream requests of a port while every lane waits for
+the job's first tile and the port still has x chunks of the load to issue
+(see the stream fetch in the microarchitecture guide). The first load takes
+736 cycles, and the first nonzero comes 165 cycles earlier in both large
+runs. In the small build it comes 72 cycles (row) and 62 cycles (block)
+earlier. The small block run as a whole is 28 cycles longer, which is within
+the spread between runs that start from different register state. The
+streams still deliver their first values well before the load is done, and
+later loads leave them alone, because the lanes then need them. When the first x load is
+requested as soon as the descriptor gives the x address, the same hold keeps
+that load at the head of every port's queue.
+
+x stalls
+^^^^^^^^
+
+In the large block run the lanes stall on x for about 1,330 cycles each. Of
+these, 56% come with 5 to 8 x requests in flight and 30% with 2 to 4, the
+x buffer holds a lane's request in 9 cycles over all lanes, and only 4.7%
+fall on the wide row. The oldest request of each x buffer lane queue finds
+no bank in about 3,100 cycles per lane, against about 3,800 in the row run,
+where the lanes stall on x for only 18 cycles each. The bank
+conflicts are therefore the same in both runs. In the row run the decoder
+runs ahead of the lanes (it is halted on full lane job queues for 2,948
+cycles), so a lane keeps up to 32 x requests in flight and a conflict is
+hidden behind them. In the block run the decoder is never halted on full lane
+queues, a lane gets each job just in time, only the x round trip is in
+flight, and every cycle in which its oldest request waits for a bank is an x
+stall. The fix lies in the x buffer's bank arbitration, which can serve each
+lane's oldest request ahead of the second candidates, and in a decoder that
+runs ahead of the lanes in the block format. Neither is made here.
+
+End
+^^^
+
+After the last nonzero of the large block run, the products and row updates
+are done within 45 cycles and the combined rows within 94, but 485 of the
+job's 1,337 write beats are still to be written, against 19 beats in the row
+run. A row can be written only in the
+last column tile of its row tile, and the frontier writes rows in order. In
+the block benchmark the wide row sits in the middle of the row tile and
+spreads over every lane, so it is finished only late in the last column
+tile, and the frontier waits at it while the rows behind it complete. Before
+the last nonzero the frontier was open for 1,916 cycles, issued 859 groups
+and waited for a row from the combiner ports in 1,057 of those cycles. It
+never waited for y_old or staging room, and a bank write stopped it in 42
+cycles. After the last nonzero it waits 94 cycles for the last combined rows
+and then issues one group per cycle, the rate of the AXI write data channel,
+so the last write beat leaves 616 cycles after the last nonzero. The
+response of that write and the record's write and response take the same
+400 cycles as in the row run, so the write manager, the record and the
+interrupt add nothing to the row run's end.
+
+In the small block run the frontier issues 460 of the last row tile's 622
+groups after the last nonzero, without a wait. The last column tile of that
+row tile holds about 280 cycles of work per lane, while its 1,243 rows take
+622 cycles at the small build's two rows per cycle, so most of the writeback
+follows the last nonzero whatever the order of the rows.
+
+The end can be shortened only in the y buffer. A frontier that writes every
+finished group in the last column tile and returns for a group it passed
+would keep the write channel busy behind an unfinished wide row, and a
+faster writeback in the small build would need more rows per cycle and a
+wider write path. Neither is made here.
 
 Not covered
 -----------

@@ -127,8 +127,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Top level, small build | `make test-top-small` | 154 passed, 0 failed (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included) |
 | Top level, large build | `make test-top-large` | 112 passed, 0 failed (the same tests where the large build has them) |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | Small 200 passed, 0 failed (20.0 minutes at `TB_JOBS=3`); large 200 passed, 0 failed (26.6 minutes); the slowest job used 26.3% (small) and 22.9% (large) of its completion bound; the four CI seeds took 34 s (small) and 37 s (large) at `TB_JOBS=4` with the machine's load average near 33 |
-| Row-interleaved throughput | `make throughput` | Small 96.4% and large 87.3% of peak (target 85%), met |
-| Block-interleaved throughput | `make throughput` | Small 79.9% (62,555 cycles) and large 73.0% (17,122 cycles) of peak (target 80%), missed (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
+| Row-interleaved throughput | `make throughput` | Small 96.5% and large 88.3% of peak (target 85%), met |
+| Block-interleaved throughput | `make throughput` | Small 79.9% (62,555 cycles) and large 73.5% (17,002 cycles) of peak (target 80%), missed (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | Large row 0.000% (42 of 9,078,856), large block 0.002% (154 of 9,356,341), small row 0.000% (14 of 9,093,496), small block 0.003% (262 of 9,342,803) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs (target at most 32), met |
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
@@ -150,7 +150,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 
 | Issue | Reason |
 |---|---|
-| Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
+| Block-interleaved throughput below 80% | Small 79.9% and large 73.5% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
 | Units not timed again | Every unit but `mw_fp_add`, `mw_decode`, `mw_seq` and `mw_racc` was last timed on its own on RTL before commit 651117b, and the whole small build and the large build's top level with black boxes were timed on 651117b. The x buffer's slice ports and the y buffer's wider code and split came after 651117b and have not been synthesized; a y buffer run with the adders and multipliers as black boxes missed the path from `abort` to `s_upd_ready` by 76.7 ps (86.3 ps before the y changes, where the whole unit met with 221.4 ps). The large build's top level has never been synthesized whole |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared; the small build's top level has 934,527 cells in `make synth` on commit 651117b and the large build's is larger still, so both are laid out unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` about 365,000 cells on the RTL before its slice ports (16 lanes about 205,000, the two replicas about 104,000, the load beat mapping about 41,000), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
