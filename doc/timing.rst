@@ -1191,15 +1191,11 @@ detailed routing leaves a DRC violation and when any slack is negative.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr UNIT=mw_fp_add`` was run on the RTL of commit 81b930c with the
-unit port delays of commit e5fe7e2, before ``HOLD_SLACK_MARGIN`` was set, so
-hold was repaired to zero. Hold repair after clock tree synthesis found 131
-endpoints short by up to 18.6 ps and inserted 243 buffers, where the run
-with the port delays taken from the ideal clock edge had needed 1,290 buffers
-and a budget of 60%. Global routing found no hold violation. The unit routed
-with no DRC violation and met setup at both corners and hold at the slow
-corner, and it misses hold at the fast corner by 0.8 ps, so the target
-fails. ``syn/pnr_report.py`` read the finished run.
+``make pnr UNIT=mw_fp_add`` on commit 093b6cd routed with no DRC violation
+and no negative slack at either corner, so the target passes.
+``syn/pnr_report.py`` read the finished run. Hold repair after clock tree
+synthesis found 528 endpoints within the 10 ps margin, the worst 18.6 ps
+short, and inserted 874 buffers. Global routing found none.
 
 .. list-table::
    :header-rows: 1
@@ -1208,36 +1204,39 @@ fails. ``syn/pnr_report.py`` read the finished run.
      - Slow corner (WC)
      - Fast corner (BC)
    * - Worst setup slack (ps)
-     - 1,137.1
-     - 1,567.0
+     - 1,135.6
+     - 1,567.3
    * - Worst hold slack (ps)
-     - 38.7
-     - -0.8
+     - 57.1
+     - 7.7
    * - Total negative slack, setup and hold (ps)
      - 0, 0
-     - 0, -0.8
+     - 0, 0
    * - Power (mW)
-     - 1.74
-     - 2.80
+     - 1.78
+     - 2.86
 
-The routed design has 6,135 cells and no macro, in a core of 1,804 um² with
-762.8 um² of cells (42.3% utilization).
+The routed design has 6,766 cells and no macro, in a core of 1,804 um² with
+808.8 um² of cells (44.8% utilization).
 
-The failing path is the only one below zero. It runs from bit 2 of
-``out_data_reg`` through its own enable mux (an inverter and an
-``OAI22x1``) back to its D input, which holds the value while
-``norm_valid_reg`` is low. At the fast corner the clock-to-Q and the mux take
-58.7 ps, and the check needs 59.5 ps, made of the 50 ps clock uncertainty and
-9.5 ps of hold time. Hold repair after clock tree synthesis ended
-on this endpoint at +0.007 ps, and routing and extraction moved it to
--0.8 ps. ``HOLD_SLACK_MARGIN`` is therefore set to 10 ps for layout, so that
-the flow's repair leaves such a path 10 ps clear. The run with the margin has
-not finished yet.
+The run before it, with the same port delays but hold repaired to zero
+(no ``HOLD_SLACK_MARGIN``), inserted 243 hold buffers and missed hold at the
+fast corner by 0.8 ps, with every other figure met (setup 1,137.1 ps and
+1,567.0 ps, slow-corner hold 38.7 ps, 6,135 cells). Its one failing path runs
+from bit 2 of ``out_data_reg`` through its own enable mux (an inverter and
+an ``OAI22x1``) back to its D input, which holds the value while
+``norm_valid_reg`` is low. At the fast corner the clock-to-Q and the mux
+take 58.7 ps, and the check needs 59.5 ps, made of the 50 ps clock
+uncertainty and 9.5 ps of hold time. Hold repair had left this endpoint at
++0.007 ps, and routing and extraction moved it to -0.8 ps, which the margin
+now covers. The first run of the adder, with the minimum port delays taken
+from the ideal clock edge, had needed 1,290 hold buffers and a budget of 60%
+of the instances.
 
 ``mw_fp_mul`` (26,542 cells in ``make synth``), a y buffer bank store
 (``mw_ybuf_bank``, 24 ``fakeram7_256x32`` macros in the large build) and an x
-buffer replica have not been laid out. The adder's run took one hour on three
-cores while the machine's load average was near 37. A run of the multiplier
+buffer replica have not been laid out. Each adder run took one hour on three
+cores while the machine's load average was near 40. A run of the multiplier
 was started and stopped during synthesis, to leave the machine to the
 adder's run with the margin.
 

@@ -139,7 +139,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | `mw_fp_add` met on commit 651117b (5,663 cells, register 1,276.1 ps), `mw_decode` with its time skip (113,624 cells, register 819.5 ps, port 130.9 ps), `mw_seq` with its walk flag (36,960 cells, register 1,250.8 ps) and `mw_racc` after its split (56,494 cells, register 1,168.1 ps) met on the current RTL; the other units met on RTL before 651117b and were not run again (see `doc/timing.rst`) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
-| Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Routed with 0 DRC violations; setup 1,137.1 ps (WC) and 1,567.0 ps (BC), hold 38.7 ps (WC) and -0.8 ps (BC), TNS 0 except -0.8 ps of hold at BC; 6,135 cells, no macro, core 1,804 um² at 42.3% utilization; 1.74 mW (WC) and 2.80 mW (BC); missed by 0.8 ps of fast-corner hold, on the flow before `HOLD_SLACK_MARGIN` was set (see the known issues and the timing guide) |
+| Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC) (see `doc/timing.rst`) |
 
 ## Known issues
 
@@ -165,4 +165,4 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 85 minutes to compile, so CI runs the plain suites and the coverage figures come from a separate run |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_cmd_regs.v` branches 89.3%, because no test writes the ring registers while `ENABLE` is set or wraps `DRING_CONS`; `mw_fp_lzc.v` branches 75%, because no test presents an all-zero input to the count, and whether the adder can is not decided |
-| Layout | `make pnr UNIT=mw_fp_add` routed with 0 DRC violations and met setup at both corners and hold at the slow corner, but missed hold at the fast corner by 0.8 ps on bit 2 of `out_data_reg`, whose enable mux feeds its own D input; hold repair had left that path at +0.007 ps, and routing moved it below zero. `HOLD_SLACK_MARGIN` is now 10 ps for layout, and the adder has not yet finished a run with it. `mw_fp_mul` (26,542 cells), a y buffer bank store and an x buffer replica have not been laid out, because one adder run took an hour on three cores on the shared machine |
+| Layout | Only `mw_fp_add` is laid out, and it meets the target. `mw_fp_mul` (26,542 cells), a y buffer bank store and an x buffer replica have not been laid out, because one adder run took an hour on three cores on the shared machine |
