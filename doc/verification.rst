@@ -791,9 +791,8 @@ continuations among them, the nonzero entries among them that lie below a
 nonzero lane of t (the row marks of T24), the zero-length entries served at
 t+1, the lanes that leave and the tile ends. Every double step case prints
 nonzero counts for each in at least one job of each build. The
-``desc_invalid`` cases also check that a job that fails validation reads
-none of its y, and none of its x unless only its lane table failed, because
-the first x load starts beside the lane table read (T25).
+``desc_invalid`` cases also check that a job that fails validation, its lane
+table included, reads none of its x or y (T25).
 
 Error recovery
 ~~~~~~~~~~~~~~
