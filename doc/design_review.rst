@@ -528,14 +528,13 @@ names it.
        that fails validation issues no data read, and ``DESC_INVALID``
        covers lane table fields.
      - Medium
-     - The specification now allows x reads for a job whose lane table
-       fails, because the x region was already checked with the descriptor,
-       and keeps the first load beside the lane table read. A job whose own
-       descriptor fields fail still reads nothing, and a job whose lane table
-       fails reads no stream and no y_old.
-     - The testbench fails any read of the y region of a job that ends with
-       ``DESC_INVALID``, and any read of its x region unless only its lane
-       table failed: top-level ``small_desc_invalid`` and
+     - The specification decides. Either the first load waits for the lane
+       table check, which leaves little of its gain because the tile table
+       entry follows the lane table on port 0, or the specification allows
+       x reads for a job whose lane table fails, because the x region was
+       already checked with the descriptor.
+     - The testbench now fails any read of the x or y region of a job that
+       ends with ``DESC_INVALID``: top-level ``small_desc_invalid`` and
        ``large_desc_invalid``
    * - T26
      - ``make synth UNIT=mw_decode`` gave the path from ``s_str_data`` to

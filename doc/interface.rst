@@ -690,10 +690,7 @@ An error aborts its job. Dealing and new reads stop, no new write burst
 starts, and a burst whose address was already issued completes as it was
 assembled. Outstanding reads and writes drain, the record carries the first
 error's status, ``IRQ_STATUS.ERROR`` is set and the ring halts. A descriptor
-whose own fields fail validation issues no data read. The first x load of a
-job starts beside the lane table read, so a job whose lane table fails its
-check may already have read part of its x region, whose address and size were
-validated with the descriptor. Such a job reads no stream and no y_old. When a write error of job k is
+that fails validation issues no data read. When a write error of job k is
 reported after job k+1 has started, job k's record carries ``WRITE_ERROR``
 and job k+1 is aborted with ``PRIOR_WRITE_ERROR``.
 

@@ -21,7 +21,6 @@ ST_WRITE_ERROR = 0x03
 ST_COLUMN_RANGE = 0x04
 ST_LENGTH_MISMATCH = 0x05
 ST_ECC_ERROR = 0x06
-DESC_DETAIL_LANE_TABLE = 1 << 6
 
 DESC_BYTES = 128
 LANE_ENTRY_BYTES = 32
@@ -542,8 +541,6 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         if ecc["uncorrectable"] and "expect_status" not in job:
             setup["expect_status"] = ST_ECC_ERROR
             setup["expect_detail"] = ecc["detail"]
-    if plant and plant["kind"] == "desc" and plant["field"] in ("lane_table_align", "lane_table_high"):
-        setup["expect_detail"] = DESC_DETAIL_LANE_TABLE
     if "slow_lane" in job:
         slow = job["slow_lane"]
         lane = slow["lane"]

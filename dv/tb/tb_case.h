@@ -14,7 +14,6 @@ static const int kDescBytes = 128;
 static const int kRecordBytes = 32;
 static const int kStatusOk = 0x00;
 static const int kStatusDescInvalid = 0x01;
-static const uint64_t kDescInvalidLaneTable = 1u << 6;
 static const int kStatusReadError = 0x02;
 static const int kStatusWriteError = 0x03;
 static const int kStatusEccError = 0x06;

@@ -51,20 +51,14 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
     sim_.fail("read issued on port " + std::to_string(port) + " at " + hex(ar.addr) +
               " while the ring is halted");
 
-  // A job that fails validation reads no y_old, and no x unless only its lane table failed,
-  // because the first x load starts beside the lane table read
+  // A job that fails validation, its lane table included, reads no x and no y_old
   uint64_t end = ar.addr + (ar.len + 1) * kBeatBytes;
   for (size_t j = 0; j < setup_.jobs.size() && j < posted_; j++) {
     const JobInfo &job = setup_.jobs[j];
     if (job.expect_status != kStatusDescInvalid) continue;
-    bool lane_table_only = job.has_detail && job.expect_detail == kDescInvalidLaneTable;
-    uint64_t x_start = job.x_addr - job.x_addr % kBeatBytes;
-    uint64_t x_end = job.x_addr + static_cast<uint64_t>(job.n) * job.element_bytes();
-    uint64_t y_start = job.y_addr - job.y_addr % kBeatBytes;
-    uint64_t y_end = job.y_addr + job.y_bytes();
-    bool reads_x = ar.addr < x_end && end > x_start;
-    bool reads_y = ar.addr < y_end && end > y_start;
-    if (reads_y || (reads_x && !lane_table_only))
+    uint64_t data_start = job.x_addr - job.x_addr % kBeatBytes;
+    uint64_t data_end = job.y_addr + job.y_bytes();
+    if (ar.addr < data_end && end > data_start)
       sim_.fail("job " + std::to_string(j) + " fails validation but reads " + hex(ar.addr) + " len " +
                 std::to_string(ar.len) + " of its x or y on port " + std::to_string(port) + ", cycle " +
                 std::to_string(cycle));
