@@ -472,13 +472,12 @@ names it.
      - High
      - A load into the other half is now offered as soon as that half is
        free, while the load before it still runs, and it waits in the x
-       buffer with its beats held until that load is done. The first load of
-       a job is offered when the job is taken. In the second row tile the
-       load into the upper half now overlaps the one before by about 272
-       cycles. The lanes now wait 346 to 379 cycles at the 15 hand-overs to a
+       buffer with its beats held until that load is done. In the second row
+       tile the load into the upper half now overlaps the one before by
+       about 272 cycles. The lanes now wait 346 to 379 cycles at the 15 hand-overs to a
        tile in the lower half, whose load can start only when the lanes
        leave that half, and at most one cycle at the others, 5,402 cycles in
-       all against 8,673. The run takes 59,016 cycles, 84.7% of peak.
+       all against 8,673. The run takes 58,995 cycles, 84.8% of peak.
      - ``make throughput`` (small block)
    * - T23
      - The cycle account of the large build's block run shows the decoder

@@ -290,14 +290,15 @@ reported with the entry in detail bits 14:0 and, for the y buffer, bit
 ``MW_ECC_DETAIL_Y`` set. Its unit field is 0.
 
 x loads are issued by ``mw_seq_xload``, which walks the column tiles on its
-own. Load 0 of a job needs nothing from the tables, so it is offered three
-cycles after the job handshake, once the job and the load's count are
-registered, while the lane table is being read. Every later load ``k`` is
-offered once the tile table entry of its tile has been taken, fewer loads
-than the job allows are outstanding and the half it writes is free. A load
-is outstanding from its handshake until its ``s_xload_done`` pulse, and the
-pulses come back in request order. ``m_dtile`` of a tile is held until the
-load of its tile is done, and it carries that load's base in
+own. No load is offered before every lane table entry has passed its check
+and gone to ``mw_fetch``, so a job whose lane table fails reads no x. Load 0
+needs nothing from the tile table, so it is offered in the cycle after the
+last lane entry is sent, while the tile table is being read. Every later
+load ``k`` is offered once the tile table entry of its tile has been taken,
+fewer loads than the job allows are outstanding and the half it writes is
+free. A load is outstanding from its handshake until its ``s_xload_done``
+pulse, and the pulses come back in request order. ``m_dtile`` of a tile is
+held until the load of its tile is done, and it carries that load's base in
 ``m_dtile_xbase``. The job uses the x buffer in one of three ways.
 
 .. list-table::
@@ -329,6 +330,9 @@ the current one, and it can be offered while the load before it is still
 running, so that its memory round trip overlaps the data of that load. Two
 outstanding loads always write different halves, because the second one
 writes the half of tile ``k-2`` and the first one the half of tile ``k-1``.
+A second load is held until the job's first decoder tile has been taken.
+Until then every lane is idle, so the fetch serves x chunks ahead of the
+streams, and load 1 would delay the streams of tile 0.
 Lanes flow from one tile into the next without a barrier, so each half keeps
 the number of the last tile that reads it, and it is freed when every lane's
 tile count has passed that number. The counts and the comparison are

@@ -119,10 +119,11 @@ has the clock gates, bank sleep, counters and area changes. It gives the same
 5,663 cells and the same slack as its earlier run, and its worst output path
 has 1,600.6 ps. ``mw_decode`` was timed again after its replay learned to
 skip time while no lane is served, ``mw_seq`` after its walk flag replaced
-its row countdown and again after its x loads were let into flight (a second
-load and the first load's early request, with its worst register path still
-ending at the write address of the tile entry RAM), and ``mw_racc`` after
-its split (see Area of the row
+its row countdown and again after its x loads were let into flight (its
+worst register path now runs from ``state_reg`` to
+``u_tbl/u_walk_tiles/walk_row_rem_reg[20]`` through 26 cells, and its worst
+port path from ``m_lane_ready`` to ``s_tbl_rsp_ready``), and ``mw_racc``
+after its split (see Area of the row
 accumulator). Every other row comes from RTL before 651117b, and
 the units must be synthesized again on the current RTL (see Not covered).
 
@@ -200,12 +201,12 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 1,250.8
      - 853.1
    * - ``mw_seq``, with the x loads in flight
-     - 37,123
+     - 36,864
      - 6
      - 0
      - 0
-     - 1,250.8
-     - 853.1
+     - 1,335.3
+     - 847.1
    * - ``mw_decode``, with the time skip
      - 113,624
      - 0
@@ -1516,61 +1517,68 @@ x loads in flight
 Two changes were then made to the x loads (see ``mw_seq`` and ``mw_xbuf`` in
 the microarchitecture guide, and design review rows T1 to T3 and T22).
 
-1. The first load of a job is offered three cycles after the job handshake,
-   while the lane table is read, instead of after the first tile table
-   entry. It is the same in both builds and in every job format, and the
-   row runs gain from it as well. The large row run now takes 13,993
-   cycles (89.3% of peak) against 14,316, and the small one 51,599 (96.9%)
-   against 51,887, and their first nonzero comes at 968 and 969 cycles
-   against 1,291 and 1,299.
+1. The first load of a job is offered in the cycle after the last lane
+   table entry has passed its check, instead of after the first tile table
+   entry. It cannot go earlier, because a job whose lane table fails must
+   read no x, and the first tile table entry arrives two cycles later on the
+   same port, so the start gains two cycles. The small row run takes 51,878
+   cycles against 51,887, and its first nonzero comes at 1,291 against
+   1,299.
 2. With halves, a load is offered as soon as its half is free, even while
-   the load before it runs. It waits in the x buffer with its beats held
-   until that load is done, so its memory round trip overlaps the other
-   load's data.
+   the load before it runs, from the job's first decoder tile on. It waits
+   in the x buffer with its beats held until that load is done, so its
+   memory round trip overlaps the other load's data. Before the first
+   decoder tile the lanes are idle and the fetch serves x ahead of the
+   streams, so a second load there delayed the first nonzero of the small
+   block run by about 250 cycles in a trial, and it is held back.
 
 The table compares the block runs on the RTL before the changes (commit
-81b930c, each throughput case run alone as ``make throughput`` runs it) with
-``make throughput`` on the RTL after them. Cycles are counted from the
-doorbell.
+81b930c) with the RTL after them, each throughput case run as ``make
+throughput`` runs it. Cycles are counted from the doorbell. The large build
+was measured only on an earlier form of the change (commit 9168515), which
+offered the first load three cycles after the job handshake and allowed a
+second load before the first decoder tile. Its runs were not repeated on the
+final RTL, whose start in the large build is expected to be close to the
+one before the change.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Large, before
-     - Large, after
+     - Large, 9168515
      - Small, before
      - Small, after
    * - Cycles, doorbell to interrupt
      - 17,152
      - 16,815
      - 62,527
-     - 59,016
+     - 58,995
    * - Share of peak (target 80%)
      - 72.9%
      - 74.3%
      - 79.97%
-     - 84.7%
+     - 84.8%
    * - First x load requested
      - 448
      - 214
      - 425
-     - 214
+     - 423
    * - First x load done
      - 1,349
      - 1,012
      - 1,021
-     - 709
+     - 1,015
    * - Doorbell to first nonzero
      - 1,361
      - 1,024
      - 1,065
-     - 1,011
+     - 1,057
    * - Loads requested before the previous one was done
      - 0
      - 1
      - 0
-     - 16
+     - 15
    * - Lane waits for a decoder tile (hand-overs, cycles)
      - 0
      - 0
@@ -1641,58 +1649,60 @@ beats, so the row tile is now close to bound by read bandwidth. Tiles 34 to
      - 289
    * - 34, after
      - 0
-     - 43,808
-     - 44,016
-     - 44,456
-     - 44,457
+     - 43,787
+     - 43,995
+     - 44,435
+     - 44,436
      - 379
    * - 35, after
      - 2,048
-     - 44,183
-     - 44,457
-     - 44,715
-     - 44,716
+     - 44,162
+     - 44,436
+     - 44,694
+     - 44,695
      - 0
    * - 36, after
      - 0
-     - 44,748
-     - 44,955
-     - 45,403
-     - 45,404
+     - 44,727
+     - 44,934
+     - 45,382
+     - 45,383
      - 349
    * - 37, after
      - 2,048
-     - 45,132
-     - 45,404
-     - 45,668
-     - 45,697
+     - 45,111
+     - 45,383
+     - 45,647
+     - 45,676
      - 0
    * - 38, after
      - 0
-     - 45,747
-     - 45,953
-     - 46,371
-     - 46,372
+     - 45,726
+     - 45,932
+     - 46,350
+     - 46,351
      - 367
    * - 39, after
      - 2,048
-     - 46,100
-     - 46,372
-     - 46,644
-     - 46,645
+     - 46,079
+     - 46,351
+     - 46,623
+     - 46,624
      - 0
 
-The large block run gains 337 cycles, all at the start. The first load is
-done 337 cycles earlier, and the first nonzero now comes 12 cycles after it.
-The first load still takes 798 cycles for 512 cycles of bank writes, because
-the ports also carry the stream prefetch while it runs. In that window they
-are busy for 62.8% of the cycles and x loads take 45.8% of the beats.
-Load 1 is offered at 470 and taken by the fetch at 706, once it has cut load
-0, and it waits in the x buffer until 1,012. Every later load is offered
-when its half is free and done more than 1,000 cycles before its decoder
-tile, as before, so no lane waits for a tile. The run stays below 80% because of the
-decoder halts of design review row T23. The loads of the large block run
-after the change:
+On commit 9168515 the large block run gained 337 cycles, all at the start.
+The first load was done 337 cycles earlier, and the first nonzero came 12
+cycles after it. The first load still took 798 cycles for 512 cycles of bank
+writes, because the ports also carried the stream prefetch. In that window
+they were busy for 62.8% of the cycles and x loads took 45.8% of the beats.
+Load 1 was offered at 470, taken by the fetch at 706, once it had cut load
+0, and waited in the x buffer until 1,012. Every later load was offered when
+its half was free and done more than 1,000 cycles before its decoder tile,
+as before, so no lane waited for a tile. The final RTL, which offers the
+first load only after the lane table check and load 1 only after the first
+decoder tile, is expected to give up most of the gain at the start. The run
+stays below 80% because of the decoder halts of design review row T23. The
+loads of the large block run on commit 9168515:
 
 .. list-table::
    :header-rows: 1

@@ -166,6 +166,7 @@ module mw_seq #(
   wire [    LANES*64-1:0] tile_data;
   wire                    tbl_beat;
   wire                    lane_bad;
+  wire                    lanes_done;
   wire                    tbl_error;
   wire [          AW-1:0] tbl_error_addr;
   wire                    job_done;
@@ -405,6 +406,7 @@ module mw_seq #(
       .tile_data      (tile_data),
       .beat_seen      (tbl_beat),
       .lane_bad       (lane_bad),
+      .lanes_done     (lanes_done),
       .rsp_error      (tbl_error),
       .rsp_error_addr (tbl_error_addr)
   );
@@ -427,6 +429,7 @@ module mw_seq #(
       .tile_valid       (tile_valid),
       .tile_ready       (tile_ready),
       .tile_data        (tile_data),
+      .lanes_done       (lanes_done),
       .m_xload_valid    (m_xload_valid),
       .m_xload_ready    (m_xload_ready),
       .m_xload_addr     (m_xload_addr),

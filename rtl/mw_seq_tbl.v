@@ -40,6 +40,7 @@ module mw_seq_tbl #(
     output wire [      LANES*64-1:0] tile_data,
     output wire                      beat_seen,
     output wire                      lane_bad,
+    output wire                      lanes_done,
     output wire                      rsp_error,
     output wire [`MW_AXI_ADDR_W-1:0] rsp_error_addr
 );
@@ -64,7 +65,6 @@ module mw_seq_tbl #(
   reg [AW-1:0] req_addr_reg;
   reg [3:0] req_beats_reg;
   reg turn_reg;
-  wire lanes_done;
 
   // Response state
   reg [3:0] rsp_beat_reg;

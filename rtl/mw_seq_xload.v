@@ -15,6 +15,7 @@ module mw_seq_xload #(
     input  wire [      `MW_AXI_ADDR_W-1:0] job_xaddr,
     input  wire [      `MW_AXI_ADDR_W-1:0] job_w_bytes,
     input  wire                            tile_taken,
+    input  wire                            lanes_done,
     output wire                            m_xload_valid,
     input  wire                            m_xload_ready,
     output wire [      `MW_AXI_ADDR_W-1:0] m_xload_addr,
@@ -68,6 +69,7 @@ module mw_seq_xload #(
   reg first_reg;
   reg skip_reg;
   reg [1:0] pending_reg;
+  reg dispatched_reg;
 
   // Per-half state
   reg [HALVES-1:0] busy_reg;
@@ -83,9 +85,9 @@ module mw_seq_xload #(
 
   wire xload_fire = m_xload_valid && m_xload_ready;
   wire last_col = (col_rem_reg <= job_w);
-  wire wanted = first_reg || (multi_col_reg && (ahead_reg != 2'd0));
+  wire wanted = lanes_done && (first_reg || (multi_col_reg && (ahead_reg != 2'd0)));
   wire half_free = !busy_reg[load_half_reg];
-  wire slot_free = (pending_reg == 2'd0) || (halves_reg && (pending_reg == 2'd1));
+  wire slot_free = (pending_reg == 2'd0) || (halves_reg && dispatched_reg && (pending_reg == 2'd1));
 
   // Walk the column tiles of the loads
   // The count is registered one cycle after the walk moves, and geom_reg
@@ -115,8 +117,9 @@ module mw_seq_xload #(
   end
 
   // Pace loads by the tiles read from the table
-  // The first load goes out as soon as the job is taken, and the first table
-  // entry, which belongs to it, adds no credit.
+  // The first load goes out once the lane table has passed its check, before
+  // the first table entry, which belongs to it and adds no credit. A job whose
+  // lane table fails therefore reads no x.
   wire ahead_up = tile_taken && multi_col_reg && !skip_reg;
   wire ahead_down = xload_fire && !first_reg;
 
@@ -146,7 +149,18 @@ module mw_seq_xload #(
 
   // Count loads requested and not yet done
   // With halves a second load may wait in the x buffer behind the running
-  // one. Done pulses come back in request order.
+  // one. Done pulses come back in request order. The second load is held
+  // until the first tile is with the decoder, because the fetch serves x
+  // ahead of the streams while the lanes are idle, and the first tile needs
+  // its streams more than the next tile needs its x.
+  always @(posedge clk) begin
+    if (!rst_n || start || drop) begin
+      dispatched_reg <= 1'b0;
+    end else if (dtile_fire) begin
+      dispatched_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || start || drop) begin
       pending_reg <= 2'd0;

@@ -240,6 +240,9 @@ module mw_seq_chk #(
   a_credit_after_lanes :
   assert property (m_credit_valid |-> lanes_done)
   else $error("mw_seq_chk %m: credit before every lane was programmed");
+  a_xload_after_lanes :
+  assert property (m_xload_valid |-> lanes_done)
+  else $error("mw_seq_chk %m: x load offered before the lane table passed its check");
   a_xload_queue :
   assert property (m_xload_valid |-> loads_left == 2'd0 || (halves_q && loads_left == 2'd1))
   else $error("mw_seq_chk %m: x load offered with %0d outstanding", loads_left);
