@@ -527,14 +527,15 @@ names it.
        that fails validation issues no data read, and ``DESC_INVALID``
        covers lane table fields.
      - Medium
-     - The specification decides. Either the first load waits for the lane
-       table check, which leaves little of its gain because the tile table
-       entry follows the lane table on port 0, or the specification allows
-       x reads for a job whose lane table fails, because the x region was
-       already checked with the descriptor.
-     - The testbench now fails any read of the x or y region of a job that
-       ends with ``DESC_INVALID``: top-level ``small_desc_invalid`` and
-       ``large_desc_invalid``
+     - The specification stands. The first load is offered in the cycle
+       after the last lane table entry has passed its check, beside the tile
+       table read, so a job whose lane table fails reads no x. The start
+       gains little from the earlier request, and the stream fetch now holds
+       stream prefetch while the first load still has chunks to issue.
+     - The testbench fails any read of the x or y region of a job that ends
+       with ``DESC_INVALID``: top-level ``small_desc_invalid`` and
+       ``large_desc_invalid``; the sequencer checker's assertion
+       ``a_xload_after_lanes``
    * - T26
      - ``make synth UNIT=mw_decode`` gave the path from ``s_str_data`` to
        ``m_str_pop`` 130.9 ps of slack, and an earlier run 81.7 ps. The
