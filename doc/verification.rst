@@ -1125,10 +1125,10 @@ The CI suite of each build also runs ``registers``, ``ecc registers`` and
 ``counter registers``, which check the reset values, fields and byte strobes
 of the register map without a case.
 
-``make test-report``, one of the unit tests of ``make test``, feeds the
-throughput report logs whose figures lie exactly at, just below and just
-above the 80% and 85% targets, and fails unless each verdict and printed
-share is right. The report judges a figure from its nonzero, cycle and lane
+``make test-report``, one of the unit tests of ``make test``, gives the
+throughput report's verdict function figures that lie exactly at, just below
+and just above the 80% and 85% targets, and fails unless each verdict and
+printed share is right. The report judges a figure from its nonzero, cycle and lane
 counts, as described under Throughput in the timing guide.
 
 You can set ``TB_JOBS`` to the number of runs in parallel (4 by default) and

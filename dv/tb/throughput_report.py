@@ -184,16 +184,24 @@ def since(cycle, base):
 
 
 # Print the figure and the account of one run, and judge the figure
-def report(label, test, target, record, known):
-    _, nnz, cycles, lanes, _ = record["figure"]
-    nnz, cycles, lanes = int(nnz), int(cycles), int(lanes)
+# Print the figure of one run with its verdict, or None when the counts cannot give one
+def judge(label, test, target, nnz, cycles, lanes, known):
     if cycles == 0 or lanes == 0:
         print(f"throughput {label}: FAIL {cycles} cycles on {lanes} lanes")
-        return False
+        return None
     met = meets(nnz, cycles, lanes, target)
     verdict = "met" if met else ("MISS (known issue)" if test in known else "MISS")
     print(f"throughput {label}: {nnz} nonzeros in {cycles} cycles on {lanes} lanes, "
           f"{percent_text(share_of_peak(nnz, cycles, lanes))} of peak, target {target:g}%: {verdict}")
+    return met
+
+
+def report(label, test, target, record, known):
+    _, nnz, cycles, lanes, _ = record["figure"]
+    nnz, cycles, lanes = int(nnz), int(cycles), int(lanes)
+    met = judge(label, test, target, nnz, cycles, lanes, known)
+    if met is None:
+        return False
 
     # Job ends
     doorbell, irq = (int(value) for value in record["cycles"])
