@@ -411,9 +411,11 @@ drops by one. In a cycle that serves none, every active count drops by the
 largest of 8, 4 and 2 that no active count is below, or by one. The lanes
 that reach zero are then served together in the next cycle, as they would
 be one unit at a time, so only the timing of the decoder's output changes.
-The replay thus runs up to twice the lanes' rate on blocks of eight, until
-the lane job queues are full, and a halt on the combiner order is taken
-out of the queued jobs instead of the lanes' time.
+The skip acts only in a cycle that serves no lane. With sixteen lanes on
+blocks of eight nearly every cycle serves a lane, so the replay advances one
+unit per cycle, the lanes' own rate, and every lane loses a halt on the
+combiner order (see the cycle account under Throughput in the timing
+guide).
 
 A row mark says that every row below ``upto`` has been dealt and that the
 rows named by ``set`` have a nonzero entry in the tile. ``final`` marks the
