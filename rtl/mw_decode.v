@@ -39,6 +39,7 @@ module mw_decode #(
     output wire [                      LANES-1:0] m_order_mask,
     output wire [                      LANES-1:0] m_order_start,
     output wire [            LANES*`MW_ROW_W-1:0] m_order_row,
+    output wire [                      LANES-1:0] m_order_phase,
     output wire                                   m_order_tile_end,
     output wire                                   m_err_valid,
     output wire [                            3:0] m_err_lane,
@@ -73,10 +74,14 @@ module mw_decode #(
   localparam PL_ERROR = PL_LEAVE + 1;
   localparam PL_HAS = PL_ERROR + 1;
   localparam PL_FULL = PL_HAS + 1;
-  localparam PL_W = PL_FULL + 1;
+  localparam PL_PHASE = PL_FULL + 1;
+  localparam PL_W = PL_PHASE + 1;
   localparam PAYLOAD_W = LANES * PL_W + 2;
   localparam PAYLOAD_STEP_END = PAYLOAD_W - 2;
   localparam PAYLOAD_TILE_END = PAYLOAD_W - 1;
+
+  // Scan positions, phase 0 lanes then phase 1 lanes
+  localparam POSITIONS = 2 * LANES;
 
   // Tile registers
   reg tile_active_reg;
@@ -84,6 +89,9 @@ module mw_decode #(
   reg [LANES*LEN_W-1:0] count_reg;
   reg [LANES*CNT_W-1:0] str_left_reg;
   reg [LANES*CNT_W-1:0] nnz_left_reg;
+  reg step_open_reg;
+  reg [LANES-1:0] ready_reg;
+  reg [LANES-1:0] one_reg;
   reg [ROW_W-1:0] rows_reg;
   reg [LEN_W-1:0] width_reg;
   reg [XADDR_W-1:0] xbase_reg;
@@ -99,6 +107,7 @@ module mw_decode #(
   reg [LANES-1:0] rec_nonzero_reg;
   reg [LANES-1:0] rec_leave_reg;
   reg [LANES-1:0] rec_last_reg;
+  reg [LANES-1:0] rec_phase_reg;
   reg rec_tile_end_reg;
   reg rec_step_end_reg;
 
@@ -112,6 +121,7 @@ module mw_decode #(
   reg [LANES-1:0] place_cont_reg;
   reg [LANES-1:0] place_leave_reg;
   reg [LANES-1:0] place_error_reg;
+  reg [LANES-1:0] place_phase_reg;
   reg place_tile_end_reg;
   reg place_step_end_reg;
   reg carry_full_reg;
@@ -147,14 +157,21 @@ module mw_decode #(
   wire [LANES*WIN_W-1:0] pop_done;
   wire [LANES*WIN_W-1:0] pop_zero;
   wire [LANES*LEN_W-1:0] load_len;
+  wire [LANES-1:0] load_one;
+  wire [LANES-1:0] after_ready;
+  wire [LANES-1:0] after_one;
   wire [LANES-1:0] serve;
+  wire [LANES-1:0] serve_late;
   wire [LANES-1:0] incomplete;
+  wire [LANES-1:0] pair_ready;
+  wire [LANES-1:0] late;
   wire [LANES-1:0] go;
   wire [LANES-1:0] done;
   wire [LANES-1:0] last_entry;
   wire [LANES*WIN_W-1:0] pop;
   reg [LANES-1:0] blocked;
   wire step_done = (incomplete == {LANES{1'b0}});
+  wire serving = (serve != {LANES{1'b0}});
   wire [LANES-1:0] active_next = lane_active_reg & ~(done & leave);
   wire rec_valid_next = front_run && ((done != {LANES{1'b0}}) || (pop != {(LANES * WIN_W) {1'b0}}));
   wire tile_end_next = front_run && (active_next == {LANES{1'b0}});
@@ -162,14 +179,23 @@ module mw_decode #(
   wire [LANES-1:0] reach_4;
   wire [LANES-1:0] reach_8;
 
+  // Serve two units of time in one cycle
+  // The lanes due one unit later are served behind the lanes due now when
+  // every lane of both groups was already complete in the window of the
+  // cycle before. The decision uses only registered bits to keep it off the
+  // structure pop path, and it misses a pair whose entries arrive in the
+  // cycle itself. A lane due now that loads a LENGTH of 1 would be due again
+  // in the same cycle, and a step already split over records holds lanes
+  // whose counts stopped one unit short, so both fall back to one unit.
+  wire pair = serving && !step_open_reg && (pair_ready == {LANES{1'b1}});
+
   // Skip time while no lane is served
   // Time jumps by the largest step of 2, 4 or 8 that no active count is
   // below, so the replay runs ahead of the lanes until their job queues are
   // full. A halt on the combiner order then costs the lanes nothing while
   // they work through their queued jobs.
-  wire idle_step = (serve == {LANES{1'b0}});
-  wire [LEN_W-1:0] time_step = (idle_step && (&reach_8)) ? STEP_8 :
-      (idle_step && (&reach_4)) ? STEP_4 : (idle_step && (&reach_2)) ? STEP_2 : STEP_1;
+  wire [LEN_W-1:0] time_step = pair ? STEP_2 : serving ? STEP_1 : (&reach_8) ? STEP_8 :
+      (&reach_4) ? STEP_4 : (&reach_2) ? STEP_2 : STEP_1;
 
   genvar lane;
 
@@ -180,30 +206,38 @@ module mw_decode #(
       wire [WIN_W-1:0] done_pop = pop_done[lane*WIN_W+:WIN_W];
 
       mw_decode_window u_window (
-          .window  (s_str_data[lane*WINDOW_W+:WINDOW_W]),
-          .visible (s_str_count[lane*WIN_W+:WIN_W]),
-          .left    (left),
-          .found   (found[lane]),
-          .leave   (leave[lane]),
-          .pop_done(pop_done[lane*WIN_W+:WIN_W]),
-          .pop_zero(pop_zero[lane*WIN_W+:WIN_W]),
-          .load_len(load_len[lane*LEN_W+:LEN_W])
+          .window     (s_str_data[lane*WINDOW_W+:WINDOW_W]),
+          .visible    (s_str_count[lane*WIN_W+:WIN_W]),
+          .left       (left),
+          .found      (found[lane]),
+          .leave      (leave[lane]),
+          .pop_done   (pop_done[lane*WIN_W+:WIN_W]),
+          .pop_zero   (pop_zero[lane*WIN_W+:WIN_W]),
+          .load_len   (load_len[lane*LEN_W+:LEN_W]),
+          .load_one   (load_one[lane]),
+          .after_ready(after_ready[lane]),
+          .after_one  (after_one[lane])
       );
 
       assign serve[lane] = lane_active_reg[lane] && (count == {LEN_W{1'b0}});
+      assign serve_late[lane] = lane_active_reg[lane] && (count == STEP_1);
       assign reach_2[lane] = !lane_active_reg[lane] || (count[LEN_W-1:1] != 0);
       assign reach_4[lane] = !lane_active_reg[lane] || (count[LEN_W-1:2] != 0);
       assign reach_8[lane] = !lane_active_reg[lane] || (count[LEN_W-1:3] != 0);
       assign incomplete[lane] = serve[lane] && !found[lane] && !leave[lane];
-      assign go[lane] = front_run && serve[lane] && !blocked[lane];
+      assign pair_ready[lane] = (!serve[lane] || (ready_reg[lane] && !one_reg[lane])) &&
+          (!serve_late[lane] || ready_reg[lane]);
+      assign late[lane] = pair && serve_late[lane];
+      assign go[lane] = front_run && ((serve[lane] && !blocked[lane]) || late[lane]);
       assign done[lane] = go[lane] && (found[lane] || leave[lane]);
       assign last_entry[lane] = (left == {{(CNT_W - WIN_W) {1'b0}}, done_pop});
       assign pop[lane*WIN_W+:WIN_W] = done[lane] ? done_pop :
           (go[lane] ? pop_zero[lane*WIN_W+:WIN_W] : {WIN_W{1'b0}});
       assign m_str_pop[lane*WIN_W+:WIN_W] = pop[lane*WIN_W+:WIN_W];
 
-      // Step the lane count. A served lane loads LENGTH less one because time moves on in
-      // the same cycle, and the full LENGTH when the step halts for a lane above it.
+      // Step the lane count. A served lane loads LENGTH less the time that passes after it
+      // in the cycle: two units in phase 0 of a paired cycle, one unit otherwise, and none
+      // when the step halts for a lane above it.
       always @(posedge clk) begin
         if (!rst_n || abort) begin
           count_reg[lane*LEN_W+:LEN_W] <= {LEN_W{1'b0}};
@@ -211,11 +245,30 @@ module mw_decode #(
           count_reg[lane*LEN_W+:LEN_W] <= {LEN_W{1'b0}};
         end else if (front_run) begin
           if (done[lane] && found[lane]) begin
-            count_reg[lane*LEN_W+:LEN_W] <= step_done ?
-                load_len[lane*LEN_W+:LEN_W] - 1'b1 : load_len[lane*LEN_W+:LEN_W];
+            count_reg[lane*LEN_W+:LEN_W] <= (pair && serve[lane]) ?
+                load_len[lane*LEN_W+:LEN_W] - STEP_2 : step_done ?
+                load_len[lane*LEN_W+:LEN_W] - STEP_1 : load_len[lane*LEN_W+:LEN_W];
           end else if (lane_active_reg[lane] && !serve[lane] && step_done) begin
             count_reg[lane*LEN_W+:LEN_W] <= count - time_step;
           end
+        end
+      end
+
+      // Note whether the next window shows the lane's next serve
+      // A lane that pops keeps only the entries behind its pop, and a lane
+      // that pops without finding an entry has nothing left in view. The
+      // bits hold while the replay is halted, so that a halt never changes
+      // how steps are paired.
+      always @(posedge clk) begin
+        if (!rst_n || abort || tile_take) begin
+          ready_reg[lane] <= 1'b0;
+          one_reg[lane]   <= 1'b0;
+        end else if (go[lane]) begin
+          ready_reg[lane] <= found[lane] && after_ready[lane];
+          one_reg[lane]   <= found[lane] && after_one[lane];
+        end else if (front_run) begin
+          ready_reg[lane] <= found[lane] || leave[lane];
+          one_reg[lane]   <= load_one[lane];
         end
       end
 
@@ -254,6 +307,15 @@ module mw_decode #(
     end
   end
 
+  // Note a step that has dealt lanes and waits on a lane above them
+  always @(posedge clk) begin
+    if (!rst_n || abort || tile_take) begin
+      step_open_reg <= 1'b0;
+    end else if (front_run) begin
+      step_open_reg <= !step_done && (step_open_reg || (done != {LANES{1'b0}}));
+    end
+  end
+
   always @(posedge clk) begin
     if (tile_take) begin
       rows_reg <= s_dtile_rows;
@@ -282,24 +344,31 @@ module mw_decode #(
       rec_nonzero_reg <= done & found;
       rec_leave_reg <= done & leave;
       rec_last_reg <= done & found & last_entry;
+      rec_phase_reg <= late;
       rec_tile_end_reg <= tile_end_next;
       rec_step_end_reg <= step_done;
     end
   end
 
   // Entry checks and lane row counts
-  wire [LANES*SUM_W-1:0] rows_before;
-  wire [LANES*SUM_W-1:0] rows_total;
-  wire [      LANES-1:0] has_entry;
-  wire [      LANES-1:0] last_full;
-  wire [LANES*LEN_W-1:0] entry_len;
-  wire [      LANES-1:0] entry_cont;
-  wire [      LANES-1:0] entry_error;
-  wire [LANES*CNT_W-1:0] nnz_left_next;
-  wire [LANES*SUM_W-1:0] scan_sum_in;
-  wire [      LANES-1:0] scan_has_in;
-  wire [      LANES-1:0] scan_full_in;
-  wire [  PAYLOAD_W-1:0] scan_payload_in;
+  wire [    LANES*SUM_W-1:0] rows_before;
+  wire [    LANES*SUM_W-1:0] rows_total;
+  wire [          LANES-1:0] has_entry;
+  wire [          LANES-1:0] last_full;
+  wire [    LANES*LEN_W-1:0] entry_len;
+  wire [          LANES-1:0] entry_cont;
+  wire [          LANES-1:0] entry_error;
+  wire [    LANES*CNT_W-1:0] nnz_left_next;
+  // The top position feeds no position above it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POSITIONS*SUM_W-1:0] position_total;
+  wire [      POSITIONS-1:0] position_has;
+  wire [      POSITIONS-1:0] position_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [POSITIONS*SUM_W-1:0] scan_sum_in;
+  wire [      POSITIONS-1:0] scan_has_in;
+  wire [      POSITIONS-1:0] scan_full_in;
+  wire [      PAYLOAD_W-1:0] scan_payload_in;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_entry
@@ -324,16 +393,15 @@ module mw_decode #(
           .nnz_left_next(nnz_left_next[lane*CNT_W+:CNT_W])
       );
 
-      // Shift by one lane so that the scan gives what lies below each lane
-      if (lane == 0) begin : g_bottom
-        assign scan_sum_in[SUM_W-1:0] = {SUM_W{1'b0}};
-        assign scan_has_in[0] = 1'b0;
-        assign scan_full_in[0] = 1'b0;
-      end else begin : g_above
-        assign scan_sum_in[lane*SUM_W+:SUM_W] = rows_total[(lane-1)*SUM_W+:SUM_W];
-        assign scan_has_in[lane] = has_entry[lane-1];
-        assign scan_full_in[lane] = last_full[lane-1];
-      end
+      // Put the lane at the scan position of its phase
+      assign position_total[lane*SUM_W+:SUM_W] = rec_phase_reg[lane] ?
+          {SUM_W{1'b0}} : rows_total[lane*SUM_W+:SUM_W];
+      assign position_total[(LANES+lane)*SUM_W+:SUM_W] = rec_phase_reg[lane] ?
+          rows_total[lane*SUM_W+:SUM_W] : {SUM_W{1'b0}};
+      assign position_has[lane] = has_entry[lane] && !rec_phase_reg[lane];
+      assign position_has[LANES+lane] = has_entry[lane] && rec_phase_reg[lane];
+      assign position_full[lane] = last_full[lane] && !rec_phase_reg[lane];
+      assign position_full[LANES+lane] = last_full[lane] && rec_phase_reg[lane];
 
       assign scan_payload_in[lane*PL_W+PL_BEFORE+:SUM_W] = rows_before[lane*SUM_W+:SUM_W];
       assign scan_payload_in[lane*PL_W+PL_TOTAL+:SUM_W] = rows_total[lane*SUM_W+:SUM_W];
@@ -344,6 +412,7 @@ module mw_decode #(
       assign scan_payload_in[lane*PL_W+PL_ERROR] = entry_error[lane];
       assign scan_payload_in[lane*PL_W+PL_HAS] = has_entry[lane];
       assign scan_payload_in[lane*PL_W+PL_FULL] = last_full[lane];
+      assign scan_payload_in[lane*PL_W+PL_PHASE] = rec_phase_reg[lane];
 
       // Track the lane nonzero count
       always @(posedge clk) begin
@@ -356,18 +425,35 @@ module mw_decode #(
     end
   endgenerate
 
+  // Shift by one position so that the scan gives what lies below each position
+  genvar position;
+
+  generate
+    for (position = 0; position < POSITIONS; position = position + 1) begin : g_shift
+      if (position == 0) begin : g_bottom
+        assign scan_sum_in[SUM_W-1:0] = {SUM_W{1'b0}};
+        assign scan_has_in[0] = 1'b0;
+        assign scan_full_in[0] = 1'b0;
+      end else begin : g_above
+        assign scan_sum_in[position*SUM_W+:SUM_W] = position_total[(position-1)*SUM_W+:SUM_W];
+        assign scan_has_in[position] = position_has[position-1];
+        assign scan_full_in[position] = position_full[position-1];
+      end
+    end
+  endgenerate
+
   assign scan_payload_in[PAYLOAD_STEP_END] = rec_step_end_reg;
   assign scan_payload_in[PAYLOAD_TILE_END] = rec_tile_end_reg;
 
-  // Lane-order prefix of the rows started
-  wire                   scan_valid;
-  wire [LANES*SUM_W-1:0] scan_sum;
-  wire [      LANES-1:0] scan_has;
-  wire [      LANES-1:0] scan_full;
-  wire [  PAYLOAD_W-1:0] scan_payload;
+  // Global-order prefix of the rows started
+  wire                       scan_valid;
+  wire [POSITIONS*SUM_W-1:0] scan_sum;
+  wire [      POSITIONS-1:0] scan_has;
+  wire [      POSITIONS-1:0] scan_full;
+  wire [      PAYLOAD_W-1:0] scan_payload;
 
   mw_decode_scan #(
-      .LANES    (LANES),
+      .LANES    (POSITIONS),
       .SUM_W    (SUM_W),
       .PAYLOAD_W(PAYLOAD_W)
   ) u_scan (
@@ -395,19 +481,25 @@ module mw_decode #(
   wire [      LANES-1:0] previous_full;
   wire [      LANES-1:0] lane_has;
   wire [      LANES-1:0] lane_full;
+  wire [      LANES-1:0] lane_phase;
   wire                   scan_tile_end = scan_payload[PAYLOAD_TILE_END];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_place
-      wire [SUM_W-1:0] below = scan_sum[lane*SUM_W+:SUM_W];
+      wire phase = scan_payload[lane*PL_W+PL_PHASE];
+      wire [SUM_W-1:0] below = phase ? scan_sum[(LANES+lane)*SUM_W+:SUM_W] :
+          scan_sum[lane*SUM_W+:SUM_W];
+      wire below_has = phase ? scan_has[LANES+lane] : scan_has[lane];
+      wire below_full = phase ? scan_full[LANES+lane] : scan_full[lane];
       wire [SUM_W-1:0] lead_rows = scan_payload[lane*PL_W+PL_BEFORE+:SUM_W];
       wire [SUM_W-1:0] total = scan_payload[lane*PL_W+PL_TOTAL+:SUM_W];
-      wire             nonzero = scan_payload[lane*PL_W+PL_NONZERO];
-      wire             cont = scan_payload[lane*PL_W+PL_CONT];
+      wire nonzero = scan_payload[lane*PL_W+PL_NONZERO];
+      wire cont = scan_payload[lane*PL_W+PL_CONT];
 
-      assign previous_full[lane] = scan_has[lane] ? scan_full[lane] : carry_full_reg;
+      assign previous_full[lane] = below_has ? below_full : carry_full_reg;
       assign lane_has[lane] = scan_payload[lane*PL_W+PL_HAS];
       assign lane_full[lane] = scan_payload[lane*PL_W+PL_FULL];
+      assign lane_phase[lane] = phase;
 
       // A continuation belongs to the row started last, one below the count
       assign first_next[lane*SUM_W+:SUM_W] = below + lead_rows -
@@ -418,6 +510,14 @@ module mw_decode #(
     end
   endgenerate
 
+  // Find the last position in global order
+  wire top_has = lane_has[LANES-1] && lane_phase[LANES-1];
+  wire top_full = top_has ? lane_full[LANES-1] :
+      (scan_has[POSITIONS-1] ? scan_full[POSITIONS-1] : carry_full_reg);
+  wire [SUM_W-1:0] top_total = lane_phase[LANES-1] ?
+      scan_payload[(LANES-1)*PL_W+PL_TOTAL+:SUM_W] : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] total_next = scan_sum[(POSITIONS-1)*SUM_W+:SUM_W] + top_total;
+
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       place_valid_reg <= 1'b0;
@@ -425,8 +525,7 @@ module mw_decode #(
     end else if (advance) begin
       place_valid_reg <= scan_valid;
       if (scan_valid) begin
-        carry_full_reg <= !scan_tile_end && (lane_has[LANES-1] ? lane_full[LANES-1] :
-            previous_full[LANES-1]);
+        carry_full_reg <= !scan_tile_end && top_full;
       end
     end
   end
@@ -436,8 +535,9 @@ module mw_decode #(
     if (advance && scan_valid) begin
       place_first_reg <= first_next;
       place_end_reg <= end_next;
-      place_total_reg <= end_next[(LANES-1)*SUM_W+:SUM_W];
+      place_total_reg <= total_next;
       place_error_reg <= error_next;
+      place_phase_reg <= lane_phase;
       place_tile_end_reg <= scan_tile_end;
       place_step_end_reg <= scan_payload[PAYLOAD_STEP_END];
       for (field = 0; field < LANES; field = field + 1) begin
@@ -453,6 +553,7 @@ module mw_decode #(
   wire [LANES-1:0] order_mask;
   wire [LANES-1:0] row_start;
   wire [LANES*ROW_W-1:0] order_row;
+  wire [LANES-1:0] order_phase;
 
   mw_decode_item #(
       .LANES(LANES),
@@ -476,6 +577,7 @@ module mw_decode #(
       .place_cont    (place_cont_reg),
       .place_leave   (place_leave_reg),
       .place_error   (place_error_reg),
+      .place_phase   (place_phase_reg),
       .place_tile_end(place_tile_end_reg),
       .error_any     (error_any),
       .error_lane    (error_lane),
@@ -483,6 +585,7 @@ module mw_decode #(
       .order_mask    (order_mask),
       .row_start     (row_start),
       .order_row     (order_row),
+      .order_phase   (order_phase),
       .item_valid    (item_valid),
       .item_data     (item_data),
       .item_known    (item_known),
@@ -530,6 +633,7 @@ module mw_decode #(
       .mask            (order_mask),
       .start           (row_start),
       .row             (order_row),
+      .phase           (order_phase),
       .stall           (order_stall),
       .busy            (order_busy),
       .m_order_valid   (m_order_valid),
@@ -537,6 +641,7 @@ module mw_decode #(
       .m_order_mask    (m_order_mask),
       .m_order_start   (m_order_start),
       .m_order_row     (m_order_row),
+      .m_order_phase   (m_order_phase),
       .m_order_tile_end(m_order_tile_end)
   );
 

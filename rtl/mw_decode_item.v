@@ -30,6 +30,7 @@ module mw_decode_item #(
     input wire [          LANES-1:0] place_cont,
     input wire [          LANES-1:0] place_leave,
     input wire [          LANES-1:0] place_error,
+    input wire [          LANES-1:0] place_phase,
     input wire                       place_tile_end,
 
     // Checks and the record taken
@@ -41,6 +42,7 @@ module mw_decode_item #(
     output wire [          LANES-1:0] order_mask,
     output wire [          LANES-1:0] row_start,
     output wire [LANES*`MW_ROW_W-1:0] order_row,
+    output wire [          LANES-1:0] order_phase,
 
     // Lane items, row marks and row close
     output wire [           LANES-1:0] item_valid,
@@ -96,6 +98,7 @@ module mw_decode_item #(
   assign take = advance && place_valid && !error_any;
   assign row_start = place_nonzero & ~place_cont;
   assign order_mask = place_nonzero & seg_first;
+  assign order_phase = order_mask & place_phase;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_item
@@ -153,12 +156,15 @@ module mw_decode_item #(
     end
   endgenerate
 
-  // Report the lowest lane in error. A row count that falls short at tile end belongs to no
-  // lane and reports lane 0.
+  // Report the first lane in error in global order. A row count that falls short at tile end
+  // belongs to no lane and reports lane 0.
+  wire [LANES-1:0] early_error = lane_error & ~place_phase;
+  wire [LANES-1:0] first_error = (early_error != {LANES{1'b0}}) ? early_error : lane_error;
+
   always @(*) begin
     lowest_lane = {LANE_W{1'b0}};
     for (index = LANES - 1; index >= 0; index = index - 1) begin
-      if (lane_error[index]) lowest_lane = index[LANE_W-1:0];
+      if (first_error[index]) lowest_lane = index[LANE_W-1:0];
     end
   end
 

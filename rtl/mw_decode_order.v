@@ -18,6 +18,7 @@ module mw_decode_order #(
     input  wire [          LANES-1:0] mask,
     input  wire [          LANES-1:0] start,
     input  wire [LANES*`MW_ROW_W-1:0] row,
+    input  wire [          LANES-1:0] phase,
     output wire                       stall,
     output wire                       busy,
     output wire                       m_order_valid,
@@ -25,11 +26,12 @@ module mw_decode_order #(
     output wire [          LANES-1:0] m_order_mask,
     output wire [          LANES-1:0] m_order_start,
     output wire [LANES*`MW_ROW_W-1:0] m_order_row,
+    output wire [          LANES-1:0] m_order_phase,
     output wire                       m_order_tile_end
 );
 
   localparam ROW_W = `MW_ROW_W;
-  localparam ENTRY_W = 2 * LANES + LANES * ROW_W + 1;
+  localparam ENTRY_W = 3 * LANES + LANES * ROW_W + 1;
   localparam DEPTH = 4;
   localparam COUNT_W = $clog2(DEPTH + 1);
 
@@ -37,6 +39,7 @@ module mw_decode_order #(
   reg                    valid_reg;
   reg  [      LANES-1:0] mask_reg;
   reg  [      LANES-1:0] start_reg;
+  reg  [      LANES-1:0] phase_reg;
   reg  [LANES*ROW_W-1:0] row_reg;
   reg                    tile_end_reg;
 
@@ -45,6 +48,7 @@ module mw_decode_order #(
   wire                   block = (fmt == `MW_FMT_BLOCK);
   wire [      LANES-1:0] mask_kept = open_reg ? mask_reg : {LANES{1'b0}};
   wire [      LANES-1:0] start_kept = open_reg ? start_reg : {LANES{1'b0}};
+  wire [      LANES-1:0] phase_kept = open_reg ? phase_reg : {LANES{1'b0}};
   wire [      LANES-1:0] mask_next = mask_kept | mask;
   wire                   any_next = (mask_next != {LANES{1'b0}});
 
@@ -67,6 +71,7 @@ module mw_decode_order #(
     if (advance && take) begin
       mask_reg <= mask_next;
       start_reg <= start_kept | start;
+      phase_reg <= phase_kept | phase;
       tile_end_reg <= tile_end;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (mask[lane]) begin
@@ -85,10 +90,10 @@ module mw_decode_order #(
       .rst_n  (rst_n),
       .s_valid(advance && valid_reg),
       .s_ready(queue_ready),
-      .s_data ({tile_end_reg, row_reg, start_reg, mask_reg}),
+      .s_data ({tile_end_reg, phase_reg, row_reg, start_reg, mask_reg}),
       .m_valid(m_order_valid),
       .m_ready(m_order_ready),
-      .m_data ({m_order_tile_end, m_order_row, m_order_start, m_order_mask}),
+      .m_data ({m_order_tile_end, m_order_phase, m_order_row, m_order_start, m_order_mask}),
       .count  (queue_count),
       .flush  (abort)
   );

@@ -719,6 +719,7 @@ module mw_spmv_top #(
       .m_order_mask     (order_mask),
       .m_order_start    (order_start),
       .m_order_row      (order_row),
+      .m_order_phase    (order_phase),
       .m_order_tile_end (order_tile_end),
       .m_err_valid      (dec_err_valid),
       .m_err_lane       (dec_err_lane),
@@ -794,8 +795,6 @@ module mw_spmv_top #(
   endgenerate
 
   // Cross-lane combiner
-  assign order_phase = {LANES{1'b0}};
-
   mw_comb #(
       .LANES(LANES)
   ) u_comb (
