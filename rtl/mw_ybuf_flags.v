@@ -85,19 +85,28 @@ module mw_ybuf_flags #(
     end
   end
 
-  // Find the last marked row of the mark, which is its highest
-  reg             mark_any;
-  reg [ROW_W-1:0] mark_top;
+  // Find the highest marked row of the mark
+  // A mark of a decoder cycle that serves two units of time can carry a higher row on a lower
+  // lane, so the rows are compared in a tree rather than taken from the highest lane.
+  localparam TOP_LEVELS = (LANES > 1) ? $clog2(LANES) : 1;
+
+  wire                      mark_any = (mark_set_reg != {LANES{1'b0}});
+  reg     [      ROW_W-1:0] mark_top;
+  reg     [LANES*ROW_W-1:0] top_row;
+  integer                   level;
 
   always @* begin
-    mark_any = 1'b0;
-    mark_top = {ROW_W{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      if (mark_set_reg[l]) begin
-        mark_any = 1'b1;
-        mark_top = mark_row_reg[l*ROW_W+:ROW_W];
+      top_row[l*ROW_W+:ROW_W] = mark_set_reg[l] ? mark_row_reg[l*ROW_W+:ROW_W] : {ROW_W{1'b0}};
+    end
+    for (level = 0; level < TOP_LEVELS; level = level + 1) begin
+      for (l = 0; l + (1 << level) < LANES; l = l + (2 << level)) begin
+        if (top_row[(l+(1<<level))*ROW_W+:ROW_W] > top_row[l*ROW_W+:ROW_W]) begin
+          top_row[l*ROW_W+:ROW_W] = top_row[(l+(1<<level))*ROW_W+:ROW_W];
+        end
       end
     end
+    mark_top = top_row[ROW_W-1:0];
   end
 
   // Record per port the last row marked for it and the last row taken from it.
