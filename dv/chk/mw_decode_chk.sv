@@ -11,6 +11,7 @@ module mw_decode_chk #(
     input logic                           s_dtile_valid,
     input logic                           s_dtile_ready,
     input logic [LANES*`MW_STR_WIN_W-1:0] s_str_count,
+    input logic [LANES*`MW_STR_W*`MW_STR_WIN-1:0] s_str_data,
     input logic [LANES*`MW_STR_WIN_W-1:0] m_str_pop,
     input logic [              LANES-1:0] m_ljob_valid,
     input logic [              LANES-1:0] m_ljob_ready,
@@ -26,16 +27,58 @@ module mw_decode_chk #(
     input logic [              LANES-1:0] m_order_mask,
     input logic [              LANES-1:0] m_order_start,
     input logic [    LANES*`MW_ROW_W-1:0] m_order_row,
+    input logic [              LANES-1:0] m_order_phase,
     input logic                           m_order_tile_end,
     input logic                           m_err_valid,
     input logic                           abort,
     input logic                           idle,
-    input logic                           tile_active_reg
+    input logic                           tile_active_reg,
+    input logic                           front_run,
+    input logic                           pair,
+    input logic                           step_done,
+    input logic                           step_open_reg,
+    input logic [              LANES-1:0] serve,
+    input logic [              LANES-1:0] serve_late,
+    input logic [              LANES-1:0] late,
+    input logic [              LANES-1:0] done,
+    input logic [              LANES-1:0] found,
+    input logic [              LANES-1:0] leave,
+    input logic [  LANES*`MW_LEN_W-1:0] load_len,
+    input logic [              LANES-1:0] ready_reg,
+    input logic [              LANES-1:0] one_reg
 );
 
   localparam WIN_W = `MW_STR_WIN_W;
   localparam JOB_W = `MW_LJOB_W;
   localparam ROW_W = `MW_ROW_W;
+  localparam LEN_W = `MW_LEN_W;
+
+  // Check an order entry read in global order, phase 0 lanes rising then phase 1 lanes
+  // rising. A start opens a later row and a continuation joins the row before it.
+  function automatic logic order_in_sequence(input logic [LANES-1:0] mask,
+                                             input logic [LANES-1:0] start,
+                                             input logic [LANES-1:0] phase,
+                                             input logic [LANES*ROW_W-1:0] rows);
+    logic             seen;
+    logic [ROW_W-1:0] last;
+    logic [ROW_W-1:0] row;
+    logic             ok;
+    seen = 1'b0;
+    last = '0;
+    ok   = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (mask[lane] && (phase[lane] == pass[0])) begin
+          row = rows[lane*ROW_W+:ROW_W];
+          if (seen && start[lane] && (row <= last)) ok = 1'b0;
+          if (seen && !start[lane] && (row != last)) ok = 1'b0;
+          seen = 1'b1;
+          last = row;
+        end
+      end
+    end
+    return ok;
+  endfunction
 
   logic error_seen;
 
@@ -72,9 +115,11 @@ module mw_decode_chk #(
   logic mark_held;
   logic [ROW_W+LANES+LANES*ROW_W:0] mark_before;
   logic order_held;
-  logic [2*LANES+LANES*ROW_W:0] order_before;
+  logic [3*LANES+LANES*ROW_W:0] order_before;
   wire [ROW_W+LANES+LANES*ROW_W:0] mark = {m_rmark_final, m_rmark_row, m_rmark_set, m_rmark_upto};
-  wire [2*LANES+LANES*ROW_W:0] order = {m_order_tile_end, m_order_row, m_order_start, m_order_mask};
+  wire [3*LANES+LANES*ROW_W:0] order = {
+    m_order_tile_end, m_order_phase, m_order_row, m_order_start, m_order_mask
+  };
 
   always_ff @(posedge clk) begin
     mark_held    <= rst_n && !abort && m_rmark_valid && !m_rmark_ready;
@@ -104,6 +149,24 @@ module mw_decode_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_order_valid |-> ((m_order_start & ~m_order_mask) == '0));
 
+  a_order_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_order_valid |-> ((m_order_phase & ~m_order_mask) == '0));
+
+  a_order_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_order_valid |-> order_in_sequence(m_order_mask, m_order_start, m_order_phase, m_order_row));
+
+  // A paired cycle deals two whole steps and serves each lane once
+  a_pair_complete :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      pair |-> step_done && !step_open_reg &&
+      ((serve_late & ~found & ~leave) == '0));
+
+  a_pair_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (late != '0) |-> pair && ((late & ~serve_late) == '0) && ((late & serve) == '0));
+
   a_rmark_final :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rmark_valid && m_rmark_final |-> (m_rmark_set == '0));
@@ -121,6 +184,42 @@ module mw_decode_chk #(
       always_ff @(posedge clk) begin
         job_held   <= rst_n && !abort && m_ljob_valid[lane] && !m_ljob_ready[lane];
         job_before <= job;
+      end
+
+      // A lane served in phase 0 of a paired cycle is not due again in that cycle
+      a_pair_length :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          front_run && pair && serve[lane] && done[lane] && found[lane] |->
+          (load_len[lane*LEN_W+:LEN_W] > LEN_W'(1)));
+
+      // A lane marked ready finds its entry or leaves, and its LENGTH 1 flag is exact
+      a_ready_found :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          (serve[lane] || serve_late[lane]) && ready_reg[lane] |->
+          (found[lane] || leave[lane]) &&
+          (!found[lane] || (one_reg[lane] == (load_len[lane*LEN_W+:LEN_W] == LEN_W'(1)))));
+
+      // The structure window keeps every entry it has shown until it is popped
+      logic [WIN_W-1:0] kept;
+      logic [`MW_STR_W*`MW_STR_WIN-1:0] kept_data;
+
+      always_ff @(posedge clk) begin
+        kept <= s_str_count[lane*WIN_W+:WIN_W] - m_str_pop[lane*WIN_W+:WIN_W];
+        kept_data <= s_str_data[lane*`MW_STR_W*`MW_STR_WIN+:`MW_STR_W*`MW_STR_WIN] >>
+            (`MW_STR_W * m_str_pop[lane*WIN_W+:WIN_W]);
+      end
+
+      a_window_kept :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          !$past(abort) && $past(rst_n) |->
+          (s_str_count[lane*WIN_W+:WIN_W] >= kept));
+
+      for (genvar entry = 0; entry < `MW_STR_WIN; entry++) begin : g_entry
+        a_entry_kept :
+        assert property (@(posedge clk) disable iff (!rst_n || abort)
+            !$past(abort) && $past(rst_n) && (kept > WIN_W'(entry)) |->
+            (s_str_data[(lane*`MW_STR_WIN+entry)*`MW_STR_W+:`MW_STR_W] ==
+             kept_data[entry*`MW_STR_W+:`MW_STR_W]));
       end
 
       a_pop_visible :

@@ -93,9 +93,20 @@ struct Job {
 struct Order {
   uint32_t mask = 0;
   uint32_t start = 0;
+  uint32_t phase = 0;  // segments dealt one unit after the record's first time
   int row[kLanes] = {};
   bool tile_end = false;
   int rec = 0;
+};
+
+// One step of the combiner order, for runs whose input gaps can keep two steps from pairing
+struct Step {
+  uint64_t time = 0;
+  uint32_t mask = 0;
+  uint32_t start = 0;
+  int row[kLanes] = {};
+  bool pair_next = false;  // the step can share a record with the next one
+  bool tile_end = false;
 };
 
 struct Entry {
@@ -120,8 +131,11 @@ struct Tile {
   std::vector<Job> jobs[kLanes];
   std::vector<bool> row_set;
   std::vector<Order> order;
+  std::vector<Step> steps_order;
   int records = 0;
+  int steps = 0;  // distinct finish times served
   std::vector<bool> gated;  // the record's first lane takes an entry, so input can stop it
+  std::vector<bool> paired;  // the record holds two steps
   long bad_index = -1;  // first entry that must not be dealt
   bool expect_error = false;
   int error_lane = -1;
@@ -184,25 +198,58 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
 
   // Replay the steps as the decoder records them. A lane whose window shows four zero-type
   // entries with more to come takes them in a record of their own, and the step goes on in
-  // the next record.
+  // the next record. A step that fits in one record shares it with the step one unit later
+  // when that step fits in one record too and no lane is served in both, and the record
+  // then deals the earlier step's entries ahead of the later step's.
   std::vector<uint64_t> times;
   for (const Dealt& d : dealt) times.push_back(d.time);
   for (int l = 0; l < kLanes; ++l) times.push_back(finish[l]);
   std::sort(times.begin(), times.end());
   times.erase(std::unique(times.begin(), times.end()), times.end());
+  tile.steps = static_cast<int>(times.size());
   std::vector<int> rec_of(dealt.size(), 0);
   std::vector<int> leave_rec(kLanes, 0);
   std::vector<std::size_t> pos(kLanes, 0);
-  std::vector<int> step_end_rec;
+  std::vector<int> step_end_rec;  // per time
   int rec = 0;
   tile.gated.clear();
-  for (uint64_t time : times) {
+
+  // Lanes served at a time, with the end of their entries and whether the step splits. A
+  // split step can still pair in its last record when no lane was dealt before it, that is
+  // when only the first lane served splits.
+  struct Serve {
+    bool served[kLanes] = {};
+    std::size_t end[kLanes] = {};
+    bool split = false;
+    bool pairable = true;
+  };
+  auto plan = [&](uint64_t time) {
+    Serve plan;
     for (int l = 0; l < kLanes; ++l) {
       const auto& list = lane_list[l];
       std::size_t end = pos[l];
       while (end < list.size() && dealt[list[end]].time == time) ++end;
-      bool served = end > pos[l] || (pos[l] == list.size() && finish[l] == time);
-      if (!served) continue;
+      plan.served[l] = end > pos[l] || (pos[l] == list.size() && finish[l] == time);
+      plan.end[l] = end;
+      int zeros = 0;
+      for (std::size_t k = pos[l]; k < end; ++k) {
+        if (!dealt[list[k]].e.block) ++zeros;
+      }
+      if (plan.served[l] && zeros >= kWin && static_cast<long>(list.size() - pos[l]) > kWin) {
+        for (int below = 0; below < l; ++below) {
+          if (plan.served[below]) plan.pairable = false;
+        }
+        plan.split = true;
+      }
+    }
+    return plan;
+  };
+  // Deal one planned step into the current record
+  auto take = [&](const Serve& plan) {
+    for (int l = 0; l < kLanes; ++l) {
+      if (!plan.served[l]) continue;
+      const auto& list = lane_list[l];
+      std::size_t end = plan.end[l];
       if (static_cast<int>(tile.gated.size()) == rec) tile.gated.push_back(end > pos[l]);
       long left = static_cast<long>(list.size() - pos[l]);
       int zeros = 0;
@@ -226,10 +273,85 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
       if (!nonzero) leave_rec[l] = rec;
       pos[l] = end;
     }
+  };
+  // Whether each step can share a record with the next one
+  std::vector<bool> eligible(times.size(), false);
+  for (std::size_t t = 0; t < times.size(); ++t) {
+    Serve first = plan(times[t]);
+    for (int l = 0; l < kLanes; ++l) pos[l] = first.end[l];
+    if (!first.pairable || t + 1 == times.size() || times[t + 1] != times[t] + 1) continue;
+    Serve second = plan(times[t + 1]);
+    bool pairs = !second.split;
+    for (int l = 0; l < kLanes && pairs; ++l) {
+      if (first.served[l] && second.served[l]) pairs = false;
+    }
+    eligible[t] = pairs;
+  }
+  std::fill(pos.begin(), pos.end(), 0);
+
+  // Pair from the first step, as the decoder does with every window full. The decoder
+  // decides from the windows of the cycle before. It therefore pairs neither the first record
+  // of a tile nor a split step, and a lane dealt in the record of the cycle before must have
+  // shown its next serve in that record's window.
+  std::vector<std::size_t> record_pos(kLanes, 0);
+  std::vector<bool> record_went(kLanes, false);
+  std::vector<int> pair_recs;
+  uint64_t last_time = 0;
+  auto seen_before = [&](const Serve& first, const Serve& second) {
+    for (int l = 0; l < kLanes; ++l) {
+      if (!record_went[l] || (!first.served[l] && !second.served[l])) continue;
+      std::size_t end = first.served[l] ? first.end[l] : second.end[l];
+      if (end - record_pos[l] > static_cast<std::size_t>(kWin)) return false;
+    }
+    return true;
+  };
+  auto note_record = [&](const std::vector<std::size_t>& before) {
+    for (int l = 0; l < kLanes; ++l) {
+      record_went[l] = false;
+      for (std::size_t k = before[l]; k < pos[l]; ++k) {
+        if (rec_of[lane_list[l][k]] == rec) {
+          record_went[l] = true;
+          record_pos[l] = k;
+          break;
+        }
+      }
+    }
+  };
+  for (std::size_t t = 0; t < times.size(); ++t) {
+    std::vector<std::size_t> before = pos;
+    Serve first = plan(times[t]);
+    bool pairs = eligible[t] && t > 0 && !first.split;
+    if (pairs && times[t] == last_time + 1) {
+      for (int l = 0; l < kLanes; ++l) pos[l] = first.end[l];
+      Serve second = plan(times[t + 1]);
+      pos = before;
+      pairs = seen_before(first, second);
+    }
+    if (pairs) {
+      take(first);
+      Serve second = plan(times[t + 1]);
+      take(second);
+      step_end_rec.push_back(rec);
+      step_end_rec.push_back(rec);
+      pair_recs.push_back(rec);
+      note_record(before);
+      last_time = times[t + 1];
+      ++t;
+      ++rec;
+      continue;
+    }
+    // A step with nothing one unit later still advances time by two when it could have paired
+    bool alone = t + 1 == times.size() || times[t + 1] != times[t] + 1;
+    bool skip = alone && t > 0 && !first.split && (times[t] != last_time + 1 || seen_before(first, Serve()));
+    take(first);
     step_end_rec.push_back(rec);
+    note_record(before);
+    last_time = skip ? times[t] + 1 : times[t];
     ++rec;
   }
   tile.records = rec;
+  tile.paired.assign(rec, false);
+  for (int r : pair_recs) tile.paired[r] = true;
   for (int l = 0; l < kLanes; ++l) {
     for (int index : lane_list[l]) tile.stream_rec[l].push_back(rec_of[index]);
   }
@@ -282,8 +404,34 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
     }
   }
 
-  // Combiner order: one entry per step that starts a segment, then the tile end. Entries are
-  // dealt in time order, so each step is a run of them.
+  // Steps of the combiner order, empty ones included, then the tile end
+  tile.steps_order.clear();
+  if (tile.fmt == kFmtBlock) {
+    std::vector<std::size_t> job_pos(kLanes, 0);
+    std::size_t i = 0;
+    for (std::size_t t = 0; t < times.size(); ++t) {
+      Step step;
+      step.time = times[t];
+      step.pair_next = eligible[t];
+      for (; i < dealt.size() && dealt[i].time == times[t]; ++i) {
+        const Dealt& d = dealt[i];
+        if (!d.e.block) continue;
+        const Job& job = tile.jobs[d.lane][job_pos[d.lane]++];
+        if (!job.seg_first) continue;
+        step.mask |= 1u << d.lane;
+        if (!(d.e.word & 0x8000)) step.start |= 1u << d.lane;
+        step.row[d.lane] = d.row;
+      }
+      tile.steps_order.push_back(step);
+    }
+    Step end;
+    end.tile_end = true;
+    tile.steps_order.push_back(end);
+  }
+
+  // Combiner order: one entry per record that ends a step and starts a segment, then the tile
+  // end. Entries are dealt in time order, so each record is a run of them, and the segments of
+  // the record's later time are marked as phase 1.
   tile.order.clear();
   if (tile.fmt == kFmtBlock) {
     std::vector<std::size_t> job_pos(kLanes, 0);
@@ -291,14 +439,35 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
     for (std::size_t t = 0; t < times.size(); ++t) {
       Order entry;
       entry.rec = step_end_rec[t];
-      for (; i < dealt.size() && dealt[i].time == times[t]; ++i) {
-        const Dealt& d = dealt[i];
-        if (!d.e.block) continue;
-        const Job& job = tile.jobs[d.lane][job_pos[d.lane]++];
-        if (!job.seg_first) continue;
-        entry.mask |= 1u << d.lane;
-        if (!(d.e.word & 0x8000)) entry.start |= 1u << d.lane;
-        entry.row[d.lane] = d.row;
+      std::vector<int> dealt_lanes;
+      for (; t < times.size() && step_end_rec[t] == entry.rec; ++t) {
+        bool late = t > 0 && step_end_rec[t - 1] == entry.rec;
+        for (; i < dealt.size() && dealt[i].time == times[t]; ++i) {
+          const Dealt& d = dealt[i];
+          if (!d.e.block) continue;
+          const Job& job = tile.jobs[d.lane][job_pos[d.lane]++];
+          if (!job.seg_first) continue;
+          entry.mask |= 1u << d.lane;
+          if (late) entry.phase |= 1u << d.lane;
+          if (!(d.e.word & 0x8000)) entry.start |= 1u << d.lane;
+          entry.row[d.lane] = d.row;
+          dealt_lanes.push_back(d.lane);
+        }
+      }
+      --t;
+      // The entry's reading order, phase 0 lanes rising then phase 1 lanes rising, must be the
+      // dealing order
+      std::vector<int> read_lanes;
+      for (int pass = 0; pass < 2; ++pass) {
+        for (int l = 0; l < kLanes; ++l) {
+          if (((entry.mask >> l) & 1) && (((entry.phase >> l) & 1) == static_cast<uint32_t>(pass))) {
+            read_lanes.push_back(l);
+          }
+        }
+      }
+      if (read_lanes != dealt_lanes) {
+        std::printf("FAIL: model order entry of record %d does not read in dealing order\n", entry.rec);
+        std::exit(1);
       }
       if (entry.mask) tile.order.push_back(entry);
     }
@@ -435,6 +604,7 @@ class Bench {
       entry.rec = shift(entry.rec);
       expect_order_.push_back(entry);
     }
+    for (const Step& step : tile.steps_order) expect_steps_.push_back(step);
     rec_base_ += tile.records;
   }
 
@@ -533,11 +703,13 @@ class Bench {
       stream_[l].clear();
       stream_rec_[l].clear();
       expect_job_[l].clear();
+      kept_[l] = 0;
     }
     tiles_.clear();
     pending_.clear();
     mark_tiles_.clear();
     expect_order_.clear();
+    expect_steps_.clear();
     rec_base_ = 0;
     halt_rec_ = -1;
     deal_limit_ = -1;
@@ -556,7 +728,8 @@ class Bench {
     for (int l = 0; l < kLanes; ++l) {
       if (!expect_job_[l].empty() || !stream_[l].empty()) return false;
     }
-    return mark_tiles_.empty() && expect_order_.empty() && dut_->idle;
+    bool order_done = starve_percent ? expect_steps_.empty() : expect_order_.empty();
+    return mark_tiles_.empty() && order_done && dut_->idle;
   }
 
   bool run_until_drained(uint64_t limit) {
@@ -616,8 +789,10 @@ class Bench {
         while (shown < visible && stream_rec_[l][shown] <= deal_limit_) ++shown;
         visible = shown;
       }
+      // Starve only the entries not yet shown. The stream FIFO never takes back an entry it
+      // has shown, and the decoder's pairing decision relies on that.
       if (starve_percent && static_cast<int>(rng_() % 100) < starve_percent) {
-        visible = std::min<int>(visible, static_cast<int>(rng_() % (kWin + 1)));
+        visible = std::max(kept_[l], std::min<int>(visible, static_cast<int>(rng_() % (kWin + 1))));
       }
       visible_[l] = visible;
       put(dut_->s_str_count, l * 3, 3, visible);
@@ -651,6 +826,7 @@ class Bench {
       int pop = static_cast<int>(get(dut_->m_str_pop, l * 3, 3));
       if (pop > visible_[l]) fail("lane " + std::to_string(l) + " popped more than visible");
       if (pop && dut_->__SYM__abort) fail("pop during abort");
+      kept_[l] = std::max(0, visible_[l] - pop);
       for (int j = 0; j < pop && !stream_[l].empty(); ++j) {
         stream_[l].pop_front();
         stream_rec_[l].pop_front();
@@ -725,12 +901,82 @@ class Bench {
     }
   }
 
+  // Match one part of an order entry with a step
+  bool step_matches(const Step& step, uint32_t part, uint64_t start) {
+    if (step.tile_end || step.mask != part || step.start != (start & part)) return false;
+    for (int l = 0; l < kLanes; ++l) {
+      if (((part >> l) & 1) && static_cast<int>(get(dut_->m_order_row, l * kRowW, kRowW)) != step.row[l]) {
+        return false;
+      }
+    }
+    return true;
+  }
+
+  // With input gaps the decoder pairs fewer steps than the model, and a step left unpaired can
+  // pair with the step after it. An entry is therefore checked step by step. Its phase 0
+  // segments are one step and its phase 1 segments the step one unit later, and the two steps
+  // must be able to share a record.
+  void check_order_steps(uint32_t mask, uint64_t start, uint32_t phase, bool tile_end) {
+    auto skip_empty = [&]() {
+      while (!expect_steps_.empty() && !expect_steps_.front().tile_end && expect_steps_.front().mask == 0) {
+        last_step_ = expect_steps_.front();
+        expect_steps_.pop_front();
+      }
+    };
+    auto take = [&]() {
+      last_step_ = expect_steps_.front();
+      expect_steps_.pop_front();
+    };
+    skip_empty();
+    if (expect_steps_.empty()) {
+      fail("unexpected combiner order entry");
+      return;
+    }
+    if (tile_end) {
+      if (!expect_steps_.front().tile_end || mask) fail("order tile end out of place");
+      take();
+      last_step_ = Step();
+      return;
+    }
+    uint32_t early = mask & ~phase;
+    uint32_t late = mask & phase;
+    if (early) {
+      Step first = expect_steps_.front();
+      if (!step_matches(first, early, start)) {
+        fail("order entry phase 0 segments differ from the step at time " + std::to_string(first.time));
+        return;
+      }
+      take();
+      if (!late) return;
+      if (expect_steps_.empty() || !first.pair_next || expect_steps_.front().time != first.time + 1 ||
+          !step_matches(expect_steps_.front(), late, start)) {
+        fail("order entry phase 1 segments differ from a step that can pair with time " + std::to_string(first.time));
+        return;
+      }
+      take();
+      return;
+    }
+    Step previous = last_step_;
+    if (!step_matches(expect_steps_.front(), late, start) || previous.mask != 0 || !previous.pair_next ||
+        previous.time + 1 != expect_steps_.front().time) {
+      fail("order entry with phase 1 segments only differs from the model at time " +
+           std::to_string(expect_steps_.front().time));
+      return;
+    }
+    take();
+  }
+
   void check_order() {
     last_activity_ = cycle_;
     if (!first_order) first_order = cycle_;
     uint64_t mask = get(dut_->m_order_mask, 0, kLanes);
     uint64_t start = get(dut_->m_order_start, 0, kLanes);
+    uint64_t phase = get(dut_->m_order_phase, 0, kLanes);
     bool tile_end = dut_->m_order_tile_end;
+    if (starve_percent) {
+      check_order_steps(static_cast<uint32_t>(mask), start, static_cast<uint32_t>(phase), tile_end);
+      return;
+    }
     if (expect_order_.empty()) {
       fail("unexpected combiner order entry");
       return;
@@ -743,18 +989,18 @@ class Bench {
     if (deal_limit_ >= 0 && want.rec > deal_limit_) {
       fail("order entry sent before its step was dealt, input stops after " + std::to_string(deal_limit_));
     }
-    bool match = mask == want.mask && start == want.start && tile_end == want.tile_end;
+    bool match = mask == want.mask && start == want.start && phase == want.phase && tile_end == want.tile_end;
     for (int l = 0; l < kLanes && match; ++l) {
       if ((mask >> l) & 1) match = static_cast<int>(get(dut_->m_order_row, l * kRowW, kRowW)) == want.row[l];
     }
     if (!match) {
       std::string text = "order entry got mask " + std::to_string(mask) + " start " + std::to_string(start) +
-                         " end " + std::to_string(tile_end) + " rows";
+                         " phase " + std::to_string(phase) + " end " + std::to_string(tile_end) + " rows";
       for (int l = 0; l < kLanes; ++l) {
         if ((mask >> l) & 1) text += " " + std::to_string(get(dut_->m_order_row, l * kRowW, kRowW));
       }
-      text += ", want mask " + std::to_string(want.mask) + " start " + std::to_string(want.start) + " end " +
-              std::to_string(want.tile_end) + " rows";
+      text += ", want mask " + std::to_string(want.mask) + " start " + std::to_string(want.start) + " phase " +
+              std::to_string(want.phase) + " end " + std::to_string(want.tile_end) + " rows";
       for (int l = 0; l < kLanes; ++l) {
         if ((want.mask >> l) & 1) text += " " + std::to_string(want.row[l]);
       }
@@ -812,11 +1058,14 @@ class Bench {
   std::deque<Expected> expect_job_[kLanes];
   std::deque<std::size_t> mark_tiles_;
   std::deque<Order> expect_order_;
+  std::deque<Step> expect_steps_;
+  Step last_step_;
   int rec_base_ = 0;
   int halt_rec_ = -1;
   int deal_limit_ = -1;
   uint64_t last_activity_ = 0;
   int visible_[kLanes] = {};
+  int kept_[kLanes] = {};  // entries shown last cycle and not popped
   int mark_upto_ = 0;
   std::vector<bool> mark_reported_;
 };
@@ -941,6 +1190,34 @@ bool run_tied(uint64_t seed, bool fmt) {
   return ok && span == static_cast<uint64_t>(steps);
 }
 
+// Full blocks on lanes whose finish times cover the residues modulo eight, so that nearly
+// every unit of time serves a lane. The decoder must pop its entries in exactly the model's
+// records that hold entries, one per cycle, and most of them hold two steps.
+bool run_blocks(uint64_t seed) {
+  Bench bench(seed);
+  bench.reset(4);
+  bench.set_fmt(kFmtBlock);
+  std::vector<uint16_t> entries;
+  for (int l = 0; l < kLanes; ++l) entries.push_back(static_cast<uint16_t>(1 + l % kBlock));
+  for (int r = 0; r < 24 * kLanes; ++r) {
+    entries.push_back(0x0008);
+    entries.push_back(0x8008);
+  }
+  Tile tile = tile_of(kFmtBlock, entries);
+  bench.queue_tile(tile);
+  bool ok = bench.run_until_drained(20000) && bench.failures() == 0;
+  std::vector<int> popping;
+  for (int l = 0; l < kLanes; ++l) popping.insert(popping.end(), tile.stream_rec[l].begin(), tile.stream_rec[l].end());
+  std::sort(popping.begin(), popping.end());
+  popping.erase(std::unique(popping.begin(), popping.end()), popping.end());
+  int steps = 0;
+  for (const Step& step : tile.steps_order) steps += step.tile_end ? 0 : 1;
+  std::printf("    %d lanes on blocks of eight: %d steps in %llu serving cycles (model %zu), %.2f steps per cycle\n",
+              kLanes, steps, static_cast<unsigned long long>(bench.pop_cycles), popping.size(),
+              static_cast<double>(steps) / static_cast<double>(bench.pop_cycles));
+  return ok && bench.pop_cycles == popping.size() && 2 * bench.pop_cycles < static_cast<uint64_t>(steps) + 16;
+}
+
 // Hold one lane's jobs or the order port until the decoder halts, check that every segment
 // settled by a record up to the halted one has been sent, then release and drain
 bool run_held(uint64_t seed, bool fmt, const std::vector<Tile>& tiles, int lane, bool order) {
@@ -999,16 +1276,20 @@ bool run_starved(uint64_t seed, bool fmt) {
   bench.reset(4);
   bench.set_fmt(fmt);
   std::vector<bool> gated;
+  std::vector<bool> paired;
   for (int t = 0; t < 3; ++t) {
     Tile tile = make_random_tile(rng, fmt, rng() % 2);
     gated.insert(gated.end(), tile.gated.begin(), tile.gated.end());
+    paired.insert(paired.end(), tile.paired.begin(), tile.paired.end());
     bench.queue_tile(tile);
   }
-  // Stop only where the next record needs an entry; a lane with nothing left leaves without one
+  // Stop only where the next record needs an entry; a lane with nothing left leaves without one.
+  // The lane that waits for input is not ready in the cycle its entry arrives, so the decoder
+  // cannot pair there, and a record of two steps is not a place to stop.
   int records = static_cast<int>(gated.size());
   for (int stop = static_cast<int>(rng() % 8); stop + 1 < records && bench.failures() == 0;
        stop += 1 + static_cast<int>(rng() % 24)) {
-    if (!gated[stop + 1]) continue;
+    if (!gated[stop + 1] || paired[stop + 1]) continue;
     bench.starve_after(stop);
     bench.run_until_quiet(600, 100000);
     bench.check_settled();
@@ -1238,6 +1519,7 @@ int main(int argc, char** argv) {
   uint64_t base = seeds[0];
   report("all lanes tied, row format, one step per cycle", run_tied(base, kFmtRow));
   report("all lanes tied, block format, one step per cycle", run_tied(base + 1, kFmtBlock));
+  report("blocks of eight, two steps per cycle", run_blocks(base));
   report("close: row ended by a row start, lane held", run_close_lane(base, 0x0001));
   report("close: row ended by a zero-length row, lane held", run_close_lane(base, 0x0000));
   report("close: row ended by an empty run, lane held", run_close_lane(base, 0xC002));
