@@ -474,7 +474,10 @@ names it.
        so the time skip never acts, the replay never runs ahead and every lane
        loses each halt. The run reaches 73.0% of peak against 80%.
      - High
-     - None yet. Either the combiner must take order entries without halting
-       the decoder, or the replay must advance more than one unit in a cycle
-       that serves lanes. Which combiner limit halts it was not measured.
+     - The replay now serves the lanes due one unit later in the same cycle
+       when their entries are in view, so it advances about two units per
+       cycle on blocks of eight and runs ahead of the lanes. The halts on the
+       combiner order then grow to 5,999 cycles and the run reaches 73.3%,
+       so the combiner must still take order entries faster while the
+       decoder leads. Which combiner limit halts it was not measured.
      - ``make throughput`` (large block, listed as a known issue)

@@ -394,28 +394,87 @@ mw_decode
               m_rmark_set[LANES], m_rmark_row[LANES*15], m_rmark_final
    combiner order (block format): m_order_valid, m_order_ready,
               m_order_mask[LANES], m_order_start[LANES],
-              m_order_row[LANES*15], m_order_tile_end
+              m_order_phase[LANES], m_order_row[LANES*15],
+              m_order_tile_end
    error: m_err_valid, m_err_lane[3:0]
    job_fmt, abort, idle
 
 The decoder runs in four stages: the replay front over the structure
-windows, the per-lane entry checks (``mw_decode_entry``), the lane-order
+windows, the per-lane entry checks (``mw_decode_entry``), the global-order
 prefix of the rows started (``mw_decode_scan``), and the row placement with
 the lane items (``mw_decode_item``). The items wait in ``mw_decode_out``
 until the lanes take them, and the combiner order is queued in
 ``mw_decode_order``.
 
-The front replays finish time with one count per lane, and a lane is served
-when its count is zero. In a cycle that serves a lane, every other count
-drops by one. In a cycle that serves none, every active count drops by the
-largest of 8, 4 and 2 that no active count is below, or by one. The lanes
-that reach zero are then served together in the next cycle, as they would
-be one unit at a time, so only the timing of the decoder's output changes.
-The skip acts only in a cycle that serves no lane. With sixteen lanes on
-blocks of eight nearly every cycle serves a lane, so the replay advances one
-unit per cycle, the lanes' own rate, and every lane loses a halt on the
-combiner order (see the cycle account under Throughput in the timing
-guide).
+The front replays finish time with one count per lane. A lane whose count is
+0 is due now (phase 0), and a lane whose count is 1 is due one unit later
+(phase 1). A cycle that serves the phase 0 lanes also serves the phase 1
+lanes, and advances finish time by two units, when all of the following
+hold:
+
+* every lane of either phase showed its next nonzero-length entry, or the
+  end of its entries in the tile, in the window of the replay cycle before,
+  after that cycle's pops,
+* no phase 0 lane loads a LENGTH of 1, which would make it due again in the
+  same cycle,
+* no lane was dealt in an earlier cycle of the same step (a step whose
+  window ran short for a lane above it).
+
+The decision is made from two registered bits per lane (``ready_reg`` and
+``one_reg``), so that the structure pops of the phase 1 lanes depend on no
+other lane's window. The bits are computed from each window with the
+cycle's pops taken off, and they hold while the replay is halted. They are
+cleared when a tile is taken, so the first cycle of a tile never pairs, and a
+lane that popped only zero-type entries is not ready, so a step whose window
+ran short never pairs either. A pair is missed when the entries arrive in the
+cycle itself. This is safe only because the structure window never takes
+back an entry it has shown until the entry is popped, which the bound
+checker asserts on every lane.
+
+In such a paired cycle a phase 0 lane loads LENGTH − 2, a phase 1 lane
+loads LENGTH − 1 and every other active count drops by 2. Otherwise the
+cycle serves phase 0 alone, a served lane loads LENGTH − 1 and every other
+count drops by 1. In a cycle that serves no lane, every active count drops
+by the largest of 8, 4 and 2 that no active count is below, or by 1. A lane
+is served at most once per cycle, so it gets at most one item per cycle.
+
+The dealing rule deals the phase 0 lanes first, because their finish time
+is earlier, and each of them leaves with a finish time at least two units
+later. The global order of a paired cycle's entries is therefore the phase 0
+lanes in lane order followed by the phase 1 lanes in lane order. The prefix
+count runs over ``2 × LANES`` positions, the phase 0 lanes in the lower half
+and the phase 1 lanes in the upper half, so the row of every entry, the row
+marks, the combiner order and the close rule of a full block all follow
+global order. A length error inside a paired cycle reports the first lane in
+error in global order, and no item of that cycle is sent.
+
+With sixteen lanes on blocks of eight nearly every unit of finish time
+serves a lane, and the replay advances about two units per cycle, twice the
+lanes' rate. It then runs ahead of the lanes until their job queues are full
+or the combiner order halts it, and a halt is taken out of the queued jobs
+rather than the lanes' time. ``make test-decode`` measures the rate on full
+blocks whose finish times cover every residue modulo eight. The testbench's
+model applies the same pairing rule, and with starved windows it accepts any
+record that pairs fewer steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Steps
+     - Serving cycles
+     - Steps per cycle
+   * - 16
+     - 393
+     - 193
+     - 2.04
+   * - 4
+     - 197
+     - 97
+     - 2.03
+
+Steps per cycle can exceed 2 because the last steps of a tile, in which
+lanes leave with no entry left, pop nothing.
 
 A row mark says that every row below ``upto`` has been dealt and that the
 rows named by ``set`` have a nonzero entry in the tile. ``final`` marks the
@@ -989,7 +1048,9 @@ for every group above its last taken row. This state does not grow with the
 tile. In the row-interleaved format the marked rows of port ``l`` are those
 of lane ``l``. In the block-interleaved format every marked row is owed by
 ports 0 to ``UPD_RATE - 1``, so the combiner must send its rows in increasing
-row order on each of those ports. Without the combiner a block job's rows
+row order on each of those ports, and the last row marked for them is the
+highest row of the mark. The marked rows are compared to find it, because a
+mark of a paired decoder cycle can carry a higher row on a lower lane. Without the combiner a block job's rows
 arrive on every port and the frontier can pass a row too early.
 
 Every word read is checked and corrected, and the tag is compared after
@@ -1269,12 +1330,17 @@ that the block's row has ended (a later row start or empty run in global
 order, or the end of the tile), whichever comes first, so every segment of
 a row is closed by the step that ends the row.
 
-The decoder queues up to four entries and offers one per cycle, so 16 tied
-lanes take 64 steps in 64 cycles when ``m_order_ready`` stays high. An entry
-is offered ``log2(LANES) + 4`` cycles after its step takes its structure
-entries (8 in the large build, 6 in the small one), one cycle before the
-lane jobs of the same step. A step whose structure window runs short is
-replayed over several cycles, and its segments still leave as one entry.
+The decoder sends one entry per replay cycle that deals a segment, so a
+paired cycle sends the segments of two steps in one entry, with the later
+step's segments in phase 1. Which steps pair depends on when the structure
+entries arrive, so you must not rely on how the global order is cut into
+entries. The decoder queues up to four entries and offers one per cycle, so
+16 tied lanes take 64 steps in 64 cycles when ``m_order_ready`` stays high.
+An entry is offered ``log2(LANES) + 5`` cycles after its step takes its
+structure entries (9 in the large build, 7 in the small one), one cycle
+before the lane jobs of the same step. A step whose structure window runs
+short is replayed over several cycles, and its segments still leave as one
+entry.
 The close rule acts when the step that ends the row reaches the decoder's
 output stage, including a step that halts there on a full queue, and a
 full block that a later lane of its own step ends is sent closed.

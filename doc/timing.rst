@@ -118,7 +118,8 @@ Only ``mw_fp_add`` has been timed on its own on commit 651117b, the RTL that
 has the clock gates, bank sleep, counters and area changes. It gives the same
 5,663 cells and the same slack as its earlier run, and its worst output path
 has 1,600.6 ps. ``mw_decode`` was timed again after its replay learned to
-skip time while no lane is served, ``mw_seq`` after its walk flag replaced
+skip time while no lane is served and again after it learned to serve two
+units of finish time in one cycle, ``mw_seq`` after its walk flag replaced
 its row countdown, and ``mw_racc`` after its split (see Area of the row
 accumulator). Every other row comes from RTL before 651117b, and
 the units must be synthesized again on the current RTL (see Not covered).
@@ -203,6 +204,13 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 0
      - 819.5
      - 130.9
+   * - ``mw_decode``, with the paired replay
+     - 136,571
+     - 0
+     - 0
+     - 0
+     - 772.2
+     - 45.0
    * - ``mw_lane``
      - 46,679
      - 0
@@ -661,6 +669,18 @@ to ``m_str_pop`` has at least that much in this netlist.
 The time skip of the replay adds 2,067 cells. Its worst port path runs from
 ``s_str_data[271]`` to ``m_str_pop[39]`` with 130.9 ps of slack, and the
 worst register path, from ``rec_popped_reg`` into the scan, has 819.5 ps.
+
+The paired replay brings ``make synth UNIT=mw_decode`` to 136,571 cells, of
+which ``u_scan`` has 44,926, because the prefix count now runs over two
+positions per lane. A first version decided the pairing from the windows of
+the same cycle. It had 136,895 cells and missed the clock by 56.2 ps on the
+path from ``s_str_data[474]`` to ``m_str_pop[42]`` (23 cells), because the
+structure pops of the phase 1 lanes waited on every lane's window. With the
+decision taken from registered bits every path meets. The worst port path runs
+from ``s_str_data[49]`` to ``m_str_pop[44]`` through 20 cells with 45.0 ps of
+slack, and the worst register path, from ``rec_popped_reg[31]`` into the
+scan, has 772.2 ps. On this RTL ``make test-decode`` gives 2.04 steps per
+serving cycle with 16 lanes and 2.03 with 4 lanes on full blocks of eight.
 
 Area of the row accumulator
 ---------------------------
@@ -1486,6 +1506,68 @@ run, and the run misses 80% by 55 cycles. The decoder's halts on full lane
 job queues show that it now runs ahead of the lanes. A second load in flight
 into the other half would hide the round trip, and it is left with the
 review rows T1 to T3 and T22 of the design review.
+
+Cycle account with the paired replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder now serves the lanes due one unit later in the same cycle when
+their entries are in view (see the decoder in the microarchitecture guide),
+so on blocks of eight its replay advances about two units per cycle. The
+large block case was run alone, as ``make throughput`` runs it, with::
+
+    python3 dv/tb/run_top.py --build large --bin build/tb-large/Vmw_spmv_top \
+      --out build/thr-large --cases build/cases --suite throughput \
+      --case large_throughput_block
+
+The lane job queues kept their four entries and the hold register per lane.
+The run was made while the pairing was still decided from the windows of the
+same cycle, before it moved to registered bits (see Area of the decoder),
+and it was not repeated afterwards. The small build and the row-interleaved
+cases were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, block, before
+     - Large, block, paired replay
+   * - Cycles, doorbell to interrupt
+     - 17,122
+     - 17,056
+   * - Share of peak (target)
+     - 73.0% (80%)
+     - 73.3% (80%)
+   * - Doorbell to first nonzero
+     - 1,361
+     - 1,362
+   * - Last nonzero to interrupt
+     - 920
+     - 1,218
+   * - x stall, per lane
+     - 1,359
+     - 1,149
+   * - Empty-stream stall, per lane
+     - 2,138
+     - 1,985
+   * - Decoder tile open
+     - 14,793
+     - 14,367
+   * - Decoder halted on full lane job queues
+     - 0
+     - 1,778
+   * - Decoder halted on the combiner order
+     - 2,284
+     - 5,999
+
+The replay now runs ahead of the lanes, because it is halted on full lane
+job queues for 1,778 cycles where it was never halted there before. The lead
+still does not reach the lanes' time. The halts on the combiner order grow
+from 2,284 to 5,999 cycles as the replay runs further ahead, and the span
+from the first to the last nonzero is 14,476 cycles against 12,500 cycles of
+lane work, so the run still misses 80%. A row holds a combiner context from
+its order entry to its update, so a longer lead needs more of the 48
+contexts. Which of the combiner's limits halts the order was not measured in
+this run.
 
 
 Not covered

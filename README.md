@@ -50,8 +50,9 @@ read    | mw_rd_mgr |       |mw_decode|------+        | order       | products
 - Eight (large) or two (small) AXI4 read managers with 32 bursts in flight,
   per-lane value, index and structure FIFOs, and one AXI4 write manager.
 - Countdown replay of the dealing rule in the structure decoder, serving
-  every tied lane in one cycle and skipping time while no lane is served, so
-  that it runs ahead of the lanes.
+  every tied lane in one cycle, serving the lanes due one unit later in the
+  same cycle when their entries are in view, and skipping time while no lane
+  is served, so that it runs ahead of the lanes.
 - Banked, replicated x buffer with per-lane lookahead queues, two grants per
   lane per cycle and same-entry merging, used as two halves so that the next
   column tile's x loads while the lanes compute. A load writes one macro
@@ -116,7 +117,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Adder, multiplier, softfloat vectors in both precisions | `make test-fp-add`, `make test-fp-mul` | Pass, about 81,000 vectors each, bit exact |
 | Row accumulator, random segment mixes | `make test-racc` | Pass, bit exact, no input stall without backpressure |
 | Cross-lane combiner, random block tiles in both precisions and builds | `make test-comb` | Pass, bit exact; 1.88 merges per cycle in the large build (peak 2) and 0.92 in the small build (peak 1) on three-segment rows; 98.7% and 99.7% of the lanes' own time when segment sums arrive as the lanes make them; one-segment rows reach the peak row rate of 2 and 1 per cycle |
-| Structure decoder, both formats | `make test-decode` | Pass; 16 tied lanes take 64 steps in 64 cycles in either format |
+| Structure decoder, both formats | `make test-decode` | Pass; 16 tied lanes take 64 steps in 64 cycles in either format; on full blocks of eight the replay serves 2.04 steps per serving cycle with 16 lanes and 2.03 with 4 lanes |
 | Stream fetch, 200-cycle latency | `make test-fetch` | Pass; 1.00 values per cycle per lane (need 0.97) |
 | x buffer, lowest lane rate (need 0.97) | `make test-xbuf` | Pass; uniform random columns 0.998 (large) and 0.999 (small); hot column, every lane on one entry, 1.000; dense column, half the requests on one entry, 0.994 (large) and 0.999 (small); 0.999 with sleep on and a 1,000-entry extent; single and double flips in both replicas; loads into a sleeping half |
 | x buffer, half-tile load while every lane reads the other half | `make test-xbuf` | Pass; the load takes 520 cycles (large) and 262 (small) against one column tile of the block benchmark, 1,562 cycles; lowest lane rate during it 0.996 (large) and 1.000 (small) |
@@ -128,7 +129,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Top level, large build | `make test-top-large` | 112 passed, 0 failed (the same tests where the large build has them) |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | Small 200 passed, 0 failed (20.0 minutes at `TB_JOBS=3`); large 200 passed, 0 failed (26.6 minutes); the slowest job used 26.3% (small) and 22.9% (large) of its completion bound; the four CI seeds took 34 s (small) and 37 s (large) at `TB_JOBS=4` with the machine's load average near 33 |
 | Row-interleaved throughput | `make throughput` | Small 96.4% and large 87.3% of peak (target 85%), met |
-| Block-interleaved throughput | `make throughput` | Small 79.9% (62,555 cycles) and large 73.0% (17,122 cycles) of peak (target 80%), missed (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
+| Block-interleaved throughput | `make throughput` | Small 79.9% (62,555 cycles) and large 73.0% (17,122 cycles) of peak (target 80%), missed (see the known issues); the large case run alone after the decoder learned to serve two units of finish time per cycle, with the pairing still decided from the same cycle's windows, gives 73.3% (17,056 cycles), still missed; the cycle accounts are under Throughput in the timing guide |
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | Large row 0.000% (42 of 9,078,856), large block 0.002% (154 of 9,356,341), small row 0.000% (14 of 9,093,496), small block 0.003% (262 of 9,342,803) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs (target at most 32), met |
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
@@ -150,7 +151,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 
 | Issue | Reason |
 |---|---|
-| Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder is halted on the combiner order port for 2,284 cycles, which every lane loses because the replay advances at the lanes' own rate (cycle account under Throughput in the timing guide; design review rows T22 and T23) |
+| Block-interleaved throughput below 80% | Small 79.9% and large 73.0% of peak (target 80%), missed after two attempts at the new design, the slice ports of the x banks and the decoder's time skip. In the small build the x loads run one at a time, and in the second row tile each load takes about 585 cycles against about 280 cycles of work per column tile. In the large build the loads are hidden, but the decoder was halted on the combiner order port for 2,284 cycles, which every lane lost because the replay advanced at the lanes' own rate. The decoder now serves two units of finish time in most cycles on blocks of eight and runs ahead of the lanes, and the halts on the combiner order grow to 5,999 cycles, so the large case reaches 73.3% (cycle accounts under Throughput in the timing guide; design review rows T22 and T23) |
 | Units not timed again | Every unit but `mw_fp_add`, `mw_decode`, `mw_seq` and `mw_racc` was last timed on its own on RTL before commit 651117b, and the whole small build and the large build's top level with black boxes were timed on 651117b. The x buffer's slice ports and the y buffer's wider code and split came after 651117b and have not been synthesized; a y buffer run with the adders and multipliers as black boxes missed the path from `abort` to `s_upd_ready` by 76.7 ps (86.3 ps before the y changes, where the whole unit met with 221.4 ps). The large build's top level has never been synthesized whole |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared; the small build's top level has 934,527 cells in `make synth` on commit 651117b and the large build's is larger still, so both are laid out unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` about 365,000 cells on the RTL before its slice ports (16 lanes about 205,000, the two replicas about 104,000, the load beat mapping about 41,000), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
