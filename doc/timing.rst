@@ -137,7 +137,8 @@ Only ``mw_fp_add`` has been timed on its own on commit 651117b, the RTL that
 has the clock gates, bank sleep, counters and area changes. It gives the same
 5,663 cells and the same slack as its earlier run, and its worst output path
 has 1,600.6 ps. ``mw_decode`` was timed again after its replay learned to
-skip time while no lane is served, ``mw_seq`` after its walk flag replaced
+skip time while no lane is served and again after it learned to serve two
+units of finish time in one cycle, ``mw_seq`` after its walk flag replaced
 its row countdown and again after its x loads were let into flight (its
 worst register path now runs from ``state_reg`` to
 ``u_tbl/u_walk_tiles/walk_row_rem_reg[20]`` through 26 cells, and its worst
@@ -234,6 +235,13 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 0
      - 819.5
      - 130.9
+   * - ``mw_decode``, with the paired replay
+     - 136,571
+     - 0
+     - 0
+     - 0
+     - 772.2
+     - 45.0
    * - ``mw_lane``
      - 46,679
      - 0
@@ -697,6 +705,18 @@ to ``m_str_pop`` has at least that much in this netlist.
 The time skip of the replay adds 2,067 cells. Its worst port path runs from
 ``s_str_data[271]`` to ``m_str_pop[39]`` with 130.9 ps of slack, and the
 worst register path, from ``rec_popped_reg`` into the scan, has 819.5 ps.
+
+The paired replay brings ``make synth UNIT=mw_decode`` to 136,571 cells, of
+which ``u_scan`` has 44,926, because the prefix count now runs over two
+positions per lane. A first version decided the pairing from the windows of
+the same cycle. It had 136,895 cells and missed the clock by 56.2 ps on the
+path from ``s_str_data[474]`` to ``m_str_pop[42]`` (23 cells), because the
+structure pops of the phase 1 lanes waited on every lane's window. With the
+decision taken from registered bits every path meets. The worst port path runs
+from ``s_str_data[49]`` to ``m_str_pop[44]`` through 20 cells with 45.0 ps of
+slack, and the worst register path, from ``rec_popped_reg[31]`` into the
+scan, has 772.2 ps. On this RTL ``make test-decode`` gives 2.04 steps per
+serving cycle with 16 lanes and 2.03 with 4 lanes on full blocks of eight.
 
 Area of the row accumulator
 ---------------------------

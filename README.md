@@ -50,8 +50,9 @@ read    | mw_rd_mgr |       |mw_decode|------+        | order       | products
 - Eight (large) or two (small) AXI4 read managers with 32 bursts in flight,
   per-lane value, index and structure FIFOs, and one AXI4 write manager.
 - Countdown replay of the dealing rule in the structure decoder, serving
-  every tied lane in one cycle and skipping time while no lane is served, so
-  that it runs ahead of the lanes.
+  every tied lane in one cycle, serving the lanes due one unit later in the
+  same cycle when their entries are in view, and skipping time while no lane
+  is served, so that it runs ahead of the lanes.
 - Banked, replicated x buffer with per-lane lookahead queues, two grants per
   lane per cycle and same-entry merging, used as two halves so that the next
   column tile's x loads while the lanes compute. A load writes one macro
