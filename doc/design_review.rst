@@ -513,11 +513,9 @@ names it.
        accumulator. Row 41 is written as α·0 + β·y_old with status ``OK``.
        The large build fails the same way with two phase-1 rows.
      - High
-     - The y buffer must take the highest row of a mark, either as a field
-       that the decoder adds (the row of the mark's last nonzero entry in
-       global order) or as the maximum over the set rows. Its checker should
-       assert that no group passes the frontier while a marked row of the
-       group has no update.
+     - The y buffer now takes the highest row of a mark by comparing the
+       rows of its set lanes, so the lane order inside the mark no longer
+       matters.
      - Top-level ``small_double_step_block``, ``small_double_step_slow_block``
        (lane 0, the lane most often served in phase 1, slowed by 6,000
        cycles per beat) and the large-build pair, checked against the model
@@ -550,12 +548,18 @@ names it.
        1.1 ns, so each added gate level costs tens of picoseconds, and this
        adds several.
      - High
-     - Decide the double step from registered state: the front keeps per
-       lane, with its window, whether the first nonzero LENGTH is 1 and
-       whether a whole serve is visible, computed from the window left after
-       the cycle's pops; or decide it a cycle ahead.
-     - ``make synth UNIT=mw_decode`` and the structure pop path of the top
-       level (not run in this review)
+     - The double step is decided from two registered bits per lane (its
+       next serve is in view, and that entry has a LENGTH of 1), computed
+       from the window left after the cycle's pops, so a phase-1 pop depends
+       only on those bits, its own window and the blocked chain. The decision
+       is conservative: the first cycle of a tile and a split step never
+       pair. ``make synth UNIT=mw_decode`` meets with 45.0 ps of port slack
+       and 772.2 ps of register slack.
+     - ``make synth UNIT=mw_decode``; the decoder checker's assertions that
+       a structure window never takes back an entry it has shown
+       (``a_window_kept``, ``a_entry_kept``) and that the bits are exact
+       (``a_ready_found``); the structure pop path of the top level was not
+       timed on this RTL
    * - T27
      - The decoder's lead against the combiner's storage, large block
        benchmark. A column tile holds about 670 short rows with nonzeros in
@@ -567,12 +571,13 @@ names it.
        With the present sizes the contexts halt the decoder after about 10
        of the 16 jobs in the large build.
      - Medium
-     - Size ``CONTEXTS`` as the rows opened per cycle times the lead plus
-       the residency, not from a run at the present lead. ``TICKET_DEPTH``
-       plus ``WINDOW`` must cover a lane's queued jobs and its accumulator
-       (36 in the large build is enough, 24 in the small build is close).
-       The allocation queue stays a power of two at least ``CONTEXTS``, and
-       the free-list proof follows the new size.
+     - The lead is held in the combiner's order queue, 64 entries in RAM in
+       both builds, and the large build has 64 contexts, the most that its
+       context numbers address. The measured residency of a row was 100 to
+       128 cycles. ``TICKET_DEPTH`` and ``VALUE_DEPTH`` are unchanged,
+       because no halt came from a full ticket FIFO. The free-list proof
+       keeps its 5 and 4 contexts, which cover the odd and the power-of-two
+       wrap.
      - ``make throughput`` (the decoder's halts on the combiner order);
        top-level ``small_many_rows_block`` and ``large_many_rows_block``
        for the deadlock side
@@ -583,8 +588,8 @@ names it.
        order is lane 3's, and the record's unit byte must name lane 3. A pick
        of the lowest erring lane in the cycle names lane 0.
      - Low
-     - Pick the erring lane in phase order, and deal no phase-1 entry after
-       a phase-0 error.
+     - The record names the first erring lane in global order, phase 0
+       first, and no phase-1 entry is dealt after a phase-0 error.
      - Top-level ``small_double_step_errors_block`` and
        ``large_double_step_errors_block``, whose packer turns two row starts
        of one double step into broken continuations, the phase-1 one on a
@@ -596,7 +601,7 @@ names it.
        was halted 0 cycles on full lane job queues and 2,284 on the combiner
        order.
      - Low
-     - Correct the paragraph with the double step.
+     - The paragraph now describes the paired replay.
      - ``make throughput`` (cycle account)
    * - T30
      - The small block run's second row tile with two loads in flight. A
