@@ -2235,6 +2235,75 @@ would keep the write channel busy behind an unfinished wide row, and a
 faster writeback in the small build would need more rows per cycle and a
 wider write path. Neither is made here.
 
+Cycle account of the combined changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sections above measured each change on its own. With all of them in the
+RTL (the paired replay deciding from registered bits, the combiner's 64
+contexts and order queue, the x loads in flight and the stream hold for the
+first load), ``make throughput``'s four runs, made with the harnesses that
+``.ci/run`` built from the same commit, give the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, row
+     - Large, block
+     - Small, row
+     - Small, block
+   * - Cycles, doorbell to interrupt
+     - 14,130
+     - 15,772
+     - 51,816
+     - 58,825
+   * - Share of peak (target)
+     - 88.46% (85%)
+     - 79.25% (80%)
+     - 96.49% (85%)
+     - 84.99% (80%)
+   * - Doorbell to first nonzero
+     - 1,105
+     - 1,171
+     - 1,220
+     - 994
+   * - Last nonzero to interrupt
+     - 493
+     - 1,381
+     - 490
+     - 904
+   * - x stall, share of lane busy cycles
+     - 0.1%
+     - 3.2%
+     - 0.1%
+     - 0.5%
+   * - Decoder halted on full lane job queues
+     - 5,771
+     - 4,334
+     - 33,346
+     - 22,328
+   * - Decoder halted on the combiner order
+     - 0
+     - 2,193
+     - 0
+     - 0
+
+The large block run misses 80% by 147 cycles. Its decoder now runs ahead of
+the lanes, because it is halted on full lane job queues for 4,334 cycles, and
+its 2,193 halts on the combiner order (1,639 of them with no free context)
+come mostly out of the queued jobs. The lanes' x stalls fell from 8.1% to
+3.2% of their busy cycles with the lead. What is left lies at the two ends of
+the job. The first nonzero waits for the first x load, which takes 723
+cycles for 512 cycles of bank writes. The interrupt comes 1,381 cycles after
+the last nonzero, against 493 in the row run, because the writeback frontier
+of the last column tile waits at the wide row (local row 2672, spread over
+every lane), and 669 of the job's 1,337 write beats are still to be written
+at the last nonzero. A frontier that writes finished groups past an
+unfinished row, or a faster drain after it, would take back most of the
+difference. An earlier form of the paired replay, which decided the pairing
+from the windows of the same cycle and missed timing on the structure pop
+path, gave 15,596 cycles (80.14%) with an earlier form of the x loads.
+
 Not covered
 -----------
 
