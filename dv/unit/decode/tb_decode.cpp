@@ -1478,6 +1478,36 @@ bool run_abort(uint64_t seed, bool fmt) {
   return bench.run_until_drained(50000) && bench.failures() == 0;
 }
 
+// Abort while lanes hold a row that spans them, then the same tile again
+// The lanes take their jobs slowly, so the replay halts on full job queues while every
+// lane's last row is still row 0. In the rerun the lanes above lane 0 start with a
+// continuation of row 0, which must open a new segment.
+bool run_abort_span(uint64_t seed) {
+  Bench bench(seed);
+  std::mt19937_64 rng(seed);
+  bench.reset(4);
+  bench.set_fmt(kFmtBlock);
+  std::vector<int> rows = {256, 12, 5, 20, 9, 30, 3, 16};
+  Tile tile = make_tile(rng, kFmtBlock, rows, 256, 0, true);
+  bench.job_stall_percent = 95;
+  bench.queue_tile(tile);
+  for (int i = 0; i < 60; ++i) bench.step();
+  bench.set_abort(true);
+  bench.clear_model();
+  int wait = 0;
+  while (!bench.idle() && wait < 100) {
+    bench.step();
+    ++wait;
+  }
+  bench.step();
+  bench.set_abort(false);
+  if (!bench.idle()) bench.fail("not idle after abort");
+  bench.clear_model();
+  bench.job_stall_percent = 0;
+  bench.queue_tile(tile);
+  return bench.run_until_drained(20000) && bench.failures() == 0;
+}
+
 // Reset in mid-traffic, and a tile offered in the first cycle after reset
 bool run_reset(uint64_t seed, bool fmt) {
   Bench bench(seed);
@@ -1561,6 +1591,7 @@ int main(int argc, char** argv) {
   }
   report("abort in mid-traffic, row format", run_abort(base + 3, kFmtRow));
   report("abort in mid-traffic, block format", run_abort(base + 4, kFmtBlock));
+  report("abort with a row held on every lane, then the same tile", run_abort_span(base + 7));
   report("reset in mid-traffic, row format", run_reset(base + 5, kFmtRow));
   report("reset in mid-traffic, block format", run_reset(base + 6, kFmtBlock));
   if (total_failures) {
