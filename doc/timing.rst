@@ -270,6 +270,13 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 0
      - 345.1
      - 639.6
+   * - ``mw_comb``, with the phase order, 64 contexts and order queue
+     - 309,155
+     - 5
+     - 0
+     - 0
+     - 350.7
+     - 718.8
    * - ``mw_xbuf`` (81b930c)
      - 370,579
      - 384
