@@ -125,8 +125,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 177 cases |
-| Top level, small build | `make test-top-small` | 171 passed, 0 failed (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included, and the cases for the paired replay, many rows in the combiner and two x loads in flight) |
-| Top level, large build | `make test-top-large` | 112 passed, 0 failed (the same tests where the large build has them) |
+| Top level, small build | `make test-top-small` | 171 passed, 0 failed in `.ci/run` on commit 00c8763 (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included, and the cases for the paired replay, many rows in the combiner and two x loads in flight) |
+| Top level, large build | `make test-top-large` | 129 passed, 0 failed (the same tests where the large build has them), in `.ci/run` on commit 00c8763 |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | On the RTL before this release's decoder, combiner and x load changes: small 200 passed, 0 failed (20.0 minutes at `TB_JOBS=3`); large 200 passed, 0 failed (26.6 minutes); the slowest job used 26.3% (small) and 22.9% (large) of its completion bound. On this release's RTL only the four CI seeds of each build were run, and passed (see the known issues) |
 | Row-interleaved throughput | `make throughput` | Small 96.49% (51,816 cycles) and large 88.46% (14,130 cycles) of peak (target 85%), met |
 | Block-interleaved throughput | `make throughput` | Small 84.99% (58,825 cycles) of peak (target 80%), met; large 79.25% (15,772 cycles), missed by 147 cycles (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
