@@ -496,10 +496,12 @@ names it.
      - High
      - The replay now serves the lanes due one unit later in the same cycle
        when their entries are in view, so it advances about two units per
-       cycle on blocks of eight and runs ahead of the lanes. The halts on the
-       combiner order then grow to 5,999 cycles and the run reaches 73.3%,
-       so the combiner must still take order entries faster while the
-       decoder leads. Which combiner limit halts it was not measured.
+       cycle on blocks of eight and runs ahead of the lanes, and the
+       combiner holds its lead in a 64-entry order queue with 64 contexts.
+       With the x loads in flight the run reaches 79.25% (15,772 cycles): the
+       decoder is halted 4,334 cycles on full lane job queues and 2,193 on
+       the combiner order, and the rest of the miss lies at the job's start
+       and end (see the timing guide).
      - ``make throughput`` (large block, listed as a known issue)
    * - T24
      - Small build, block format, last column tile. At finish time t lane 3
