@@ -1450,17 +1450,8 @@ bool run_fault(uint64_t seed, Fault fault) {
   return bench.run_until_drained(20000) && bench.failures() == 0;
 }
 
-// Abort in mid-traffic, then a clean job
-bool run_abort(uint64_t seed, bool fmt) {
-  Bench bench(seed);
-  std::mt19937_64 rng(seed);
-  bench.reset(4);
-  bench.set_fmt(fmt);
-  bench.starve_percent = 20;
-  bench.job_stall_percent = 20;
-  bench.order_stall_percent = 20;
-  for (int t = 0; t < 3; ++t) bench.queue_tile(make_random_tile(rng, fmt, true));
-  for (int i = 0; i < 150; ++i) bench.step();
+// Abort with the model cleared, wait for idle and release the abort
+void abort_to_idle(Bench& bench) {
   bench.set_abort(true);
   bench.clear_model();
   int wait = 0;
@@ -1472,6 +1463,20 @@ bool run_abort(uint64_t seed, bool fmt) {
   bench.set_abort(false);
   if (!bench.idle()) bench.fail("not idle after abort");
   bench.clear_model();
+}
+
+// Abort in mid-traffic, then a clean job
+bool run_abort(uint64_t seed, bool fmt) {
+  Bench bench(seed);
+  std::mt19937_64 rng(seed);
+  bench.reset(4);
+  bench.set_fmt(fmt);
+  bench.starve_percent = 20;
+  bench.job_stall_percent = 20;
+  bench.order_stall_percent = 20;
+  for (int t = 0; t < 3; ++t) bench.queue_tile(make_random_tile(rng, fmt, true));
+  for (int i = 0; i < 150; ++i) bench.step();
+  abort_to_idle(bench);
   bench.queue_tile(make_random_tile(rng, fmt, true));
   bench.step();
   if (bench.pending()) bench.fail("tile not taken in the first cycle after abort");
@@ -1492,17 +1497,7 @@ bool run_abort_span(uint64_t seed) {
   bench.job_stall_percent = 95;
   bench.queue_tile(tile);
   for (int i = 0; i < 60; ++i) bench.step();
-  bench.set_abort(true);
-  bench.clear_model();
-  int wait = 0;
-  while (!bench.idle() && wait < 100) {
-    bench.step();
-    ++wait;
-  }
-  bench.step();
-  bench.set_abort(false);
-  if (!bench.idle()) bench.fail("not idle after abort");
-  bench.clear_model();
+  abort_to_idle(bench);
   bench.job_stall_percent = 0;
   bench.queue_tile(tile);
   return bench.run_until_drained(20000) && bench.failures() == 0;
