@@ -2311,6 +2311,18 @@ difference. An earlier form of the paired replay, which decided the pairing
 from the windows of the same cycle and missed timing on the structure pop
 path, gave 15,596 cycles (80.14%) with an earlier form of the x loads.
 
+On commit 37a4229 each block case was run three times with the plusargs of
+``make throughput`` and ``+seed`` of 1, 2 and 3 at ``+rand_reset=2``, one
+case at a time through ``dv/tb/run_top.py --suite throughput``. The large
+case took 15,772 cycles and the small case 58,825 cycles in every run, so
+the count does not move with the initial state. The harness gives its own
+Verilator context the seed from ``+seed`` and the reset mode from
+``+rand_reset``. The ``+verilator+seed+N`` and ``+verilator+rand+reset+2``
+that the runs also carried set only Verilator's default context and change
+nothing, which a one-register model built the same way showed outside any
+make target: its start value followed ``+seed`` and ignored
+``+verilator+seed``.
+
 Not covered
 -----------
 
