@@ -1041,7 +1041,8 @@ the specification and the memory model:
   the writeback.
 
 The bound is far below the watchdog that every run keeps, and each run
-prints the largest share of its bound that a job used.
+prints the largest share of its bound that a job used. A seed whose log has
+no such line fails, because its bound was never judged.
 
 The first check has one blind spot: a dropped product and a duplicated
 product with the same bits in the same row leave both the count and y

@@ -74,6 +74,10 @@ def run_seed(seed, args):
     passed = code == 0 and failure is None
     if not passed and failure is None:
         failure = f"exit code {code}"
+
+    # Fail a run that printed no completion bound, because its bound was then never judged
+    if passed and bound_share(log_path) is None:
+        passed, failure = False, "no completion bound line in the log"
     return passed, failure, log_path, time.monotonic() - start
 
 
@@ -92,7 +96,7 @@ def bound_share(log_path):
     for line in log_path.read_text().splitlines():
         if "completion bound:" in line:
             return line.split("took ")[1].split("%")[0] + "%"
-    return "-"
+    return None
 
 
 def main():
