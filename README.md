@@ -127,7 +127,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 177 cases |
 | Top level, small build | `make test-top-small` | 171 passed, 0 failed in `.ci/run` on commit 00c8763 (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included, and the cases for the paired replay, many rows in the combiner and two x loads in flight) |
 | Top level, large build | `make test-top-large` | 129 passed, 0 failed (the same tests where the large build has them), in `.ci/run` on commit 00c8763 |
-| Random regression, 200 seeds per build | `make regress SEEDS=200` | On commit 37a4229 at `TB_JOBS=3`: small 200 passed, 0 failed (14.9 minutes); large 200 passed, 0 failed (28.1 minutes) on a shared machine whose load average read 18 to 32 when sampled; the slowest job used 22.3% (small) and 18.2% (large) of its completion bound |
+| Random regression, 200 seeds per build | `make regress SEEDS=200` | On commit 37a4229 at `TB_JOBS=3`: small 200 passed, 0 failed (14.9 minutes); large 200 passed, 0 failed (28.1 minutes) on a shared machine whose load average read 18 to 32 when sampled; the slowest job used 22.3% (small) and 18.2% (large) of its completion bound. Seeds 201 to 400 through the same runner, two at a time on the same commit: small 200 passed; large 199 passed and seed 362 failed the result check (see the known issues) |
 | Row-interleaved throughput | `make throughput` | Small 96.49% (51,816 cycles) and large 88.46% (14,130 cycles) of peak (target 85%), met |
 | Block-interleaved throughput | `make throughput` | Small 84.99% (58,825 cycles) of peak (target 80%), met; large 79.25% (15,772 cycles), missed by 147 cycles (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | Large row 0.000% (42 of 9,077,542), large block 0.002% (154 of 9,338,153), small row 0.000% (14 of 9,093,286), small block 0.003% (262 of 9,325,760) (target below 3%), met |
@@ -146,7 +146,8 @@ Verilator 5.052 with assertions on and random initial state.
 
 Failing top-level tests are listed with their reason in
 `dv/tests/known_issues.txt`, which lists the block-interleaved throughput
-run of the large build. CI skips a listed test and prints it as KNOWN,
+run of the large build and seed 362 of the large build's random regression.
+CI skips a listed test and prints it as KNOWN,
 `make throughput` runs a listed throughput case, prints its miss as a known
 issue and still fails, and `make test-known` runs the listed ones.
 
@@ -162,6 +163,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | CI takes longer than its half-hour aim | `.ci/run` took 44 minutes 57 seconds (with the installs) in a clean clone of commit 00c8763 with an empty HOME and an empty compiler cache on 8 cores, with a layout on two cores, a unit synthesis and four throughput simulations running beside it. Lint, elab, every unit test, both top-level suites (small 171 passed, large 129 passed), the CI regression seeds and the 10 proofs passed, and 73 of the 74 CI mutants were killed; M70 survived `test-decode`, and the next commit adds the decoder bench case that kills it, run through `dv/mutants/run.sh`. That commit and the documents after it were not run through `.ci/run` again. The same run limited to two jobs on two cores was tried on commit 8e743d2 on a machine with a load average between 27 and 55 and stopped after 94 minutes with both harnesses verilated and neither compiled, so a two-core machine with a 120-minute limit is not shown to pass. Commit 37a1091 compiles each harness in the job that verilates it, and commit ef19272 holds the unit-test mutants until both harnesses are built when the tests run in the same make; their effect on an idle machine has not been timed |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Coverage after this release's changes | `make coverage` was not run on this release's RTL; its figures are those of the RTL before the paired replay, the combiner's sizes and the x loads in flight |
+| Result check bound on underflowing products | Seed 362 of the large build's random regression (`large_regress_362` in `dv/tests/cases/regress_large.json`) fails the result check in row 38 of job 1, a binary32 row with one subnormal product and α of 2.5. The engine's y equals the model's bit for bit, and both equal the product rounded and then scaled by α and rounded again. The check allows half a subnormal step per operation but does not scale the products' share by the magnitude of α, so the row is 2.42e-45 from the exact value against a bound of 2.10e-45. `make model-check` fails on the case, because the model check does not read the known issues, so `make test` fails until the bound is corrected |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
 | Coverage of the large build | The large build's coverage harness took 85 minutes to compile on a shared machine, so only seven cases of its CI suite (ten tests) were run with coverage, and `make coverage` has not been run whole |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 85 minutes to compile, so CI runs the plain suites and the coverage figures come from a separate run |
