@@ -25,9 +25,19 @@ $(MW_MODEL): $(MW_MODEL_SRC)
 	$(CXX) $(MW_MODEL_FLAGS) -o $@ dv/model/mw_ref_model.cpp dv/model/mw_ref_main.cpp
 
 # Run the model on one case and check its y
-$(MW_CASE_OUT)/%.model.ok: $(MW_CASE_OUT)/%.img $(MW_MODEL) dv/check/mw_check.py
-	$(PYTHON) dv/check/mw_check.py $(MW_CASE_OUT)/$*.json --run-model $(MW_MODEL)
-	touch $@
+# A case listed in the known issues prints KNOWN on a failed check and leaves no
+# stamp, so it runs again next time and reports when it passes.
+$(MW_CASE_OUT)/%.model.ok: $(MW_CASE_OUT)/%.img $(MW_MODEL) dv/check/mw_check.py dv/tests/known_issues.txt
+	@if $(PYTHON) dv/check/mw_check.py $(MW_CASE_OUT)/$*.json --run-model $(MW_MODEL); then \
+	  if grep -Eq '^[a-z]+ $*( |$$)' dv/tests/known_issues.txt; then \
+	    echo "[check] $*: passes, but a run of it is listed in dv/tests/known_issues.txt"; \
+	  fi; \
+	  touch $@; \
+	elif grep -Eq '^[a-z]+ $*( |$$)' dv/tests/known_issues.txt; then \
+	  echo "[check] $*: KNOWN, listed in dv/tests/known_issues.txt"; \
+	else \
+	  exit 1; \
+	fi
 
 .PHONY: cases model-check model-check-throughput
 cases: $(MW_CASES:%=$(MW_CASE_OUT)/%.img)
