@@ -176,7 +176,7 @@ Case definitions
 A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
 name is unique across the files. A case gives ``build``, ``seed``, optional
 ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
-``resume``, ``block``, ``sleep``, ``power``, ``counters``), an optional ``reset_reads`` (the read bursts a
+``resume``, ``block``, ``sleep``, ``sleep_write``, ``power``, ``counters``), an optional ``reset_reads`` (the read bursts a
 ``reset`` or ``reset_idle`` run waits for before it asserts ``rst_n``, 4 by
 default) and a
 list of ``jobs``. The seed of job ``i`` is
@@ -696,6 +696,11 @@ to the design review.
        alternates
      - Bank sleep, x buffer entries
      - R9
+   * - ``sleep_write`` (small build only)
+     - One job of six column tiles 256 entries wide and four row tiles, for
+       the writes of ``SLEEP_EN`` outside a job start
+     - Bank sleep
+     -
    * - ``power_idle``
      - Two small jobs for the Q-channel and reset runs while idle (row
        format only)
@@ -837,8 +842,9 @@ Power and counters
 Clock gating and bank sleep are not visible at the ports, so their tests
 check that results, handshakes and resets are unchanged by them. The tests
 wait 200 idle cycles before they act, well past the 32 cycles within which
-every unit clock enable must be low. A case tagged ``sleep``, ``power`` or
-``counters`` gets the runs below in place of its plain run. You can also
+every unit clock enable must be low. A case tagged ``sleep``,
+``sleep_write``, ``power`` or ``counters`` gets the runs below in place of its
+plain run. You can also
 run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
 
 .. list-table::
@@ -856,6 +862,18 @@ run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
        and exact sums. In every top-level test, ``mw_sleep_chk`` samples
        ``SLEEP_EN`` at the job handshake and, from the second cycle after
        it, fails on any x or y macro asleep while the sampled value is clear
+   * - ``SLEEP_EN`` written outside a job start
+     - ``sleep_write`` (cases tagged ``sleep_write``): 200 idle cycles after
+       reset, ``SLEEP_EN`` set and five writes of ``ECC_ENTRY`` 16 cycles
+       apart, the case started with ``SLEEP_EN`` clear and the bit set once
+       8 read bursts have issued, 200 idle cycles and five more
+       ``ECC_ENTRY`` writes, then the image reloaded and the case again with
+       ``SLEEP_EN`` set
+     - No x or y macro asleep before the first job or after the first run
+       (``mw_sleep_chk``), and y of both runs bit-identical to the reference
+       model. A change of ``ECC_ENTRY`` opens the clocks of both buffers
+       while no job starts, which is when a buffer that sampled ``SLEEP_EN``
+       outside the job handshake would put its macros to sleep.
    * - Q-channel while gated
      - ``qidle`` (cases tagged ``power``): the case with ``SLEEP_EN`` set,
        200 idle cycles, a request, an APB write while accepted, the
@@ -1261,6 +1279,38 @@ all of its goals, so unit-test mutants started during the harness builds
 would otherwise take the job slots ahead of the top-level suites, which are
 the longest jobs.
 
+Rows killed by a checker
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M62, M73 and M78 change no value that leaves the engine, so they are
+killed by a bound checker and not by a wrong result.
+
+M73 and M78 keep the tile entry store's read port turn with one reader,
+which then wins whenever both readers want the port. Both readers still
+drain, so results and records do not change. ``a_turn`` of the store
+checker states the round-robin rule of the port, that a reader refused the
+port gets it in the next cycle, and it fails at cycle 1,424 of
+``run large_tiles`` in ``test-top-large`` on either mutant (reader 0 for
+M73, reader 1 for M78).
+
+M62 widens the x buffer's job start to ``job_valid | job_ready``. The
+command processor offers a job only while no job is active, and the
+sequencer is ready only while it is idle, so neither signal is high during a
+job and a write of ``SLEEP_EN`` in mid-job is sampled by neither design
+before the next job start. Between jobs, the mutant samples ``SLEEP_EN``
+in any cycle in which the x buffer's clock runs, for example in the cycles
+after a change of ``ECC_ENTRY``, and then puts the x macros outside the
+extents to sleep although the value sampled at the last job start is clear.
+The interface specification forbids that. No write of ``SLEEP_EN`` changes
+a job's results, because a sleeping macro keeps its contents, so the
+mutant is seen only by ``a_x_awake_when_clear`` of ``mw_sleep_chk``. In
+``test-top-small`` it fails first in the ``registers`` test, whose
+``ECC_ENTRY`` walk ends while the x buffer's clock is held open for four
+idle cycles, and the next transfer writes ``CTRL.SLEEP_EN``.
+``sleep_write small_sleep_write`` makes such writes on purpose and fails
+on the mutant before the first job. A copy of that test without the step
+before the first job, built by hand outside the suite, failed between jobs.
+
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
 
@@ -1309,12 +1359,8 @@ The rows that no test kills are listed below. The two waivers are the limit.
      - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default. The large build's parameters were not run.
    * - M48
      - Open. By reading the RTL, the reset value of ``inject_bit1_reg`` never reaches an output: the register loads in the same edge as the injection mode, and a flip uses it only with an armed mode, so no test can kill it. This is not proved. eqy and the equiv passes both pair the register itself by name, and its reset value differs. Leaving it unpaired does not help, because every load word carries the bit position into the bank's load FIFO, where the two copies then differ in entries whose inject flag is clear.
-   * - M62
-     - Open. Widening the x buffer's job start to ``job_valid | job_ready`` samples ``SLEEP_EN`` in any cycle in which the x buffer's clock runs and either signal is high. The sequencer raises ``job_ready`` only once every lane is done. A trial run of ``small_sleep_narrow`` on the mutant, one job at a time with ``SLEEP_EN`` set in mid-job, found no such cycle: the bank sleep checker (``a_x_awake_when_clear``) stayed quiet, so the run was not kept in the suite. The window left to try is an abort, which wakes the x buffer while the sequencer drops to idle.
    * - M68
      - Proved equivalent with ``--passes``, before and after the accumulator was split. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
-   * - M73, M78
-     - Open. Each keeps the tile entry store's read port turn with one reader, which then wins whenever both readers want the port. Both still drain, so results and records do not change. The store checker's ``a_turn`` states the round-robin rule of the port, that a reader refused the port gets it in the next cycle, which either mutant breaks as soon as both readers want the port for two cycles. Neither mutant's run of ``test-top-large`` with the assertion has finished: the large harness compile of the mutated copy did not complete in the time given on a loaded machine.
    * - M74
      - Proved equivalent with ``--passes`` for the large build's parameters (``LANES=16 DEPTH=4``), the only build that elaborates its line. It changes only ``room``, which drives no logic and is read by the bound checker alone.
 

@@ -114,6 +114,10 @@ def plan(suite, build, definitions, chosen, seed):
             continue
 
         # The sleep and counter modes include a full checked run of the case
+        if "sleep_write" in tags:
+            runs.append(Run(f"sleep_write {name}", name, ["+mode=sleep_write", "+latency=random", "+bp=1",
+                                                          f"+seed={seed}"] + extra, True))
+            continue
         if "sleep" in tags:
             runs.append(Run(f"sleep {name}", name, ["+mode=sleep", "+latency=random", "+bp=1", f"+seed={seed}"]
                             + extra, True))

@@ -17,7 +17,7 @@ namespace {
 
 const char *kUsage =
     "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|ecc_regs|qchan|lost|delay|rewrite|\n"
-    "  sleep|qidle|reset_idle|counters|cnt_regs] [+sleep=0|1] [+bound=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
+    "  sleep|sleep_write|qidle|reset_idle|counters|cnt_regs] [+sleep=0|1] [+bound=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
     "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+grace=CYCLES]\n"
     "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2]\n";
 
@@ -813,6 +813,53 @@ void test_reset_idle(const Options &options, const CaseSetup &setup) {
   run.run_to_end();
 }
 
+// Write ECC_ENTRY a few times, which opens the x and y buffers' clocks for some cycles each
+void open_buffer_clocks(Sim &sim) {
+  for (uint32_t entry = 1; entry <= 4; entry++) {
+    sim.write(kRegEccEntry, entry * 0x111);
+    sim.steps(16);
+  }
+  sim.write(kRegEccEntry, 0);
+  sim.steps(16);
+}
+
+// Set SLEEP_EN before the first job and in mid-job, clock the buffers, then run with it set
+// A write of SLEEP_EN takes effect at the next job start only. The ECC_ENTRY writes clock both
+// buffers while the register is set and the value sampled at the last start is clear, and the
+// bank sleep checker fails the run if a macro sleeps then.
+void test_sleep_write(const Options &options, const CaseSetup &setup) {
+  auto sim = fresh_sim(options, &setup);
+  sim->steps(kGatedIdleCycles);
+  sim->note("setting CTRL.SLEEP_EN before the first job, then writing ECC_ENTRY");
+  sim->write(kRegCtrl, kCtrlSleepEnable);
+  open_buffer_clocks(*sim);
+
+  {
+    sim->note("run with CTRL.SLEEP_EN clear at the start and set in mid-job");
+    CaseRun run(*sim, setup, options);
+    uint64_t reads_before = sim->axi.read_bursts();
+    run.start();
+    if (!wait_for(*sim, [&]() { return sim->axi.read_bursts() >= reads_before + 8; }, 200000))
+      sim->fail("job made no stream reads");
+    sim->write(kRegCtrl, kCtrlEnable | kCtrlSleepEnable);
+    run.set_ctrl_bits(kCtrlSleepEnable);
+    run.finish();
+  }
+
+  // Write ECC_ENTRY between jobs once every gate has closed
+  wait_engine_idle(*sim, "after the last record");
+  sim->steps(kGatedIdleCycles);
+  sim->note("writing ECC_ENTRY between jobs, CTRL.SLEEP_EN set since the job started");
+  open_buffer_clocks(*sim);
+
+  sim->write(kRegCtrl, 0);
+  sim->memory = setup.image;
+  sim->note("run with CTRL.SLEEP_EN set");
+  CaseRun run(*sim, setup, options);
+  run.set_ctrl_bits(kCtrlSleepEnable);
+  run.run_to_end(dump_path(options, setup));
+}
+
 // Counters
 struct LaneCounters {
   uint32_t busy = 0;
@@ -1159,6 +1206,8 @@ int main(int argc, char **argv) {
         run_test(name, [&]() { test_rewrite(options, setup, base); });
       } else if (options.mode == "sleep") {
         run_test(name, [&]() { test_sleep(options, setup); });
+      } else if (options.mode == "sleep_write") {
+        run_test(name, [&]() { test_sleep_write(options, setup); });
       } else if (options.mode == "qidle") {
         run_test(name, [&]() { test_qchannel_idle(options, setup); });
       } else if (options.mode == "reset_idle") {
