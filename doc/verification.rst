@@ -1315,7 +1315,7 @@ Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
 
 A survivor that no test can reach is checked with ``dv/mutants/equiv.sh
-[--passes] <id> <module> [PARAM=value ...]``. It reads an original and a
+[--passes | --miter] <id> <module> [PARAM=value ...]``. It reads an original and a
 mutated copy of the RTL with ``read_slang``, which flattens the module with
 every module below it, so that only the memory macro models are black boxes,
 and it compares the two under the parameters given. Without ``--passes`` eqy
@@ -1332,6 +1332,20 @@ takes minutes on a unit where eqy does not finish: eqy split ``mw_racc`` into
 for the parameters it was run with. ``--shallow`` keeps the hierarchy
 (``read_slang --keep-hierarchy``) and boxes every module below the unit, which
 is sound only when the mutated line is in the unit's own file.
+
+Both eqy and ``--passes`` pair a register with the register of the same name
+in the other copy, so they cannot prove a fault in a reset value, where the
+pair differs from reset on even though nothing reads the difference.
+``--miter`` pairs nothing inside the module. Yosys flattens both copies and
+cuts out every macro, so that a macro's inputs become outputs that must agree
+and its outputs become inputs that both copies share. It then joins the two
+copies in a miter (``miter -equiv``) whose assertion fails when any output
+differs. Both copies start with every register at zero, and the few x
+constants (unused bits of macro words and out-of-range selects) read as zero
+in both. SymbiYosys proves the assertion with ABC: ``lcorr`` merges the
+registers that induction shows equal in both copies, and ``pdr`` finds an
+invariant for the rest. ``pdr`` alone had not finished after 40 minutes on
+``mw_xbuf`` with the small build's parameters.
 
 The rows that no test kills are listed below. The two waivers are the limit.
 
@@ -1358,7 +1372,7 @@ The rows that no test kills are listed below. The two waivers are the limit.
    * - M47
      - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default. The large build's parameters were not run.
    * - M48
-     - Open. By reading the RTL, the reset value of ``inject_bit1_reg`` never reaches an output: the register loads in the same edge as the injection mode, and a flip uses it only with an armed mode, so no test can kill it. This is not proved. eqy and the equiv passes both pair the register itself by name, and its reset value differs. Leaving it unpaired does not help, because every load word carries the bit position into the bank's load FIFO, where the two copies then differ in entries whose inject flag is clear.
+     - Proved equivalent with ``--miter`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``). The register loads in the same edge as the injection mode, and a flip uses it only with an armed double injection, so its reset value never reaches an output. eqy and ``--passes`` pair the register by name and cannot show this. The same ``--miter`` run on M29, which ``test-xbuf`` kills, fails with a counterexample at step 1. The large build's run (``LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``) was stopped while Yosys built its miter, at 15.2 GB of memory, so M48 is not proved for the large build.
    * - M68
      - Proved equivalent with ``--passes``, before and after the accumulator was split. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
    * - M74

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equivalent to the RTL with eqy or the Yosys equiv passes
+# Prove a surviving mutant equivalent to the RTL with eqy, the Yosys equiv passes or a miter
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -7,12 +7,16 @@ cd "$(dirname "$0")/../.."
 # the hierarchy is kept and every module below the unit is a black box, which is
 # sound only when the mutated file holds the unit itself. With --passes one Yosys
 # run proves every signal of the same name equal with the equiv passes, instead
-# of eqy's runs per partition, which take hours on the larger units.
+# of eqy's runs per partition, which take hours on the larger units. With
+# --miter nothing inside the unit is paired by name, for a fault in a register
+# that both other methods would pair with a partner of another reset value.
 shallow=0
 passes=0
-while [ "${1:-}" = --shallow ] || [ "${1:-}" = --passes ]; do
+miter=0
+while [ "${1:-}" = --shallow ] || [ "${1:-}" = --passes ] || [ "${1:-}" = --miter ]; do
   [ "$1" = --shallow ] && shallow=1
   [ "$1" = --passes ] && passes=1
+  [ "$1" = --miter ] && miter=1
   shift
 done
 id=$1
@@ -44,6 +48,71 @@ files=$(grep '^rtl/' rtl/mw_rtl.f | tr '\n' ' ')
 models=$(ls dv/models/*.v | tr '\n' ' ')
 overrides=""
 for p in "${params[@]}"; do overrides="$overrides -G $p"; done
+
+# Build a miter of the two copies and prove that their outputs never differ
+# Every macro is cut out: its inputs become outputs that must agree and its
+# outputs become inputs that both copies share. Both copies start with every
+# register at zero, and x constants are read as zero in both.
+if [ $miter -eq 1 ]; then
+  {
+    for side in gold gate; do
+      for m in $models; do echo "read_verilog -lib $(realpath "$m")"; done
+      echo "read_slang -I $work/$side/rtl $(for f in $files; do printf '%s ' "$work/$side/$f"; done) --top $unit $overrides"
+      echo "hierarchy -top $unit"
+      echo "prep -top $unit"
+      echo "flatten"
+      echo "memory_map"
+      echo "opt_clean"
+      echo "expose -evert $unit/t:fake*"
+      echo "select -assert-none $unit/t:fake*"
+      echo "setundef -zero -init"
+      echo "opt_clean"
+      echo "rename $unit $side"
+      [ $side = gold ] && echo "design -stash gold"
+    done
+    echo "design -copy-from gold -as gold gold"
+    echo "miter -equiv -flatten -make_assert gold gate miter"
+    echo "hierarchy -top miter"
+    echo "techmap"
+    echo "opt -fast"
+    echo "setundef -zero"
+    echo "opt_clean"
+    echo "write_rtlil $work/miter.il"
+  } >"$work/miter.ys"
+
+  # Merge the registers that induction shows equal in both copies, then let PDR
+  # find the invariant for the rest, which PDR alone had not found after 40 minutes
+  {
+    echo "[options]"
+    echo "mode prove"
+    echo
+    echo "[engines]"
+    echo "abc lcorr; pdr"
+    echo
+    echo "[script]"
+    echo "read_rtlil miter.il"
+    echo "prep -top miter"
+    echo
+    echo "[files]"
+    echo "$work/miter.il"
+  } >"$work/miter.sby"
+
+  echo "equiv $id: SymbiYosys miter of $unit ${params[*]}, abc lcorr and pdr"
+  if ! (cd "$work" && TMPDIR=/tmp timeout 1800 yosys -q -l miter.log miter.ys >yosys.out 2>&1); then
+    grep -h -E 'ERROR|error:' "$work/miter.log" "$work/yosys.out" | tail -3 | sed "s/^/equiv $id: /"
+    echo "equiv $id: not proved (the miter did not build)"
+    exit 1
+  fi
+  (cd "$work" && TMPDIR=/tmp timeout 3600 sby -f miter.sby >sby.log 2>&1)
+  status=$?
+  grep -E 'summary: (engine|Elapsed clock)|DONE' "$work/sby.log" | sed "s/^/equiv $id: /"
+  if [ $status -eq 0 ] && grep -q 'DONE (PASS' "$work/sby.log"; then
+    echo "equiv $id: proved equivalent"
+    exit 0
+  fi
+  echo "equiv $id: not proved"
+  exit 1
+fi
 
 # Read both copies in one Yosys run, compare them signal by signal and
 # require every comparison proved
