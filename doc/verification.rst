@@ -1333,16 +1333,17 @@ for the parameters it was run with. ``--shallow`` keeps the hierarchy
 (``read_slang --keep-hierarchy``) and boxes every module below the unit, which
 is sound only when the mutated line is in the unit's own file.
 
-Both eqy and ``--passes`` pair a register with the register of the same name
-in the other copy, so they cannot prove a fault in a reset value, where the
-pair differs from reset on even though nothing reads the difference.
-``--miter`` pairs nothing inside the module. Yosys flattens both copies and
-cuts out every macro, so that a macro's inputs become outputs that must agree
-and its outputs become inputs that both copies share. It then joins the two
-copies in a miter (``miter -equiv``) whose assertion fails when any output
-differs. Both copies start with every register at zero, and the few x
-constants (unused bits of macro words and out-of-range selects) read as zero
-in both. SymbiYosys proves the assertion with ABC: ``lcorr`` merges the
+Both eqy and ``--passes`` pair each register with the register of the same
+name in the other copy, so they cannot prove a fault in a reset value: that
+pair differs after every reset, even when nothing reads the difference.
+``--miter`` pairs no register by name. Yosys flattens both copies and cuts
+out every macro, so that a macro's inputs become outputs that must agree and
+its outputs become inputs that both copies share, matched by instance name.
+It then joins the two copies in a miter (``miter -equiv``) whose assertion
+fails when any output differs. Both copies start with every register at zero
+and take any inputs from there, resets included, and the few x constants
+(unused bits of macro words and out-of-range selects) read as zero in both.
+SymbiYosys proves the assertion with ABC: ``lcorr`` merges the
 registers that induction shows equal in both copies, and ``pdr`` finds an
 invariant for the rest. ``pdr`` alone had not finished after 40 minutes on
 ``mw_xbuf`` with the small build's parameters.
@@ -1372,7 +1373,7 @@ The rows that no test kills are listed below. The two waivers are the limit.
    * - M47
      - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default. The large build's parameters were not run.
    * - M48
-     - Proved equivalent with ``--miter`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``). The register loads in the same edge as the injection mode, and a flip uses it only with an armed double injection, so its reset value never reaches an output. eqy and ``--passes`` pair the register by name and cannot show this. The same ``--miter`` run on M29, which ``test-xbuf`` kills, fails with a counterexample at step 1. The large build's run (``LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``) was stopped while Yosys built its miter, at 15.2 GB of memory, so M48 is not proved for the large build.
+     - Proved equivalent with ``--miter`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``) on commit 2fb4f1e, in 7 minutes with at most 2.8 GB in one process. The register loads in the same edge as the injection mode, and a flip uses it only with an armed double injection, so its reset value never reaches an output. eqy and ``--passes`` pair the register by name and cannot show this. The same ``--miter`` run on M29, which ``test-xbuf`` kills, fails with a counterexample at step 1. The large build's run (``LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``) was stopped while Yosys built its miter, at 15.2 GB of memory, so M48 is not proved for the large build.
    * - M68
      - Proved equivalent with ``--passes``, before and after the accumulator was split. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
    * - M74

@@ -135,7 +135,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
 | Line and branch coverage of `rtl/` | `make coverage` (`cov-units`, `cov-top-small` and seven cases of the large suite) | On the RTL before this release's decoder, combiner and x load changes: 50 of the 52 files with points at or above 90% of both (target 90% in every file); 718 of 719 line points and 1,418 of 1,430 branch points; `mw_cmd_regs.v` branches 89.3% and `mw_fp_lzc.v` branches 75%, both listed as known |
 | Functional bins | `make coverage` (the same runs) | On the same RTL: 104 of 119 hit, the other 15 listed as known with their reasons |
-| Mutants | `make mutants`, `dv/mutants/run.sh` | 77 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 12 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 17 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). M62, M73 and M78 joined CI after runs of `dv/mutants/run.sh` on the RTL of commit 37a4229, where a bound checker killed each (M62 in `test-top-small`, M73 and M78 in `test-top-large`), and have not run in `make mutants` since. Six more are proved equivalent for every build that elaborates their line and three for the small build's parameters only, and two are waived (see the known issues) |
+| Mutants | `make mutants`, `dv/mutants/run.sh` | 77 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 12 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 17 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). M62, M73 and M78 joined CI after runs of `dv/mutants/run.sh` on the RTL of commit 37a4229, where a bound checker killed each (M62 in `test-top-small`, M73 and M78 in `test-top-large`), and have not yet run in `make mutants`. On that RTL every other CI row still applies with `dv/mutants/apply.py` and elaborates with slang in both builds. Six more are proved equivalent for every build that elaborates their line and three for the small build's parameters only, and two are waived (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on this release's RTL: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps) and `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps); met on earlier RTL and not run again since their last change: `mw_xbuf` on commit 81b930c, before its waiting load (370,579 cells, 384 macros, register 917.5 ps, input 204.0 ps, output 297.2 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps), `mw_fp_add` on commit 651117b (5,663 cells, register 1,276.1 ps) and the other units on RTL before 651117b; `mw_ybuf` with its abort path change is in the known issues (see Results in the timing guide) |
@@ -158,7 +158,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Unit area | `mw_xbuf` 370,579 cells with its slice ports (16 lanes 205,438, the two replicas without their lanes 123,735, the load beat mapping 41,406), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
-| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only; the large-build run of M38 did not finish in the time given, M47's was not run, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
+| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only; the large-build run of M38 did not finish in the time given, M47's was not run, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` (run on commit 2fb4f1e) proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
 | CI takes longer than its half-hour aim | `.ci/run` took 44 minutes 57 seconds (with the installs) in a clean clone of commit 00c8763 with an empty HOME and an empty compiler cache on 8 cores, with a layout on two cores, a unit synthesis and four throughput simulations running beside it. Lint, elab, every unit test, both top-level suites (small 171 passed, large 129 passed), the CI regression seeds and the 10 proofs passed, and 73 of the 74 CI mutants were killed; M70 survived `test-decode`, and the next commit adds the decoder bench case that kills it, run through `dv/mutants/run.sh`. That commit and the documents after it were not run through `.ci/run` again. The same run limited to two jobs on two cores was tried on commit 8e743d2 on a machine with a load average between 27 and 55 and stopped after 94 minutes with both harnesses verilated and neither compiled, so a two-core machine with a 120-minute limit is not shown to pass. Commit 37a1091 compiles each harness in the job that verilates it, and commit ef19272 holds the unit-test mutants until both harnesses are built when the tests run in the same make; their effect on an idle machine has not been timed |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Random regression after this release's changes | `make regress SEEDS=200` was not run on this release's RTL (the paired replay, the combiner's sizes and the x loads in flight); only the four CI seeds of each build and both top-level suites ran on it |
