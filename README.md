@@ -158,7 +158,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Unit area | `mw_xbuf` 370,579 cells with its slice ports (16 lanes 205,438, the two replicas without their lanes 123,735, the load beat mapping 41,406), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
-| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only; the large-build run of M38 did not finish in the time given, M47's was not run, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` (run on commit 2fb4f1e) proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
+| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only; the large-build run of M38 did not finish in the time given, M47's was not run, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` (run on commit 2fb4f1e) proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), again not with eqy or mcy, because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
 | CI takes longer than its half-hour aim | `.ci/run` took 44 minutes 57 seconds (with the installs) in a clean clone of commit 00c8763 with an empty HOME and an empty compiler cache on 8 cores, with a layout on two cores, a unit synthesis and four throughput simulations running beside it. Lint, elab, every unit test, both top-level suites (small 171 passed, large 129 passed), the CI regression seeds and the 10 proofs passed, and 73 of the 74 CI mutants were killed; M70 survived `test-decode`, and the next commit adds the decoder bench case that kills it, run through `dv/mutants/run.sh`. That commit and the documents after it were not run through `.ci/run` again. The same run limited to two jobs on two cores was tried on commit 8e743d2 on a machine with a load average between 27 and 55 and stopped after 94 minutes with both harnesses verilated and neither compiled, so a two-core machine with a 120-minute limit is not shown to pass. Commit 37a1091 compiles each harness in the job that verilates it, and commit ef19272 holds the unit-test mutants until both harnesses are built when the tests run in the same make; their effect on an idle machine has not been timed |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Random regression after this release's changes | `make regress SEEDS=200` was not run on this release's RTL (the paired replay, the combiner's sizes and the x loads in flight); only the four CI seeds of each build and both top-level suites ran on it |
