@@ -761,7 +761,7 @@ without them.
        the lane served at t.
      - Corner case, no stray write
      - T28, T36
-   * - ``many_rows_block
+   * - ``many_rows_block``
      - Rows of 0 to 8 nonzeros at the combiner's full row rate over one and
        several column tiles, one job with a slow lane
      - Corner case
