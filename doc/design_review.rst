@@ -24,6 +24,9 @@ resized for the decoder's lead, and a second x load in flight with the
 first load requested from the descriptor. That review worked from the
 specifications alone, and its covering tests were written from them and run
 on the RTL before the changes.
+Rows T44 to T47 come from working through the turn that the y buffer's two
+update slots now take on a shared bank, made after the cycle account showed
+the writeback frontier held by an update that waited in slot 1.
 
 A covering test marked *not yet run* exists in the test plan but depends on a
 unit or feature that is not in the RTL yet; the README's known issues list
@@ -731,3 +734,39 @@ names it.
        single row tile changes nothing in the load order.
      - Top-level double step cases (one job of one column tile each) and the
        ``xload_secded`` cases (one row tile)
+   * - T44
+     - Both update slots of the large build hold updates of one bank. In the
+       last column tile of the large block benchmark every update but the
+       wide row's falls in bank 7. With slot 0 always first, an update in
+       slot 1 waited 646 cycles and later another 459, and the frontier
+       stood at the group of the waiting row both times.
+     - High
+     - The slots take turns on a shared bank, and the turn passes to the
+       other slot after every cycle in which both could issue to it.
+     - ``make test-ybuf`` (``tb_ybuf_bank``: 2,048 rows in the large build,
+       every update on bank 7 from ports 0 and 1 back to back, longest slot
+       wait at most 32 cycles and every row exact); ``make throughput``
+   * - T45
+     - An abort while both slots wait on one bank.
+     - Holds
+     - Abort clears the turn register with the slots and queues, and the
+       turn only decides which slot goes first, never what is written.
+     - ``make test-ybuf`` (``tb_ybuf_bank`` aborts with both slots holding
+       bank 7 updates, checks the turn and runs the tile again exactly)
+   * - T46
+     - Two updates of the first column tile, which write without a read, in
+       one bank in the same cycle.
+     - Holds
+     - The shared-bank check does not depend on the read, as the fixed
+       order's did not, so two writes never reach one bank in one cycle.
+     - ``make test-ybuf`` (``tb_ybuf_bank``'s first column tile sends every
+       update to bank 7 from both slots and its sums are checked)
+   * - T47
+     - The small build, and a row tile or column tile that ends while the
+       turn is set.
+     - Holds
+     - The small build has one slot, so no bank is shared and its issue is
+       unchanged. The turn is not tied to a tile, and every update of a
+       column tile is written before the barrier whatever the turn.
+     - ``make test-ybuf`` (small build bench), ``make test-top-small`` and
+       ``make test-top-large``, ``make throughput``

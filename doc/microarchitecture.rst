@@ -1154,6 +1154,15 @@ row and tile, which the row-interleaved format gives and the combiner gives
 in the block-interleaved format. An update waits while an update of the same
 row is between issue and write, or while its bank is taken.
 
+In the large build the two update slots can need the same bank in the same
+cycle. They then take turns: a turn register names the slot that issues, and
+it passes to the other slot after every such cycle, so an update waits in its
+slot for at most a few bank cycles. With a fixed order, a stream of updates in
+slot 0 held slot 1 for as long as the stream lasted, and the frontier stood
+at the group of the held row. The block benchmark makes such streams, because
+the rows of one column tile all fall in one bank (see Throughput in the
+timing guide). The turn register is cleared by reset and abort.
+
 The writeback reads every row of the frontier group, and a row whose tag
 does not match sums to +0. The frontier passes a group of the last column
 tile when every row of the group is below the dealt row count of the row

@@ -175,6 +175,8 @@ module mw_ybuf_flags #(
   reg [  ROW_W-1:0] probe_last;
   reg [  ROW_W-1:0] probe_row;
   reg [        1:0] probe_ok;
+  reg [        1:0] probe_owed;
+  reg [        1:0] probe_busy;
   reg [WB_ROWS-1:0] probe_mask  [0:1];
   reg [Y_BANKS-1:0] probe_banks [0:1];
 
@@ -194,16 +196,21 @@ module mw_ybuf_flags #(
           end
         end
       end
+      probe_owed[k] = 1'b0;
       for (l = 0; l < LANES; l = l + 1) begin
         if (owes[l] && (!taken_reg[l] || taken_row_reg[l*ROW_W+:ROW_W] < probe_last)) begin
-          probe_ok[k] = 1'b0;
+          probe_owed[k] = 1'b1;
         end
       end
+      probe_busy[k] = 1'b0;
       for (n = 0; n < BUSY_N; n = n + 1) begin
         if (busy_valid[n] &&
             busy_row[n*ROW_W+GROUP_W+:GROUP_ID_W] == probe_start[ROW_W-1:GROUP_W]) begin
-          probe_ok[k] = 1'b0;
+          probe_busy[k] = 1'b1;
         end
+      end
+      if (probe_owed[k] || probe_busy[k]) begin
+        probe_ok[k] = 1'b0;
       end
     end
   end

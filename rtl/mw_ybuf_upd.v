@@ -269,7 +269,13 @@ module mw_ybuf_upd #(
   end
 
   // Hold an update whose row is in flight or whose bank is taken
-  reg hazard;
+  // Two slots that need one bank take turns. A fixed order let a stream of
+  // updates in slot 0 hold slot 1, and the frontier behind its row, for as long
+  // as the stream lasted.
+  reg                hazard;
+  reg [UPD_RATE-1:0] ready;
+  reg                share;
+  reg                slot_turn_reg;
 
   always @* begin
     read_banks = write_banks | (group_issue ? group_banks : {Y_BANKS{1'b0}});
@@ -282,16 +288,26 @@ module mw_ybuf_upd #(
           end
         end
       end
-      issue[u] = slot_valid_reg[u] && !abort && !hazard &&
+      ready[u] = slot_valid_reg[u] && !abort && !hazard &&
           !(slot_rmw_reg[u] && read_banks[slot_row_reg[u][BANK_W-1:0]]);
-      for (j = 0; j < UPD_RATE; j = j + 1) begin
-        if (j < u && issue[j] && slot_row_reg[j][BANK_W-1:0] == slot_row_reg[u][BANK_W-1:0]) begin
-          issue[u] = 1'b0;
-        end
-      end
-      if (issue[u] && slot_rmw_reg[u]) begin
-        read_banks[slot_row_reg[u][BANK_W-1:0]] = 1'b1;
-      end
+    end
+    share = (UPD_RATE > 1) && (&ready) &&
+        (slot_row_reg[0][BANK_W-1:0] == slot_row_reg[UPD_RATE-1][BANK_W-1:0]);
+    issue = ready;
+    if (share && slot_turn_reg) begin
+      issue[0] = 1'b0;
+    end
+    if (share && !slot_turn_reg) begin
+      issue[UPD_RATE-1] = 1'b0;
+    end
+  end
+
+  // Give the shared bank to the other slot next time
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      slot_turn_reg <= 1'b0;
+    end else if (share) begin
+      slot_turn_reg <= ~slot_turn_reg;
     end
   end
 

@@ -874,7 +874,7 @@ bind mw_spmv_top mw_thru_ends #(
     .wb_open   (u_ybuf.tile_active_reg && u_ybuf.last_col && !u_ybuf.frontier_done),
     .wb_issue  (u_ybuf.group_issue),
     .wb_unmarked(u_ybuf.frontier_reg >= u_ybuf.upto),
-    .wb_owed   (u_ybuf.u_flags.owes != 0),
+    .wb_owed   (u_ybuf.u_flags.probe_owed[0]),
     .wb_held   (!u_ybuf.frontier_ok_reg),
     .wb_no_yold(!u_ybuf.u_wb.beta_zero && !u_ybuf.u_wb.yfifo_valid),
     .wb_no_room(!u_ybuf.group_can),
