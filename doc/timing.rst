@@ -2311,6 +2311,129 @@ difference. An earlier form of the paired replay, which decided the pairing
 from the windows of the same cycle and missed timing on the structure pop
 path, gave 15,596 cycles (80.14%) with an earlier form of the x loads.
 
+Update slots and the writeback frontier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The explanation above, that the frontier waits at the wide row, does not
+hold. It was read from the probe's frontier classes, which counted a cycle as
+owed whenever any port owed a row, whatever held the group. The large block
+case was run alone (``run_top.py --suite throughput --case
+large_throughput_block`` on the harness that ``make throughput`` builds) on
+commit 37a4229, with a probe of the frontier's hold conditions and of the
+combiner's oldest row that was used for this account and not kept. Its
+cycles are simulation cycles, in which the job is taken at cycle 243.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in the last column tile
+     - Cycle
+   * - The lanes pass the end of column tile 6
+     - 12,589 to 12,599
+   * - The y buffer enters the last column tile
+     - 12,846
+   * - First writeback group
+     - 12,886
+   * - The frontier stops at rows 12 to 15, with the update of row 15 waiting
+       in slot 1
+     - 12,906
+   * - First lane jobs of the wide row (local row 2,672)
+     - 13,262 to 13,275
+   * - The combiner sends rows 2,663 and 2,671, and then none until the wide
+       row is finished
+     - 13,538 and 13,539
+   * - The frontier moves again, one group per cycle
+     - 13,553
+   * - Last lane jobs of the wide row
+     - 13,656 to 13,664
+   * - The wide row's segment sums reach the combiner
+     - 13,711 to 13,717
+   * - The combiner sends the wide row on port 0 and row 2,679 on port 1,
+       with the frontier at row 1,140
+     - 13,839
+   * - The frontier stops at rows 2,676 to 2,679, with the update of row
+       2,679 waiting in slot 1
+     - 14,244
+   * - Last nonzero
+     - 14,423
+   * - Last combined row
+     - 14,683
+   * - The frontier moves again
+     - 14,705
+   * - Last write beat, interrupt
+     - 15,396 and 15,804
+
+The wide row itself never held the frontier. It was finished 122 cycles
+after its last segment sum and sent while the frontier was still 1,532 rows
+below it. The frontier stood twice at a group whose row was in the y buffer's
+update slot 1, for 646 cycles and then 459 cycles. Every row of the last
+column tile except the wide row lies in bank 7, because row ``r`` of the
+benchmark has its nonzeros in column tile ``r mod 8`` and is stored in bank
+``r mod 8``. An update that reads and writes its bank takes two bank cycles,
+so bank 7 took at most one update every two cycles. Slot 0 always went
+first on a shared bank, and while the combiner kept sending rows it had an
+update ready whenever bank 7 was free. Slot 1 issued only when that stream
+stopped, behind the wide row and at the end of the job, and the group of its
+row waited with it.
+
+The two slots now take turns on a shared bank (see the y buffer in the
+microarchitecture guide). ``make test-ybuf`` runs the same pattern in the
+large build, 2,048 rows with every update on bank 7 from ports 0 and 1 back
+to back: the longest wait of an update in its slot is 12 cycles in both
+slots, and the frontier stops for at most 50 cycles, where the RTL of commit
+37a4229 gives 10 and 506 cycles and 498. The probe's owed class now counts a
+cycle only when an owing port holds the frontier's group, so the frontier
+lines of the report name the real cause.
+
+``make throughput`` on commit b6d474b, which has the slot turn, gives the
+figures below. Only the large block run changes, because the row runs send
+each lane's rows on its own port and the small build has one slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, row
+     - Large, block
+     - Small, row
+     - Small, block
+   * - Cycles, doorbell to interrupt
+     - 14,130
+     - 15,374
+     - 51,816
+     - 58,825
+   * - Share of peak (target)
+     - 88.46% (85%)
+     - 81.30% (80%)
+     - 96.49% (85%)
+     - 84.99% (80%)
+   * - Last nonzero to interrupt
+     - 493
+     - 867
+     - 490
+     - 904
+   * - Write beats left at the last nonzero
+     - 19 of 1,781
+     - 309 of 1,337
+     - 10 of 1,789
+     - 246 of 1,335
+   * - Decoder halted on the combiner order
+     - 0
+     - 2,325
+     - 0
+     - 0
+
+The large block run is 398 cycles shorter and meets 80% by 251 cycles. Its
+interrupt comes 867 cycles after the last nonzero, against 1,381. In the
+last column tile the frontier is without a group in 821 cycles: 392 behind
+an update of its group, 287 on a bank being written and 142 on an owing
+port. Bank 7 is now shared between the updates and the frontier's reads of
+every second group, so the updates drain more slowly. The last combined row
+leaves 403 cycles after the last nonzero, against 260, and the decoder is
+halted on the combiner order for 2,325 cycles, against 2,193. What is left at
+the end is the drain of 309 write beats at one per cycle and the 400 cycles
+of the last write response and the record, which the row run has as well.
+
 Not covered
 -----------
 
@@ -2327,7 +2450,15 @@ walk flag, the decoder's time skip and the accumulator split went in.
 on commit b16ecdc, which takes ``abort`` out of the update selection, and
 the whole small build on commit 81b930c were started and had not finished
 when these results were recorded, so the y buffer's port path and both top
-levels are not confirmed on the current RTL. Every other unit of the large
+levels are not confirmed on the current RTL. ``make synth UNIT=mw_ybuf
+BLACKBOXES="mw_fp_mul mw_fp_add"`` was then run on commit b6d474b, which adds
+the turn of the update slots to that RTL. It gives 63,941 cells and 207
+macros and 827.4 ps of register slack, but the port path from
+``s_upd_valid[0]`` to ``s_upd_ready[11]`` misses by 94.6 ps (TNS 317.9 ps).
+That path runs through the update selection, from the valids of the ports to
+their readies in the same cycle, within the 750 ps input and 750 ps output
+budgets, and the slot turn is not on it. The RTL before the turn was not run,
+so whether it misses by the same amount is not known. Every other unit of the large
 build must be run again on the current RTL with ``make synth UNIT=<unit>``.
 
 Neither top level is laid out here, because a layout takes about 18 GB for

@@ -122,6 +122,7 @@ Verilator 5.052 with assertions on and random initial state.
 | x buffer, lowest lane rate (need 0.97) | `make test-xbuf` | Pass; uniform random columns 0.998 (large) and 0.999 (small); hot column, every lane on one entry, 1.000; dense column, half the requests on one entry, 0.994 (large) and 0.999 (small); 0.999 with sleep on and a 1,000-entry extent; single and double flips in both replicas; loads into a sleeping half; a second load waiting behind the first, clean and with an injection, an abort, a reset or bank sleep while it waits |
 | x buffer, half-tile load while every lane reads the other half | `make test-xbuf` | Pass; the load takes 520 cycles (large) and 262 (small) against one column tile of the block benchmark, 1,562 cycles; lowest lane rate during it 0.996 (large) and 1.000 (small) |
 | y buffer SECDED, row tile tags and bank sleep, small build | `make test-ybuf` | Pass; one corrected word, one uncorrectable word with no burst after it, an untagged row reads +0; 7,926 written words identical with sleep off and on; idle low while a row tile is open and high after 32 quiet cycles |
+| y buffer update slots on one bank, large build | `make test-ybuf` | Pass on commit b6d474b; 2,048 rows with every update on bank 7 from ports 0 and 1, longest wait in a slot 12 cycles (limit 32), before and after an abort, every row exact; the RTL before the slot turn gives 506 cycles and fails |
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 177 cases |
@@ -129,9 +130,9 @@ Verilator 5.052 with assertions on and random initial state.
 | Top level, large build | `make test-top-large` | 129 passed, 0 failed (the same tests where the large build has them), in `.ci/run` on commit 00c8763 |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | On the RTL before this release's decoder, combiner and x load changes: small 200 passed, 0 failed (20.0 minutes at `TB_JOBS=3`); large 200 passed, 0 failed (26.6 minutes); the slowest job used 26.3% (small) and 22.9% (large) of its completion bound. On this release's RTL only the four CI seeds of each build were run, and passed (see the known issues) |
 | Row-interleaved throughput | `make throughput` | Small 96.49% (51,816 cycles) and large 88.46% (14,130 cycles) of peak (target 85%), met |
-| Block-interleaved throughput | `make throughput` | Small 84.99% (58,825 cycles) of peak (target 80%), met; large 79.25% (15,772 cycles), missed by 147 cycles (see the known issues); the cycle account of both builds is under Throughput in the timing guide |
-| Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | Large row 0.000% (42 of 9,077,542), large block 0.002% (154 of 9,338,153), small row 0.000% (14 of 9,093,286), small block 0.003% (262 of 9,325,760) (target below 3%), met |
-| Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs (target at most 32), met |
+| Block-interleaved throughput | `make throughput` | Met on commit b6d474b: small 84.99% (58,825 cycles) and large 81.30% (15,374 cycles) of peak (target 80%); the large build's y buffer update slots take turns on a shared bank, which took 398 cycles off the large run; the cycle account of both builds is under Throughput in the timing guide |
+| Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | On commit b6d474b: large row 0.000% (42 of 9,077,555), large block 0.002% (154 of 9,342,932), small row 0.000% (14 of 9,093,286), small block 0.003% (262 of 9,325,760) (target below 3%), met |
+| Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs on commit b6d474b (target at most 32), met |
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
 | Line and branch coverage of `rtl/` | `make coverage` (`cov-units`, `cov-top-small` and seven cases of the large suite) | On the RTL before this release's decoder, combiner and x load changes: 50 of the 52 files with points at or above 90% of both (target 90% in every file); 718 of 719 line points and 1,418 of 1,430 branch points; `mw_cmd_regs.v` branches 89.3% and `mw_fp_lzc.v` branches 75%, both listed as known |
 | Functional bins | `make coverage` (the same runs) | On the same RTL: 104 of 119 hit, the other 15 listed as known with their reasons |
@@ -145,15 +146,14 @@ Verilator 5.052 with assertions on and random initial state.
 ## Known issues
 
 Failing top-level tests are listed with their reason in
-`dv/tests/known_issues.txt`, which lists the block-interleaved throughput
-run of the large build. CI skips a listed test and prints it as KNOWN,
+`dv/tests/known_issues.txt`, which lists none at present. CI skips a listed test and prints it as KNOWN,
 `make throughput` runs a listed throughput case, prints its miss as a known
 issue and still fails, and `make test-known` runs the listed ones.
 
 | Issue | Reason |
 |---|---|
-| Block-interleaved throughput below 80% in the large build | 79.25% of peak (15,772 cycles against 15,625 for 80%) after the paired replay, the combiner's 64 contexts and 64-entry order queue, the x loads in flight and the stream hold for the first x load. The lanes now lose little to the decoder (halted 2,193 cycles on the combiner order, but 4,334 on full lane job queues, so it runs ahead), and the miss is at the job's ends. The first nonzero comes 1,171 cycles after the doorbell, behind the first x load (723 cycles for 512 cycles of bank writes), and the interrupt 1,381 cycles after the last nonzero, against 493 in the row run: the writeback frontier of the last column tile waits at the wide row, and 669 of the 1,337 write beats remain at the last nonzero. An earlier form of the paired replay, which decided the pairing from the windows of the same cycle and missed timing on the structure pop path, took 15,596 cycles (80.14%) together with an earlier form of the x loads, whose first load did not wait for the lane table check (cycle account under Throughput in the timing guide; design review rows T23 and T26) |
-| Units not timed on this release's RTL | `mw_ybuf` with its abort path change and the tree that finds a mark's highest row was not synthesized (a run of the abort change alone was stopped unfinished; equivalence of the abort change was shown with Yosys's equivalence passes by hand, outside any make target). `mw_xbuf` with its waiting load and `mw_fetch` with its stream hold were not synthesized since their last runs (370,579 cells on commit 81b930c and 384,612 cells before 651117b). Neither top level was synthesized on this RTL: the whole small build and the large build's top level with black boxes were last timed on commit 651117b, and the large build's top level has never been synthesized whole |
+| y buffer port path | `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` on commit b6d474b misses the clock: 63,941 cells, 207 macros, register slack 827.4 ps, but the path from `s_upd_valid[0]` to `s_upd_ready[11]` through the update selection has -94.6 ps (TNS -317.9 ps). The slot turn is not on that path, and the RTL before it was not run, so whether the miss is older is not known (see Not covered in the timing guide) |
+| Units not timed on this release's RTL | `mw_ybuf` was synthesized only on commit b6d474b, with its port path missing (see the row above); equivalence of its abort change was shown with Yosys's equivalence passes by hand, outside any make target. `mw_xbuf` with its waiting load and `mw_fetch` with its stream hold were not synthesized since their last runs (370,579 cells on commit 81b930c and 384,612 cells before 651117b). Neither top level was synthesized on this RTL: the whole small build and the large build's top level with black boxes were last timed on commit 651117b, and the large build's top level has never been synthesized whole |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 934,527 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 651117b, and the large build's has 526,712 cells with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` 370,579 cells with its slice ports (16 lanes 205,438, the two replicas without their lanes 123,735, the load beat mapping 41,406), `mw_ybuf` about 316,000 (its eight writeback multipliers about 217,000, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
