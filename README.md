@@ -164,7 +164,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | CI takes longer than its half-hour aim | `.ci/run` took 44 minutes 57 seconds (with the installs) in a clean clone of commit 00c8763 with an empty HOME and an empty compiler cache on 8 cores, with a layout on two cores, a unit synthesis and four throughput simulations running beside it. Lint, elab, every unit test, both top-level suites (small 171 passed, large 129 passed), the CI regression seeds and the 10 proofs passed, and 73 of the 74 CI mutants were killed; M70 survived `test-decode`, and the next commit adds the decoder bench case that kills it, run through `dv/mutants/run.sh`. That commit and the documents after it were not run through `.ci/run` again. The same run limited to two jobs on two cores was tried on commit 8e743d2 on a machine with a load average between 27 and 55 and stopped after 94 minutes with both harnesses verilated and neither compiled, so a two-core machine with a 120-minute limit is not shown to pass. Commit 37a1091 compiles each harness in the job that verilates it, and commit ef19272 holds the unit-test mutants until both harnesses are built when the tests run in the same make; their effect on an idle machine has not been timed |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Coverage after this release's changes | `make coverage` was not run on this release's RTL; its figures are those of the RTL before the paired replay, the combiner's sizes and the x loads in flight |
-| Result check bound on underflowing products | Seed 362 of the large build's random regression (`large_regress_362` in `dv/tests/cases/regress_large.json`) fails the result check in row 38 of job 1, a binary32 row with one subnormal product and α of 2.5. The engine's y equals the model's bit for bit, and both equal the product rounded and then scaled by α and rounded again. The check allows half a subnormal step per operation but does not scale the products' share by the magnitude of α, so the row is 2.42e-45 from the exact value against a bound of 2.10e-45. `make model-check` fails on the case, because the model check does not read the known issues, so `make test` fails until the bound is corrected |
+| Result check bound on underflowing products | Seed 362 of the large build's random regression (`large_regress_362` in `dv/tests/cases/regress_large.json`) fails the result check in row 38 of job 1, a binary32 row with one subnormal product and α of 2.5. The engine's y equals the model's bit for bit, and both equal the product rounded and then scaled by α and rounded again. The check allows half a subnormal step per operation but does not scale the products' share by the magnitude of α, so the row is 2.42e-45 from the exact value against a bound of 2.10e-45. `make model-check` prints the case as KNOWN while it stays listed. Widening the bound is a change of a check threshold and is not made here |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
 | Coverage of the large build | The large build's coverage harness took 85 minutes to compile on a shared machine, so only seven cases of its CI suite (ten tests) were run with coverage, and `make coverage` has not been run whole |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 85 minutes to compile, so CI runs the plain suites and the coverage figures come from a separate run |
