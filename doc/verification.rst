@@ -39,11 +39,14 @@ is committed.
    * - ``<case>.npz``
      - A, x, y0, α and β of every job, for the checks
 
-The image holds every descriptor in its ring entry (job ``i`` in entry ``i``),
-and for each job the lane table, tile table, the three streams of every lane,
-x and y0. Regions are separated by gaps of at least 256 bytes, every region
-starts on a 32-byte boundary at a varying offset inside a 256-byte window, and
-every address is below 2\ :sup:`40`. Job ``i`` is placed from
+The image holds every descriptor at ``dring_base + 128 * i`` for job ``i``,
+which is its ring entry unless the case gives a ring smaller than its job
+list. Such a ring wraps, and the testbench copies each descriptor into its
+entry when it posts the job. The image also holds each job's lane table,
+tile table, the three streams of every lane, x and y0. Regions are separated
+by gaps of at least 256 bytes, every region starts on a 32-byte boundary at a
+varying offset inside a 256-byte window, and every address is below
+2\ :sup:`40`. Job ``i`` is placed from
 ``job_base + i * job_stride`` (16 MiB apart from 0x1000000 by default).
 
 The setup file has these keys:
@@ -1123,7 +1126,9 @@ named on the same line.
 
 The CI suite of each build also runs ``registers``, ``ecc registers`` and
 ``counter registers``, which check the reset values, fields and byte strobes
-of the register map without a case.
+of the register map without a case. ``registers`` also writes all six ring
+base and size registers while ``ENABLE`` is set and checks that each keeps
+its value.
 
 ``make test-report``, one of the unit tests of ``make test``, gives the
 throughput report's verdict function figures that lie exactly at, just below
@@ -1593,7 +1598,8 @@ records. When a case is loaded, the harness reads each job's descriptor, lane
 table and tile table from the image, maps every region to its read client,
 and replays the dealing rule and the summation order over the streams to
 find the job's tile shape, row classes and special values. A job adds these
-bins when its record returns ``OK``. Every harness writes the full list of
+bins when its record returns ``OK``. A job posted into a ring that has wrapped
+adds no bins, because its descriptor is read from the entry of an earlier job. Every harness writes the full list of
 bins, so a bin that no run hits still appears with a count of 0.
 
 .. list-table::
@@ -1696,6 +1702,25 @@ cases leave empty. They run in the CI suites like any other case.
    * - ``large_cov_secded_replicas``
      - Single-bit and double-bit x flips on columns that only lane 15 and
        only lane 8 read, so that the second replica meets them
+   * - ``small_cov_ring_wrap``
+     - Seven jobs in a descriptor ring of three entries, so that
+       ``DRING_CONS`` wraps twice
+   * - ``small_cov_read_descriptor``
+     - SLVERR on a descriptor's first beat and DECERR on the next job's
+       last beat, then a good job (a known issue, because the first record
+       carries tag 0)
+   * - ``small_cov_read_descriptor_later_beats``
+     - SLVERR on a descriptor's second beat and DECERR on the next job's
+       last beat, then a good job
+   * - ``small_cov_column_range_first`` and ``_block``,
+       ``small_cov_empty_run_zero_first`` and ``_block``
+     - A job of one row of five nonzeros, which lane 0 alone receives, with
+       every value burst of lane 0 held back 4,000 cycles and an index at
+       the tile width or an empty run of 0 rows, so that the error comes
+       before any value beat; then a good job
+   * - ``small_cov_prior_write_error_slow_block``
+     - The block-format form of ``small_cov_prior_write_error_slow``, with
+       job k+1 one row of five nonzeros, one block on lane 0
 
 Coverage results
 ~~~~~~~~~~~~~~~~

@@ -14,8 +14,15 @@ cov_unit_test = $(word 1,$(subst :, ,$(1)))
 cov_unit_top = $(word 2,$(subst :, ,$(1)))
 
 # Top-level harnesses with line and branch coverage, in their own folders
+# They are compiled at -O1 because the coverage counters make the per-cycle code so large
+# that -O2 took most of the large build's time. The points are placed by Verilator, so the
+# C++ optimization level does not change them.
+COV_TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TB_OPT_PLAIN := $(TB_OPT)
+TB_OPT := $(COV_TB_OPT)
 $(eval $(call tb_build,cov-large,--coverage-line $(TB_RTL_LARGE),-DTB_LANES=16 -DTB_RD_PORTS=8 -DTB_TILE_ENTRIES=16384))
 $(eval $(call tb_build,cov-small,--coverage-line $(TB_RTL_SMALL),-DTB_LANES=4 -DTB_RD_PORTS=2 -DTB_TILE_ENTRIES=4096))
+TB_OPT := $(TB_OPT_PLAIN)
 
 .PHONY: coverage cov-units cov-top-large cov-top-small tb-cov-large tb-cov-small
 

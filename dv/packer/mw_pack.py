@@ -689,8 +689,9 @@ def pack_case(name, definition, out_dir):
     jobs = definition["jobs"]
     dring_size = definition.get("dring_size", max(8, len(jobs) + 1))
     cring_size = definition.get("cring_size", max(8, len(jobs) + 1))
-    if dring_size < len(jobs) + 1:
-        raise SystemExit(f"{name}: descriptor ring too small for {len(jobs)} jobs")
+    # A ring smaller than the job list wraps, and the testbench copies each descriptor into its entry
+    if dring_size < 2:
+        raise SystemExit(f"{name}: descriptor ring needs at least two entries")
     dring_base = int(str(definition.get("dring_base", "0x10000")), 0)
     cring_base = int(str(definition.get("cring_base", "0x20000")), 0)
     job_base = int(str(definition.get("job_base", "0x1000000")), 0)

@@ -320,14 +320,25 @@ void test_registers(const Options &options) {
 
   // Ring registers ignore writes while enabled
   sim->note("checking ring registers while enabled");
-  sim->write(kRegDringBaseLo, 0x1000);
+  struct RingSetting {
+    uint32_t offset;
+    const char *name;
+    uint32_t value;
+  };
+  const RingSetting rings[] = {
+      {kRegDringBaseLo, "DRING_BASE_LO", 0x1000}, {kRegDringBaseHi, "DRING_BASE_HI", 0x12},
+      {kRegDringSize, "DRING_SIZE", 6},          {kRegCringBaseLo, "CRING_BASE_LO", 0x2000},
+      {kRegCringBaseHi, "CRING_BASE_HI", 0x34},  {kRegCringSize, "CRING_SIZE", 5},
+  };
+  for (const auto &ring : rings) sim->write(ring.offset, ring.value);
   sim->write(kRegCtrl, kCtrlEnable);
-  sim->write(kRegDringBaseLo, 0x2000);
-  sim->write(kRegCringSize, 5);
-  if (sim->read(kRegDringBaseLo) != 0x1000 || sim->read(kRegCringSize) != 0)
-    sim->fail("ring base or size written while ENABLE is 1");
+  for (const auto &ring : rings) sim->write(ring.offset, ~ring.value);
+  for (const auto &ring : rings) {
+    uint32_t value = sim->read(ring.offset);
+    if (value != ring.value) sim->fail(std::string(ring.name) + " written while ENABLE is 1, reads " + hex(value));
+  }
   sim->write(kRegCtrl, 0);
-  sim->write(kRegDringBaseLo, 0);
+  for (const auto &ring : rings) sim->write(ring.offset, 0);
 
   // Read-only registers ignore writes without an error
   sim->note("checking read-only and unmapped offsets");
