@@ -1546,7 +1546,11 @@ file or bin is listed as known in ``dv/cov/waivers.txt``::
 
 The harnesses are built in ``$(BUILD)/tb-cov-large`` and
 ``$(BUILD)/tb-cov-small`` and the unit benches in ``$(BUILD)/cov/unit``, so
-the plain builds are left alone. ``make cov-top-small``, ``make
+the plain builds are left alone. The harnesses are compiled at ``-O1``
+(``COV_TB_OPT``) where the plain ones use ``-O2``, because the coverage
+counters make the per-cycle code large enough that its optimization took
+most of the large build's time. Verilator places the points before the C++
+is compiled, so the level does not change them. ``make cov-top-small``, ``make
 cov-top-large``, ``make cov-units`` and ``make cov-test-racc`` (and so on for
 each unit test) run one part, and the report then reads whatever data is in
 ``$(BUILD)/cov/data``.
