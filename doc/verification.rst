@@ -1729,16 +1729,26 @@ cases leave empty. They run in the CI suites like any other case.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured with ``make coverage``'s parts (``make
-cov-units`` and ``make cov-top-small``, then the report) on a machine shared
-with other jobs, at a load average near 30 on 8 cores. The coverage cases
-added while the suite ran, and the two reset cases after a fix to the
-reset bins, were run once more on the same harness into the same data. The
-large build's coverage harness took 85 minutes to compile, so only seven
-cases of its CI suite were run (``large_cov_secded_replicas``,
-``large_tiles`` and ``_block``, ``large_sleep_narrow``,
-``large_wide_row_block`` and ``large_rresp_tables``, ten tests), and the
-report therefore fails on the large suite as unfinished.
+The figures below were measured with the tests of commit 9c8771a on the RTL
+of commit 37a4229 (no file of ``rtl/`` differs between them), on a machine
+shared with other jobs at a load average between 19 and 39 on 8 cores, and
+reported with the waivers of commit e96bc79. They come from ``make
+coverage``'s parts, run one by one, and the report line of ``make coverage``
+run on their data:
+
+* ``make cov-units``, stopped after ``test-xbuf`` had run for 56 minutes,
+  with ``make cov-test-ybuf cov-test-pwr cov-test-cnt`` run beside it. The
+  sub-make of ``test-xbuf`` finished on its own, and its status file, which
+  the stopped make would have written, was written by hand from its log
+  (``exit status 0`` and ``PASS``).
+* ``make cov-top-small TB_JOBS=3``, the whole small CI suite: 183 passed,
+  0 failed, with the two runs of ``small_cov_read_descriptor`` left out as
+  known issues.
+* ``make cov-top-large TB_JOBS=3``, the large CI suite, whole: 129 passed, 0
+  failed. The data also holds one more run of eight of its tests and two
+  more of each register test, with the same settings and seed, from two
+  extra runners started beside it to finish sooner and stopped once it was
+  on pace. Four of their runs were stopped unfinished and left no data.
 
 .. list-table::
    :header-rows: 1
@@ -1748,42 +1758,225 @@ report therefore fails on the large suite as unfinished.
      - Result
    * - Files of ``rtl/`` at or above 90% of line and branch points
      - 90% lines and branches in every file
-     - 50 of the 52 files with points; all points together 718 of 719
-       lines (99.9%) and 1,418 of 1,430 branches (99.2%)
-   * - ``mw_cmd_regs.v``
-     - 90%
-     - Lines 100%, branches 89.3% (50 of 56), listed as known
-   * - ``mw_fp_lzc.v``
-     - 90%
-     - No line point, branches 75% (3 of 4), listed as known
+     - 55 of the 56 files with points; all points together 767 of 768 lines (99.9%)
+       and 1,504 of 1,510 branches (99.6%); ``mw_fp_lzc.v`` branches 75% (3 of
+       4), listed as known
    * - Files without a line or branch point
      -
      - ``mw_comb_scan.v``, ``mw_ecc_dec.v``, ``mw_ecc_enc.v``,
        ``mw_fp_csa.v`` and ``mw_spmv_top.v``, listed as known
    * - Functional bins
      - Every bin hit
-     - 104 of 119 hit, the other 15 listed as known
+     - 111 of 119 hit, the other 8 listed as known because they cannot be hit by
+       design
 
-The uncovered branches of ``mw_cmd_regs.v`` are the writes to
-``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO`` and ``CRING_BASE_HI``
-while ``ENABLE`` is set (source lines 228 to 237), which the specification
-says are ignored and no test makes, and the wrap of ``DRING_CONS`` (line 307), which
-the harness never reaches because it posts every case from entry 0. The
-uncovered branch of ``mw_fp_lzc.v`` is the all-zero input of the count
-(line 39).
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``mw_clk_gate.v``
+     - 100% (1 of 1)
+     - 100% (2 of 2)
+   * - ``mw_cmd.v``
+     - 100% (11 of 11)
+     - 100% (48 of 48)
+   * - ``mw_cmd_cnt.v``
+     - 100% (33 of 33)
+     - 100% (28 of 28)
+   * - ``mw_cmd_dsc.v``
+     - 100% (17 of 17)
+     - 91.7% (22 of 24)
+   * - ``mw_cmd_regs.v``
+     - 100% (47 of 47)
+     - 98.2% (55 of 56)
+   * - ``mw_comb.v``
+     - 100% (44 of 44)
+     - 100% (84 of 84)
+   * - ``mw_comb_free.v``
+     - 100% (8 of 8)
+     - 100% (16 of 16)
+   * - ``mw_comb_lane.v``
+     - 100% (5 of 5)
+     - 100% (6 of 6)
+   * - ``mw_comb_order.v``
+     - 100% (17 of 17)
+     - 100% (42 of 42)
+   * - ``mw_comb_pick.v``
+     - 100% (6 of 6)
+     - 100% (4 of 4)
+   * - ``mw_decode.v``
+     - 100% (27 of 27)
+     - 100% (66 of 66)
+   * - ``mw_decode_entry.v``
+     - 100% (4 of 4)
+     - 96.4% (27 of 28)
+   * - ``mw_decode_item.v``
+     - 100% (16 of 16)
+     - 100% (30 of 30)
+   * - ``mw_decode_order.v``
+     - 100% (4 of 4)
+     - 100% (14 of 14)
+   * - ``mw_decode_out.v``
+     - 100% (6 of 6)
+     - 100% (6 of 6)
+   * - ``mw_decode_scan.v``
+     - 100% (3 of 3)
+     - 100% (6 of 6)
+   * - ``mw_decode_window.v``
+     - 100% (12 of 12)
+     - 100% (12 of 12)
+   * - ``mw_fetch.v``
+     - 100% (23 of 23)
+     - 100% (38 of 38)
+   * - ``mw_fetch_block.v``
+     - 100% (8 of 8)
+     - 100% (14 of 14)
+   * - ``mw_fetch_chunk.v``
+     - 100% (5 of 5)
+     - 100% (14 of 14)
+   * - ``mw_fetch_stage.v``
+     - 100% (3 of 3)
+     - 100% (22 of 22)
+   * - ``mw_fetch_stream.v``
+     - 100% (19 of 19)
+     - 100% (32 of 32)
+   * - ``mw_fifo.v``
+     - 100% (11 of 11)
+     - 100% (36 of 36)
+   * - ``mw_fp_add.v``
+     - 100% (12 of 12)
+     - 100% (64 of 64)
+   * - ``mw_fp_lzc.v``
+     - No point
+     - 75.0% (3 of 4)
+   * - ``mw_fp_mul.v``
+     - 100% (12 of 12)
+     - 100% (40 of 40)
+   * - ``mw_fp_round.v``
+     - No point
+     - 100% (12 of 12)
+   * - ``mw_fp_unpack.v``
+     - No point
+     - 100% (10 of 10)
+   * - ``mw_lane.v``
+     - 100% (25 of 25)
+     - 100% (34 of 34)
+   * - ``mw_pwr.v``
+     - 100% (9 of 9)
+     - 100% (14 of 14)
+   * - ``mw_racc.v``
+     - 100% (9 of 9)
+     - 100% (20 of 20)
+   * - ``mw_racc_ctx.v``
+     - 100% (14 of 14)
+     - 100% (38 of 38)
+   * - ``mw_racc_pool.v``
+     - 100% (4 of 4)
+     - 100% (10 of 10)
+   * - ``mw_racc_rob.v``
+     - 100% (2 of 2)
+     - 100% (14 of 14)
+   * - ``mw_ram_1r1w.v``
+     - 100% (1 of 1)
+     - 100% (2 of 2)
+   * - ``mw_ram_sp.v``
+     - 100% (1 of 1)
+     - 100% (2 of 2)
+   * - ``mw_ram_stack.v``
+     - 100% (2 of 2)
+     - 100% (4 of 4)
+   * - ``mw_rd_mgr.v``
+     - 100% (7 of 7)
+     - 100% (22 of 22)
+   * - ``mw_seq.v``
+     - 96.7% (29 of 30)
+     - 96.4% (27 of 28)
+   * - ``mw_seq_store.v``
+     - 100% (11 of 11)
+     - 100% (42 of 42)
+   * - ``mw_seq_tbl.v``
+     - 100% (14 of 14)
+     - 100% (24 of 24)
+   * - ``mw_seq_tiles.v``
+     - 100% (11 of 11)
+     - 100% (22 of 22)
+   * - ``mw_seq_walk.v``
+     - 100% (23 of 23)
+     - 100% (36 of 36)
+   * - ``mw_seq_xload.v``
+     - 100% (28 of 28)
+     - 100% (50 of 50)
+   * - ``mw_sync.v``
+     - 100% (1 of 1)
+     - 100% (2 of 2)
+   * - ``mw_wr_mgr.v``
+     - 100% (14 of 14)
+     - 100% (36 of 36)
+   * - ``mw_xbuf.v``
+     - 100% (32 of 32)
+     - 100% (52 of 52)
+   * - ``mw_xbuf_bank.v``
+     - 100% (3 of 3)
+     - 100% (6 of 6)
+   * - ``mw_xbuf_lane.v``
+     - 100% (24 of 24)
+     - 100% (28 of 28)
+   * - ``mw_xbuf_replica.v``
+     - 100% (17 of 17)
+     - 100% (20 of 20)
+   * - ``mw_ybuf.v``
+     - 100% (10 of 10)
+     - 100% (26 of 26)
+   * - ``mw_ybuf_bank.v``
+     - 100% (2 of 2)
+     - 100% (4 of 4)
+   * - ``mw_ybuf_flags.v``
+     - 100% (20 of 20)
+     - 100% (32 of 32)
+   * - ``mw_ybuf_store.v``
+     - 100% (27 of 27)
+     - 100% (56 of 56)
+   * - ``mw_ybuf_upd.v``
+     - 100% (46 of 46)
+     - 100% (58 of 58)
+   * - ``mw_ybuf_wb.v``
+     - 100% (27 of 27)
+     - 100% (70 of 70)
+
+The uncovered branch of ``mw_fp_lzc.v`` is the all-zero arm of the count
+(source line 39). The adder and the multiplier append ones below the value
+they count, so they cannot present zero. The row accumulator's pool presents
+zero only with all 24 of its entries in use, which its space check allows but
+no test reaches. A probe of the pool count, run outside any make target on a
+copy of the accumulator bench with its eight profiles and five more full-rate
+profiles of long and mixed segments, found at most 16 entries in use, so the
+file is listed as known.
+
+The two bins of ``ECC_ERROR`` before the first nonzero were listed as
+unreachable before. They are hit by the SECDED cases, because the moment of
+an error that is not an injected response is the job's last read address,
+and in these jobs every read address issues before the first value beat
+returns. They left the known list.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Wall time
-   * - Small coverage harness build, three compile jobs
-     - 12.6 minutes (8.2 minutes of CPU)
-   * - Large coverage harness build, three compile jobs
-     - 84.7 minutes (53.8 minutes of CPU)
-   * - Unit tests with coverage, one after another, builds included
-     - 46.2 minutes (12.2 minutes of CPU)
+   * - Small coverage harness build at ``-O1``, two compile jobs
+     - 22.1 minutes
+   * - Large coverage harness build at ``-O1``, three compile jobs
+     - 49.3 minutes (the verilation 4.6 minutes), against 84.7 minutes at
+       ``-O2`` in an earlier build at a similar load
+   * - Unit tests with coverage, builds included
+     - 93 minutes, of which ``test-xbuf`` ran 44 minutes (6.2 minutes of
+       CPU)
    * - Small CI suite on the coverage harness, ``TB_JOBS=3``
-     - 37.6 minutes, 123 tests passed
+     - 12 minutes of case packing, every case being packed again after the
+       packer change, and 58 minutes for 183 tests
+   * - Large CI suite on the coverage harness, ``TB_JOBS=3``
+     - 5 minutes of case packing at three jobs and 101 minutes for 129 tests
    * - Report
-     - Under a minute
+     - 2.2 minutes

@@ -133,8 +133,8 @@ Verilator 5.052 with assertions on and random initial state.
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | Large row 0.000% (42 of 9,077,542), large block 0.002% (154 of 9,338,153), small row 0.000% (14 of 9,093,286), small block 0.003% (262 of 9,325,760) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs (target at most 32), met |
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
-| Line and branch coverage of `rtl/` | `make coverage` (`cov-units`, `cov-top-small` and seven cases of the large suite) | On the RTL before this release's decoder, combiner and x load changes: 50 of the 52 files with points at or above 90% of both (target 90% in every file); 718 of 719 line points and 1,418 of 1,430 branch points; `mw_cmd_regs.v` branches 89.3% and `mw_fp_lzc.v` branches 75%, both listed as known |
-| Functional bins | `make coverage` (the same runs) | On the same RTL: 104 of 119 hit, the other 15 listed as known with their reasons |
+| Line and branch coverage of `rtl/` | `make coverage` (its parts run one by one, then its report; see Coverage results in `doc/verification.rst`) | On commit e96bc79 (the RTL of 37a4229): 55 of the 56 files with points at or above 90% of both (target 90% in every file); 767 of 768 line points (99.9%) and 1,504 of 1,510 branch points (99.6%). Below 100%: `mw_cmd_dsc.v` branches 91.7%, `mw_cmd_regs.v` branches 98.2%, `mw_decode_entry.v` branches 96.4%, `mw_fp_lzc.v` branches 75.0%, `mw_seq.v` lines 96.7% and branches 96.4%; every other file 100% of both. `mw_fp_lzc.v` is listed as known. Runs: the nine unit tests of `cov-units`, the whole small CI suite (183 tests) and the whole large CI suite (129 tests) |
+| Functional bins | `make coverage` (the same runs) | On the same commit: 111 of 119 hit, the other 8 listed as known because they cannot be hit by design |
 | Mutants | `make mutants` | 74 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 11 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 15 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). Six more are proved equivalent for every build that elaborates their line and two for the small build's parameters only, two are waived and four are open (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
@@ -162,10 +162,9 @@ issue and still fails, and `make test-known` runs the listed ones.
 | CI takes longer than its half-hour aim | `.ci/run` took 44 minutes 57 seconds (with the installs) in a clean clone of commit 00c8763 with an empty HOME and an empty compiler cache on 8 cores, with a layout on two cores, a unit synthesis and four throughput simulations running beside it. Lint, elab, every unit test, both top-level suites (small 171 passed, large 129 passed), the CI regression seeds and the 10 proofs passed, and 73 of the 74 CI mutants were killed; M70 survived `test-decode`, and the next commit adds the decoder bench case that kills it, run through `dv/mutants/run.sh`. That commit and the documents after it were not run through `.ci/run` again. The same run limited to two jobs on two cores was tried on commit 8e743d2 on a machine with a load average between 27 and 55 and stopped after 94 minutes with both harnesses verilated and neither compiled, so a two-core machine with a 120-minute limit is not shown to pass. Commit 37a1091 compiles each harness in the job that verilates it, and commit ef19272 holds the unit-test mutants until both harnesses are built when the tests run in the same make; their effect on an idle machine has not been timed |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Random regression after this release's changes | `make regress SEEDS=200` was not run on this release's RTL (the paired replay, the combiner's sizes and the x loads in flight); only the four CI seeds of each build and both top-level suites ran on it |
-| Coverage after this release's changes | `make coverage` was not run on this release's RTL; its figures are those of the RTL before the paired replay, the combiner's sizes and the x loads in flight |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
-| Coverage of the large build | The large build's coverage harness took 85 minutes to compile on a shared machine, so only seven cases of its CI suite (ten tests) were run with coverage, and `make coverage` has not been run whole |
-| Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 85 minutes to compile, so CI runs the plain suites and the coverage figures come from a separate run |
+| Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile at `-O1` on a shared machine (85 minutes at `-O2` before), so CI runs the plain suites and the coverage figures come from a separate run |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
-| Coverage below 90% | `mw_cmd_regs.v` branches 89.3%, because no test writes the ring registers while `ENABLE` is set or wraps `DRING_CONS`; `mw_fp_lzc.v` branches 75%, because no test presents an all-zero input to the count, and whether the adder can is not decided |
+| Coverage below 90% | `mw_fp_lzc.v` branches 75%, because its all-zero arm is never taken. The adder and the multiplier append ones below the value they count, so they cannot present zero, and the row accumulator's pool presents zero only with all 24 entries in use, which no test reaches (a probe of the pool count over the accumulator bench's profiles, run outside any make target, found at most 16) |
+| Record tag after a descriptor read error | A SLVERR on the first beat of a descriptor, which holds the tag, gives a record with tag 0, and the interface specification does not say which tag such a record carries. The testbench expects the posted tag, so `small_cov_read_descriptor` fails and is listed in `dv/tests/known_issues.txt`; errors on the other beats are tested by `small_cov_read_descriptor_later_beats` |
 | Layout | Only `mw_fp_add` is laid out, and it meets the target. `mw_fp_mul` (26,542 cells), a y buffer bank store and an x buffer replica have not been laid out, because one adder run took an hour on three cores on the shared machine |
