@@ -145,8 +145,29 @@ worst register path now runs from ``state_reg`` to
 port path from ``m_lane_ready`` to ``s_tbl_rsp_ready``), and ``mw_racc``
 after its split (see Area of the row accumulator). ``mw_xbuf`` was timed on
 commit 81b930c, which has its slice ports, and the y buffer on commit b16ecdc
-(see Area of the y buffer). Every other row comes from RTL before 651117b, and
-the units must be synthesized again on the current RTL (see Not covered).
+(see Area of the y buffer). Every other row comes from RTL before 651117b.
+
+On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
+``mw_wr_mgr``, ``mw_fp_mul`` and ``mw_fp_add`` were synthesized and timed
+again with ``make synth UNIT=<unit>``, and their rows are marked with that
+commit. Every one of them meets 2,500 ps. ``mw_cmd`` and ``mw_pwr`` had
+gained the counters, the unit clock gate enables and the idle limit since
+their last runs, so ``mw_cmd`` has grown from 15,208 to 31,263 cells (the
+counters in ``u_regs/u_cnt`` have 16,811) and ``mw_pwr`` from 24 to 467.
+The other four had changed only in ``mw_defs.vh`` or in the simulation
+branch of ``mw_ram_1r1w``, and they give the same cells and slack as in
+their earlier runs. ``mw_decode``, ``mw_comb``, ``mw_seq``, ``mw_lane`` and
+``mw_racc`` were not run again, because their RTL has not changed since the
+runs in the table, apart from a definition in ``mw_defs.vh`` that they do
+not use.
+
+``mw_ecc_enc`` and ``mw_ecc_dec`` have changed since their runs (the code
+takes a data width for the y word), but they could not be timed on their
+own on commit 37a4229. ``syn/constraint.sdc`` stops both runs with the error
+that the unit has no flop to reference the port delays to, because both
+units are combinational, so ``make synth`` fails for them and their rows are
+those of the earlier runs. The decoders and encoders of the y buffer are
+timed inside ``mw_ybuf`` in its run on 37a4229.
 
 .. list-table::
    :header-rows: 1
@@ -158,13 +179,13 @@ the units must be synthesized again on the current RTL (see Not covered).
      - TNS (ps)
      - Register slack (ps)
      - Port slack (ps)
-   * - ``mw_cmd``
-     - 15,208
+   * - ``mw_cmd`` (37a4229)
+     - 31,263
      - 0
      - 0
      - 0
-     - 1,241.4
-     - 513.0
+     - 1,263.2
+     - 507.9
    * - ``mw_seq``
      - 77,301
      - 0
@@ -193,7 +214,7 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 0
      - 1,200.8
      - 609.5
-   * - ``mw_rd_mgr``
+   * - ``mw_rd_mgr`` (37a4229)
      - 10,268
      - 0
      - 0
@@ -284,49 +305,49 @@ the units must be synthesized again on the current RTL (see Not covered).
      - 0
      - 917.5
      - 204.0
-   * - ``mw_ybuf``
-     - 319,967
-     - 209
+   * - ``mw_ybuf`` (37a4229)
+     - 314,947
+     - 207
      - 0
      - 0
-     - 871.7
-     - 50.0
-   * - ``mw_wr_mgr``
+     - 783.1
+     - 30.1
+   * - ``mw_wr_mgr`` (37a4229)
      - 10,507
      - 0
      - 0
      - 0
      - 1,654.4
      - 698.3
-   * - ``mw_pwr``
-     - 24
+   * - ``mw_pwr`` (37a4229)
+     - 467
      - 0
      - 0
      - 0
-     - 2,232.0
-     - 908.0
-   * - ``mw_ecc_enc``
+     - 2,112.3
+     - 785.9
+   * - ``mw_ecc_enc`` (earlier run)
      - 138
      - 0
      - 0
      - 0
      - none
      - 704.8
-   * - ``mw_ecc_dec``
+   * - ``mw_ecc_dec`` (earlier run)
      - 431
      - 0
      - 0
      - 0
      - none
      - 338.7
-   * - ``mw_fp_add`` (651117b)
+   * - ``mw_fp_add`` (37a4229)
      - 5,663
      - 0
      - 0
      - 0
      - 1,276.1
      - 1,537.8
-   * - ``mw_fp_mul`` (earlier run)
+   * - ``mw_fp_mul`` (37a4229)
      - 26,542
      - 0
      - 0
@@ -347,18 +368,18 @@ flop that synthesis left unnamed is given by the module that contains it.
      - End point
      - Depth
      - Slack (ps)
-   * - ``mw_cmd``
+   * - ``mw_cmd`` (37a4229)
      - clk
-     - ``dp_active_reg``
-     - ``dp_cycles_reg[63]``
-     - 21
-     - 1,241.4
-   * - ``mw_cmd``
+     - ``u_regs/lane_sel_reg[0]``
+     - ``u_regs/u_cnt/view_busy_reg[31]``
+     - 23
+     - 1,263.2
+   * - ``mw_cmd`` (37a4229)
      - input
      - ``s_apb_paddr[7]``
-     - ``s_apb_prdata[4]``
-     - 11
-     - 513.0
+     - ``s_apb_prdata[15]``
+     - 10
+     - 507.9
    * - ``mw_seq``
      - clk
      - ``prec_reg`` (``job_prec``)
@@ -383,13 +404,13 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``g_port[6].u_yold.room_reg[4]``
      - 23
      - 651.8
-   * - ``mw_rd_mgr``
+   * - ``mw_rd_mgr`` (37a4229)
      - clk
      - ``last_grant_reg[3]``
      - ``u_track`` word 0, bit 16
      - 16
      - 1,600.1
-   * - ``mw_rd_mgr``
+   * - ``mw_rd_mgr`` (37a4229)
      - input
      - ``s_req_valid[7]``
      - ``s_req_ready[7]``
@@ -449,49 +470,55 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``s_xld_ready[4]``
      - 14
      - 297.2
-   * - ``mw_ybuf``
+   * - ``mw_ybuf`` (37a4229)
      - clk
      - ``u_wb/u_desc_fifo`` count
-     - ``u_wb/group_addr_reg[47]``
-     - 33
-     - 871.7
-   * - ``mw_ybuf``
+     - ``u_wb/group_addr_reg[46]``
+     - 31
+     - 783.1
+   * - ``mw_ybuf`` (37a4229)
      - input
-     - ``job_prec``
-     - ``u_wb/group_addr_reg[47]``
-     - 35
-     - 50.0
-   * - ``mw_wr_mgr``
+     - ``job_beta[0]``
+     - ``u_wb/group_addr_reg[46]``
+     - 31
+     - 30.1
+   * - ``mw_ybuf`` (37a4229)
+     - output
+     - ``s_upd_valid[0]``
+     - ``s_upd_ready[4]``
+     - 18
+     - 207.2
+   * - ``mw_wr_mgr`` (37a4229)
      - clk
      - Unnamed flop in ``u_trk_fifo``
      - ``busy_cnt_q[0][5]``
      - 16
      - 1,654.4
-   * - ``mw_wr_mgr``
+   * - ``mw_wr_mgr`` (37a4229)
      - input
      - ``m_axi_wr_wready``
      - ``s_rec_ready``
      - 8
      - 698.3
-   * - ``mw_pwr``
+   * - ``mw_pwr`` (37a4229)
      - clk
-     - ``q_state_reg[0]``
-     - ``q_state_reg[2]``
-     - 3
-     - 2,232.0
-   * - ``mw_pwr``
+     - ``shared_reg[15]``
+     - ``g_unit[3].idle_count_reg[1]``
+     - 5
+     - 2,112.3
+   * - ``mw_pwr`` (37a4229)
      - input
-     - ``s_apb_psel``
-     - ``qactive``
-     - 1
-     - 908.0
-   * - ``mw_ecc_enc``
+     - ``ecc_inject_bit1[0]``
+     - ``unit_en[3]``
+     - 5
+     - 785.9
+   * - ``mw_ecc_enc`` (earlier run)
      - input
      - ``data[8]``
      - ``check[1]``
      - 6
      - 704.8
-   * - ``mw_ecc_dec``
+   * - ``mw_ecc_dec`` (earlier run)
      - input
      - ``data[35]``
      - ``uncorrectable``
@@ -506,13 +533,15 @@ list's context numbers, which had 50.8 ps in the last run, is no longer its
 worst port path. ``mw_lane`` gives the same figures as in its last run. The change to ``mw_ram_1r1w`` since then moved the macro table into
 ``mw_ram_macros.vh`` without changing the choice.
 
-The tightest port path of the large build is now that of ``mw_ybuf``, from
-``job_prec`` through 35 cells of the writeback into
-``u_wb/group_addr_reg[47]`` (50.0 ps). It ran from ``job_beta`` with 156.8 ps
-in the last run. At the top level ``job_prec`` comes from a register of
-``mw_seq``. The next is that of ``mw_decode``, from the structure window
-through 20 cells of window and pop logic to ``m_str_pop`` (81.7 ps, 116.0 ps
-in the last run). In ``mw_fetch`` the worst path through a stream's credit
+The tightest port path of the large build is that of ``mw_ybuf`` on commit
+37a4229, from ``job_beta[0]`` through 31 cells of the writeback into
+``u_wb/group_addr_reg[46]`` (30.1 ps). It ran from ``job_prec`` with 50.0 ps
+in the earlier full run, and from ``job_beta`` with 156.8 ps in the run
+before. At the top level both come from registers of ``mw_seq``
+(``beta_reg`` and ``prec_reg``) rather than through the 750 ps input
+budget. The next is that of ``mw_decode``, from the structure window through
+20 cells of window and pop logic to ``m_str_pop`` (45.0 ps with the paired
+replay). In ``mw_fetch`` the worst path through a stream's credit
 counter runs from ``s_credit_valid`` to
 ``g_port[0].g_lane[0].u_val/credit_reg[34]`` with 831.0 ps, and 629.5 ps after
 the area change, where it ends at
@@ -930,8 +959,12 @@ Area of the y buffer
 --------------------
 
 ``mw_ybuf`` has 319,774 cells and 209 macros in ``make synth UNIT=mw_ybuf``
-on the RTL before the changes below, with 972.2 ps of register slack. The
-table gives its cells by instance. ``mw_ybuf_bank`` and ``mw_ram_stack`` are
+on the RTL before the changes below, with 972.2 ps of register slack. On
+commit 37a4229, which has the changes below, the abort path change and the
+tree that finds a mark's highest row, the same target gives 314,947 cells and
+207 macros, and every path meets 2,500 ps (see Results). Yosys took 1 hour 26
+minutes on a machine with a load average between 26 and 43. The table gives
+the cells by instance of both runs. ``mw_ybuf_bank`` and ``mw_ram_stack`` are
 flattened into ``u_store`` by synthesis, and the macros are counted among the
 cells of the instances that hold them.
 
@@ -940,40 +973,58 @@ cells of the instances that hold them.
 
    * - Instances
      - Count
-     - Cells
+     - Cells before
+     - Cells on 37a4229
    * - Writeback multipliers (``u_wb/g_row[*].u_mul_alpha``, ``u_mul_beta``)
      - 8
      - 216,936
+     - 215,794
    * - Writeback adders (``u_wb/g_row[*].u_add``)
      - 4
      - 23,393
-   * - Update adders (``g_add[*].u_add``)
+     - 22,830
+   * - Update adders (``g_add[*].u_add``, in ``u_upd`` on 37a4229)
      - 2
      - 11,273
+     - 11,414
    * - Banks, commands and SECDED (``u_store``), with 192 macros
      - 1
      - 22,183
+     - 22,164
    * - Burst descriptor FIFO (``u_wb/u_desc_fifo``)
      - 1
      - 9,383
-   * - y_old FIFO (``u_wb/u_yold_fifo``), with 10 macros
+     - 9,383
+   * - y_old FIFO (``u_wb/u_yold_fifo``), with 10 macros before and 8 after
      - 1
      - 4,084
+     - 3,662
    * - Staging FIFO (``u_wb/u_stage_fifo``), with 7 macros
      - 1
+     - 3,741
      - 3,741
    * - ``u_wb``, rest
      - 1
      - 11,082
+     - 7,322
    * - Row progress (``u_flags``)
      - 1
      - 6,393
-   * - ``mw_ybuf`` itself (update path and row tile state)
+     - 7,177
+   * - Update path and row tile state (``mw_ybuf`` itself, and ``u_upd``
+       without its adders on 37a4229)
      - 1
      - 11,306
+     - 11,460
    * - Total
      -  
      - 319,774
+     - 314,947
+
+On 37a4229 the update path outside its adders (``u_upd``) has 9,467 cells
+and ``mw_ybuf`` itself 1,993. Without the multipliers the y buffer has
+99,153 cells, against 102,838 before. The row progress has grown by 784
+cells with the tree that finds a mark's highest row.
 
 The multipliers and adders are those that the rate needs: the writeback
 scales ``WB_ROWS`` rows per cycle (4 in the large build) by α and β, and the
@@ -1024,8 +1075,8 @@ into ``mw_ybuf_upd``.
      - −76.7 ps
 
 With the unchanged 251,602 cells of the adders and multipliers, the y buffer
-has about 315,800 cells after the changes, 4,000 fewer. The full run of
-``make synth UNIT=mw_ybuf`` was not repeated after the changes.
+has about 315,800 cells after the changes, 4,000 fewer. The full run on
+commit 37a4229 gives 314,947.
 
 In both flattened runs the combinational port path from ``abort`` through
 the update selection to ``s_upd_ready`` misses the 950 ps that the port
@@ -1046,7 +1097,10 @@ ports behave as before in every cycle:
   ready. The check still guards the push into the second queue.
 
 ``make test-ybuf``, ``make test-top-small`` and ``make test-top-large`` pass
-with the change. The new ``mw_ybuf_upd`` was also compared with the old one
+with the change. In the full run on commit 37a4229 the worst output path runs
+from ``s_upd_valid[0]`` to ``s_upd_ready[4]`` with 207.2 ps, so the path from
+``abort`` to ``s_upd_ready``, which belongs to the same group, has at least
+that much. The new ``mw_ybuf_upd`` was also compared with the old one
 with Yosys's ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` for the
 parameters of both builds, outside any make target, and the two are
 equivalent.
@@ -2318,17 +2372,16 @@ The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout. The large build was not synthesized whole, and its
 top-level run leaves the ports of five kinds of unit untimed.
 
-On commit 651117b only ``mw_fp_add``, the whole small build and the large
-build's top level with black boxes were timed. After that commit the x
-buffer's slice ports, the y buffer's wider code and split, the sequencer's
-walk flag, the decoder's time skip and the accumulator split went in.
-``mw_decode``, ``mw_seq`` and ``mw_racc`` were timed again on them, and
-``mw_xbuf`` on commit 81b930c. The whole run of ``make synth UNIT=mw_ybuf``
-on commit b16ecdc, which takes ``abort`` out of the update selection, and
-the whole small build on commit 81b930c were started and had not finished
-when these results were recorded, so the y buffer's port path and both top
-levels are not confirmed on the current RTL. Every other unit of the large
-build must be run again on the current RTL with ``make synth UNIT=<unit>``.
+On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
+``mw_wr_mgr``, ``mw_fp_mul`` and ``mw_fp_add`` were timed, and every other
+unit except those below has the RTL of its run in Results. ``mw_xbuf`` with
+its waiting load and ``mw_fetch`` with its stream hold have not been timed
+since commit 81b930c and since before commit 651117b. Neither top level has
+been timed since commit 651117b, so the paths between units (the unit clock
+enables into the gates, the fetch credit and the decoder's structure pop)
+are not confirmed on the current RTL. ``mw_ecc_enc`` and ``mw_ecc_dec``
+cannot be timed on their own with the current constraints, because the SDC
+stops on a unit without a flop.
 
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
