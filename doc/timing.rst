@@ -1179,74 +1179,102 @@ Small build, whole
 ~~~~~~~~~~~~~~~~~~
 
 The small build was synthesized whole, with no black boxes, on commit
-651117b::
+37a4229 and before that on commit 651117b::
 
     make synth UNIT=mw_spmv_top BUILD_KIND=small \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
-Yosys took 2 hours 7 minutes on a shared machine with a load average near
-30, most of it in ABC, which maps the modules one after another. Every path
-meets 2,500 ps.
+On 37a4229 Yosys took 2 hours 34 minutes on a shared machine with a load
+average between 20 and 43 (2 hours 7 minutes on 651117b), most of it in ABC,
+which maps the modules one after another. Every path meets 2,500 ps in both
+runs.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - 37a4229
+     - 651117b
    * - Cells
+     - 923,582
      - 934,527
    * - Macros
+     - 208
      - 207
    * - WNS, TNS (ps)
      - 0, 0
+     - 0, 0
    * - Worst register path
+     - 355.1 ps, ``u_seq/state_reg[2]`` to
+       ``u_xbuf/g_replica[0].u_replica/g_lane[2].u_lane/queue_addr_reg[1][1]``,
+       30 cells
      - 455.8 ps, ``u_seq/state_reg[2]`` to
        ``u_ybuf/u_wb/group_addr_reg[47]``, 28 cells
    * - Worst port path
+     - 492.0 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[11]``, 9 cells
      - 475.9 ps, ``s_apb_paddr[9]`` to ``s_apb_prdata[13]``, 10 cells
    * - Worst clock gating check (10 gates)
-     - 821.7 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
+     - 735.8 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
+     - 821.7 ps, the same path
    * - Fetch credit
-     - 604.8 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
+     - 587.5 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
        to ``u_fetch/g_port[1].g_lane[1].u_str/credit_reg[39]``
+     - 604.8 ps, the same path
    * - Structure pop
-     - 699.6 ps, ``u_seq/state_reg[2]`` through ``u_decode/m_str_pop`` to
-       ``u_fetch/g_port[0].g_lane[1].u_str/u_stage/g_two_regs.head1_reg[105]``
+     - 722.3 ps, ``u_seq/state_reg[2]`` through ``u_decode/m_str_pop`` to
+       ``u_fetch/g_port[0].g_lane[0].u_str/u_stage/g_two_regs.head1_reg[105]``
+     - 699.6 ps, to the same register of ``g_lane[1]``
 
-The worst register path runs from the sequencer's job state into the
-writeback address of the y buffer. The slack of the gates ranges from
-821.7 ps (the fetch, whose wake term ORs the sequencer's abort, every
-``rvalid`` and every structure pop) to 1,462.6 ps (the decoder). The only unconstrained endpoints are the two ``m_axi_rd_rready``
+On 37a4229 the worst register path runs from the sequencer's job state into
+a lane queue of the x buffer, and the path into the writeback address of the
+y buffer is no longer the worst. The slack of the gates ranges from 735.8 ps
+(the fetch, whose wake term ORs the sequencer's abort, every ``rvalid`` and
+every structure pop) to 1,415.9 ps (the decoder), against 821.7 ps and
+1,462.6 ps on 651117b. The only unconstrained endpoints are the two ``m_axi_rd_rready``
 outputs, ``run_reg`` in both buffers, ``bready_q`` in ``mw_wr_mgr`` and the
 first flop of the ``qreq_n`` synchronizer, which follow the reset or an
 asynchronous input.
 
-The cells of the largest instances are given below.
+The cells of the largest instances are given below. On 37a4229 synthesis
+dissolved the row accumulators into the top level, apart from their
+``u_ctx``, ``u_pool`` and ``u_rob`` and their adders, so the breakdown gives
+no total for them.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
-     - Cells
-   * - ``u_ybuf`` (``u_wb`` 141,913)
-     - 162,004
+     - Cells on 37a4229
+     - Cells on 651117b
+   * - ``u_ybuf``
+     - 160,563 (``u_wb`` 140,635)
+     - 162,004 (``u_wb`` 141,913)
    * - ``u_fetch``
+     - 110,538
      - 110,203
    * - ``u_xbuf``
+     - 78,405 (``g_replica[0].u_replica`` 69,328)
      - 77,675
    * - ``u_comb``
+     - 62,062
      - 62,105
    * - ``g_lane[0..3].u_racc``, each
+     - ``u_pool`` 19,367 to 20,174, ``u_rob`` 19,665 to 19,677
      - 61,598 to 62,709
    * - ``g_lane[0..3].u_lane``, each
+     - 46,257 to 46,280 (``u_mul`` 26,929)
      - 45,650 to 46,077
    * - ``u_seq``
+     - 31,566
      - 31,844
    * - ``u_decode``
+     - 30,408
      - 25,694
    * - ``u_cmd``
+     - 21,193
      - 21,187
    * - ``u_wr_mgr``
+     - 10,492
      - 10,492
 
 On the RTL before the clock gates, bank sleep, counters and area changes the
@@ -2373,20 +2401,21 @@ is checked only in layout. The large build was not synthesized whole, and its
 top-level run leaves the ports of five kinds of unit untimed.
 
 On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
-``mw_wr_mgr``, ``mw_fp_mul`` and ``mw_fp_add`` were timed, and every other
-unit except those below has the RTL of its run in Results. ``mw_xbuf`` with
-its waiting load and ``mw_fetch`` with its stream hold have not been timed
-since commit 81b930c and since before commit 651117b. Neither top level has
-been timed since commit 651117b, so the paths between units (the unit clock
-enables into the gates, the fetch credit and the decoder's structure pop)
-are not confirmed on the current RTL. ``mw_ecc_enc`` and ``mw_ecc_dec``
+``mw_wr_mgr``, ``mw_fp_mul``, ``mw_fp_add`` and the whole small build were
+timed, and every other unit except those below has the RTL of its run in
+Results. ``mw_xbuf`` with its waiting load and ``mw_fetch`` with its stream
+hold have not been timed since commit 81b930c and since before commit
+651117b. The large build's top level with black boxes has not been timed
+since commit 651117b, so the paths between its units (the unit clock enables
+into the gates, the fetch credit and the decoder's structure pop) are
+confirmed on the current RTL only in the small build. ``mw_ecc_enc`` and ``mw_ecc_dec``
 cannot be timed on their own with the current constraints, because the SDC
 stops on a unit without a flop.
 
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
-The small build's top level has 934,527 cells in ``make synth
-UNIT=mw_spmv_top BUILD_KIND=small`` on commit 651117b. The large build's top
+The small build's top level has 923,582 cells in ``make synth
+UNIT=mw_spmv_top BUILD_KIND=small`` on commit 37a4229. The large build's top
 level has 526,712 cells with its five largest kinds of unit left as black
 boxes, and it has never been synthesized whole. A lane with its row
 accumulator (about 110,000 cells) does not fit either, so layout is run unit
