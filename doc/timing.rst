@@ -147,16 +147,17 @@ after its split (see Area of the row accumulator). ``mw_xbuf`` was timed on
 commit 81b930c, which has its slice ports, and the y buffer on commit b16ecdc
 (see Area of the y buffer). Every other row comes from RTL before 651117b.
 
-On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
-``mw_wr_mgr``, ``mw_fp_mul`` and ``mw_fp_add`` were synthesized and timed
-again with ``make synth UNIT=<unit>``, and their rows are marked with that
+On commit 37a4229 ``mw_xbuf``, ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``,
+``mw_rd_mgr``, ``mw_wr_mgr``, ``mw_fp_mul`` and ``mw_fp_add`` were
+synthesized and timed again with ``make synth UNIT=<unit>``, and their rows are marked with that
 commit. Every one of them meets 2,500 ps. ``mw_cmd`` and ``mw_pwr`` had
 gained the counters, the unit clock gate enables and the idle limit since
 their last runs, so ``mw_cmd`` has grown from 15,208 to 31,263 cells (the
 counters in ``u_regs/u_cnt`` have 16,811) and ``mw_pwr`` from 24 to 467.
 The other four had changed only in ``mw_defs.vh`` or in the simulation
 branch of ``mw_ram_1r1w``, and they give the same cells and slack as in
-their earlier runs. ``mw_decode``, ``mw_comb``, ``mw_seq``, ``mw_lane`` and
+their earlier runs. ``mw_xbuf`` with its waiting load has 765 cells more
+than on commit 81b930c and the same 384 macros. ``mw_decode``, ``mw_comb``, ``mw_seq``, ``mw_lane`` and
 ``mw_racc`` were not run again, because their RTL has not changed since the
 runs in the table, apart from a definition in ``mw_defs.vh`` that they do
 not use.
@@ -305,6 +306,13 @@ timed inside ``mw_ybuf`` in its run on 37a4229.
      - 0
      - 917.5
      - 204.0
+   * - ``mw_xbuf`` (37a4229)
+     - 371,344
+     - 384
+     - 0
+     - 0
+     - 943.4
+     - 229.1
    * - ``mw_ybuf`` (37a4229)
      - 314,947
      - 207
@@ -470,6 +478,24 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``s_xld_ready[4]``
      - 14
      - 297.2
+   * - ``mw_xbuf`` (37a4229)
+     - clk
+     - ``g_replica[0].u_replica/g_lane[6].u_lane/queue_count_reg[2]``
+     - ``g_replica[0].u_replica/g_lane[7].u_lane/queue_addr_reg[0][31]``
+     - 32
+     - 943.4
+   * - ``mw_xbuf`` (37a4229)
+     - input
+     - ``abort``
+     - ``g_replica[1].u_replica/g_lane[4].u_lane/queue_addr_reg[0][31]``
+     - 31
+     - 229.1
+   * - ``mw_xbuf`` (37a4229)
+     - output
+     - ``s_xld_entry[15]``
+     - ``s_xld_ready[6]``
+     - 15
+     - 262.0
    * - ``mw_ybuf`` (37a4229)
      - clk
      - ``u_wb/u_desc_fifo`` count
@@ -921,7 +947,12 @@ among the cells of the instances that hold them.
      - 35,756
 
 On commit 81b930c, with the slice ports, the same target gives 370,579
-cells and 384 macros, and every path meets 2,500 ps (see Results). The 16
+cells and 384 macros, and every path meets 2,500 ps (see Results). On commit
+37a4229, which adds the second load waiting behind the running one, it gives
+371,344 cells and 384 macros, and every path meets 2,500 ps. The 16 lanes
+then have 205,335 cells (12,751 to 12,899 each), the two replicas without
+their lanes 123,731 and ``mw_xbuf`` itself 42,278. Yosys took 45 minutes on
+a machine with a load average near 20. The 16
 lanes have 205,438 cells, the two replicas without their lanes 123,735
 (118,349 before, decoders and RAM wrappers included) and ``mw_xbuf`` itself
 41,406, so the slice ports cost about 5,400 cells in the replicas. Yosys
@@ -2401,11 +2432,10 @@ is checked only in layout. The large build was not synthesized whole, and its
 top-level run leaves the ports of five kinds of unit untimed.
 
 On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
-``mw_wr_mgr``, ``mw_fp_mul``, ``mw_fp_add`` and the whole small build were
-timed, and every other unit except those below has the RTL of its run in
-Results. ``mw_xbuf`` with its waiting load and ``mw_fetch`` with its stream
-hold have not been timed since commit 81b930c and since before commit
-651117b. The large build's top level with black boxes has not been timed
+``mw_wr_mgr``, ``mw_fp_mul``, ``mw_fp_add``, ``mw_xbuf`` and the whole
+small build were timed, and every other unit except those below has the RTL
+of its run in Results. ``mw_fetch`` with its stream hold has not been timed
+since before commit 651117b. The large build's top level with black boxes has not been timed
 since commit 651117b, so the paths between its units (the unit clock enables
 into the gates, the fetch credit and the decoder's structure pop) are
 confirmed on the current RTL only in the small build. ``mw_ecc_enc`` and ``mw_ecc_dec``

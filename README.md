@@ -138,7 +138,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Mutants | `make mutants` | 74 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 11 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 15 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). Six more are proved equivalent for every build that elaborates their line and two for the small build's parameters only, two are waived and four are open (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"` | Met on commit 37a4229: 923,582 cells, 208 macros, WNS 0; register 355.1 ps (`u_seq/state_reg[2]` to a lane queue address of `u_xbuf`, 30 cells), input and output 492.0 ps (`s_apb_paddr[7]` to `s_apb_prdata[11]`); clock gating checks of the 10 unit gates 735.8 ps (the fetch's gate) to 1,415.9 ps, none unconstrained; fetch credit 587.5 ps and structure pop 722.3 ps; `u_ybuf` 160,563 cells (`u_wb` 140,635), `u_xbuf` 78,405, `u_comb` 62,062 (see Small build, whole, in the timing guide) |
-| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_ybuf` (314,947 cells, 207 macros, register 783.1 ps, input 30.1 ps from `job_beta[0]` to `u_wb/group_addr_reg[46]`, output 207.2 ps), `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_wr_mgr` (10,507 cells, register 1,654.4 ps, port 698.3 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). Met on earlier RTL: `mw_xbuf` on commit 81b930c, before its waiting load (370,579 cells, 384 macros, register 917.5 ps, input 204.0 ps, output 297.2 ps), and `mw_fetch` before 651117b. `mw_ecc_enc` and `mw_ecc_dec` fail, because the SDC stops on a unit without a flop (see the known issues and Results in the timing guide) |
+| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_xbuf` with its waiting load (371,344 cells, 384 macros, register 943.4 ps, input 229.1 ps, output 262.0 ps; 16 lanes 205,335, the two replicas without their lanes 123,731, `mw_xbuf` itself 42,278), `mw_ybuf` (314,947 cells, 207 macros, register 783.1 ps, input 30.1 ps from `job_beta[0]` to `u_wb/group_addr_reg[46]`, output 207.2 ps), `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_wr_mgr` (10,507 cells, register 1,654.4 ps, port 698.3 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). Met on earlier RTL: `mw_fetch` before 651117b. `mw_ecc_enc` and `mw_ecc_dec` fail, because the SDC stops on a unit without a flop (see the known issues and Results in the timing guide) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
 | Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC) (see `doc/timing.rst`) |
 
@@ -153,9 +153,9 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Issue | Reason |
 |---|---|
 | Block-interleaved throughput below 80% in the large build | 79.25% of peak (15,772 cycles against 15,625 for 80%) after the paired replay, the combiner's 64 contexts and 64-entry order queue, the x loads in flight and the stream hold for the first x load. The lanes now lose little to the decoder (halted 2,193 cycles on the combiner order, but 4,334 on full lane job queues, so it runs ahead), and the miss is at the job's ends. The first nonzero comes 1,171 cycles after the doorbell, behind the first x load (723 cycles for 512 cycles of bank writes), and the interrupt 1,381 cycles after the last nonzero, against 493 in the row run: the writeback frontier of the last column tile waits at the wide row, and 669 of the 1,337 write beats remain at the last nonzero. An earlier form of the paired replay, which decided the pairing from the windows of the same cycle and missed timing on the structure pop path, took 15,596 cycles (80.14%) together with an earlier form of the x loads, whose first load did not wait for the lane table check (cycle account under Throughput in the timing guide; design review rows T23 and T26) |
-| Units not timed on this release's RTL | `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` fail on commit 37a4229 before timing, because the SDC stops with an error on a unit that has no flop to reference its port delays to, and both SECDED units are combinational; their last figures come from runs before their y word width was added, and the y buffer's decoders and encoders are timed inside `mw_ybuf`. `mw_xbuf` with its waiting load and `mw_fetch` with its stream hold were not synthesized since their last runs (370,579 cells on commit 81b930c and 384,612 cells before 651117b). The large build's top level with black boxes was last timed on commit 651117b, so the paths between its units are not confirmed on this RTL, and it has never been synthesized whole |
+| Units not timed on this release's RTL | `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` fail on commit 37a4229 before timing, because the SDC stops with an error on a unit that has no flop to reference its port delays to, and both SECDED units are combinational; their last figures come from runs before their y word width was added, and the y buffer's decoders and encoders are timed inside `mw_ybuf`. `mw_fetch` with its stream hold was not synthesized since its last run (384,612 cells before 651117b). The large build's top level with black boxes was last timed on commit 651117b, so the paths between its units are not confirmed on this RTL, and it has never been synthesized whole |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 923,582 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, and the large build's has 526,712 cells with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
-| Unit area | `mw_xbuf` 370,579 cells with its slice ports (16 lanes 205,438, the two replicas without their lanes 123,735, the load beat mapping 41,406), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
+| Unit area | `mw_xbuf` 371,344 cells on commit 37a4229 (16 lanes 205,335, the two replicas without their lanes 123,731, the load beat mapping 42,278), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` for the small build's parameters only; the large-build run of M38 did not finish in the time given and M47's was not run. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. Open: M48 changes the reset value of an injection bit position, which by reading the RTL never reaches an output, and is not proved because both methods pair that register, and the load FIFO words that carry it, by name; M62 samples `SLEEP_EN` in any cycle with the x buffer's clock on and `job_ready` high, and a trial run found no such cycle outside a job start; M73 and M78 keep the large build's tile entry store read turn with one reader, which the store checker's round-robin assertion now fails on, but their runs of the large build's suite had not finished. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
