@@ -33,7 +33,7 @@ SUMMARY_LINES := '^summary [a-z0-9_]+$$' \
 
 export TMPDIR ?= /tmp
 
-.PHONY: synth sta pnr pnr-report
+.PHONY: synth sta pnr pnr-report gate
 
 # Drop the parameters of black-box instances, which OpenSTA cannot read
 $(WORK)/netlist.v: $(RESULTS)/1_2_yosys.v
@@ -84,3 +84,32 @@ pnr:
 
 pnr-report:
 	$(PYTHON) pnr_report.py $(PNR_WORK) $(UNIT)
+
+# Gate-level simulation of a routed floating-point unit with Icarus
+GATE_WORK    := $(BUILD)/gate-$(BUILD_KIND)-$(UNIT)
+GATE_NETLIST := $(PNR_WORK)/results/asap7/$(UNIT)/base/6_final.v
+GATE_COUNT   ?= 100
+GATE_OP      := $(patsubst mw_fp_%,%,$(UNIT))
+GATE_SEED    := $(firstword $(shell cat ../dv/tests/cases/fp_seeds.txt))
+GATE_LATENCY  = $(shell sed -n 's/^`define MW_FP_$(shell echo $(GATE_OP) | tr a-z A-Z)_LAT //p' ../rtl/mw_defs.vh)
+STDCELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS  := $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
+
+# The routed netlist starts from unknown flops, so reset alone must make
+# out_valid known. The target fails unless the bench prints its pass line.
+gate:
+	@case "$(UNIT)" in mw_fp_add|mw_fp_mul) ;; \
+	  *) echo "gate: FAIL, $(UNIT) has no gate-level bench"; exit 1 ;; esac
+	@test -f $(GATE_NETLIST) || \
+	  { echo "gate: FAIL, missing $(GATE_NETLIST), run make pnr UNIT=$(UNIT) first"; exit 1; }
+	@test -n "$(GATE_LATENCY)" || { echo "gate: FAIL, no latency for $(UNIT)"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@echo "gate: $(UNIT), routed netlist, $(GATE_COUNT) random vectors per format with seed $(GATE_SEED)"
+	$(PYTHON) ../dv/unit/fp/gen_vectors.py $(GATE_OP) --seed $(GATE_SEED) --count $(GATE_COUNT) \
+	  --out $(GATE_WORK)/vectors.txt
+	iverilog -g2005 -DMW_GATE_UNIT=$(UNIT) -Ptb_fp_gate.LATENCY=$(GATE_LATENCY) \
+	  -o $(GATE_WORK)/tb_fp_gate.vvp ../dv/unit/fp/tb_fp_gate.v $(GATE_NETLIST) $(GATE_MODELS) \
+	  > $(GATE_WORK)/build.log 2>&1 || { cat $(GATE_WORK)/build.log; echo "gate: FAIL (build)"; exit 1; }
+	vvp -n $(GATE_WORK)/tb_fp_gate.vvp +vectors=$(GATE_WORK)/vectors.txt +seed=$(GATE_SEED) \
+	  | tee $(GATE_WORK)/gate.log
+	@grep -qx 'gate: PASS' $(GATE_WORK)/gate.log || { echo "gate: FAIL"; exit 1; }

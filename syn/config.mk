@@ -65,4 +65,8 @@ ifneq ($(filter mw_ybuf_bank mw_xbuf_bank mw_xbuf_replica,$(DESIGN_NAME)),)
 export CORE_UTILIZATION     = 30
 export PLACE_DENSITY        = 0.50
 endif
+# Place the y buffer bank's macros in facing columns (see syn/pnr_macros.tcl)
+ifeq ($(DESIGN_NAME),mw_ybuf_bank)
+export MACRO_PLACEMENT_TCL  = $(MW_ROOT)/syn/pnr_macros.tcl
+endif
 endif

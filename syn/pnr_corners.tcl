@@ -11,6 +11,18 @@ foreach corner $::env(CORNERS) {
     [total_negative_slack -max -corner $corner] \
     [total_negative_slack -min -corner $corner]]
 }
+
+# Check that every instance, each macro included, reaches both supply grids
+# The check stops with an error on an unconnected net, which is caught here so
+# that the summary records it and pnr_report.py fails the run.
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net} message]} {
+    puts "pnr: power grid $net: $message"
+    puts $report "power_grid $net unconnected"
+  } else {
+    puts $report "power_grid $net connected"
+  }
+}
 close $report
 puts "pnr: wrote $report_name"
 

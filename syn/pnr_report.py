@@ -19,6 +19,7 @@ CORNER_LINE = re.compile(
     r"^corner (\w+) setup_ws_ps (-?[0-9.]+) hold_ws_ps (-?[0-9.]+) "
     r"setup_tns_ps (-?[0-9.]+) hold_tns_ps (-?[0-9.]+)$"
 )
+GRID_LINE = re.compile(r"^power_grid (VDD|VSS) (connected|unconnected)$")
 
 
 def fail(message):
@@ -78,13 +79,20 @@ def main():
     if not corners_path.is_file():
         fail(f"missing {corners_path.name}")
     corners = []
+    grids = {}
     for line in corners_path.read_text().splitlines():
         match = CORNER_LINE.match(line)
-        if not match:
+        grid = GRID_LINE.match(line)
+        if match:
+            corners.append((match.group(1), [float(field) for field in match.groups()[1:]]))
+        elif grid:
+            grids[grid.group(1)] = grid.group(2)
+        else:
             fail(f"{corners_path.name} line does not parse: {line}")
-        corners.append((match.group(1), [float(field) for field in match.groups()[1:]]))
     if sorted(name for name, _ in corners) != ["BC", "WC"]:
         fail(f"{corners_path.name} does not give exactly the corners WC and BC")
+    if sorted(grids) != ["VDD", "VSS"]:
+        fail(f"{corners_path.name} does not give the power grid check of VDD and VSS")
 
     # Read the routing and finish metrics
     route = read_json(logs / "5_2_route.json")
@@ -107,11 +115,16 @@ def main():
         print(f"{label} {value:.4g}" if isinstance(value, float) else f"{label} {value}")
     for name in sorted(powers):
         print(f"power_w {name} {powers[name]:.4g}")
+    for net in sorted(grids):
+        print(f"power_grid {net} {grids[net]}")
     if drc != 0:
         fail(f"{drc} DRC violations")
+    unconnected = [net for net in sorted(grids) if grids[net] != "connected"]
+    if unconnected:
+        fail(f"instances not connected to the {' and '.join(unconnected)} grid")
     if not met:
         fail("negative slack")
-    print("pnr: routed with no DRC violation and no negative slack")
+    print("pnr: routed with no DRC violation, no negative slack and every instance on the power grid")
 
 
 if __name__ == "__main__":
