@@ -1211,15 +1211,37 @@ The target runs synthesis, floorplan, placement, clock tree synthesis, global
 and detailed routing and the finishing step in ``$(BUILD)/pnr-<build>-<unit>``
 at 2,500 ps, and times the design at the slow (``WC``) and fast (``BC``)
 corners. In layout the reset is timed like any other input, with the port
-delays of the table above. The fakeram7 and fakeregfile macros of a unit are
-placed by the flow with a halo of 2 um, their LEF and Liberty views are read
-as additional views, and the fakeram GDS may be empty. The platform's power
-grid connects the macro pins on M4 to the M5 stripes. A unit with macros
+delays of the table above. The LEF and Liberty views of the fakeram7 and
+fakeregfile macros are read as additional views, and the fakeram GDS may be
+empty. Every macro has a halo of 2 um, and the platform's power grid connects
+its supply pins on M4 to the M5 stripes that cross it. A unit with macros
 (``mw_ybuf_bank``, ``mw_xbuf_bank`` and ``mw_xbuf_replica``) is placed at
 30% core utilization, and any other unit at 40%.
 
-The flow runs as it ships, from ``syn/config.mk``, the SDC and the hook
-below, and no flow procedure is replaced. Hold repair after clock tree
+The flow's macro placer places the macros of every unit but the y buffer
+bank. In the bank it packed the 24 macros against the core edge with their
+clock pins towards the edge, and detailed placement after clock tree
+synthesis then failed, because the halos left no row within reach of two
+clock buffers. The bank's macros are therefore placed by
+``syn/pnr_macros.tcl``, which the flow reads as its ``MACRO_PLACEMENT_TCL``.
+In name order each column of the array holds one slice and each row one
+word. The columns are paired, and the left column of a pair is mirrored, so
+that the pins of both face a 14 um channel between them that holds the read
+mux, the SECDED decoder and the clock buffers. Pairs and rows are two halos
+apart, and the array is centred on the core. The flow's macro placer then
+finds every macro fixed and leaves them in place.
+
+The bank declares none of the build parameters that ``syn/config.mk``
+passes to the top, so as the top of a run it takes its own defaults: 2,048
+rows in slices of 256 and an 8-bit tag, the values that the large build's y
+buffer gives each of its eight banks. Its netlist in the large build has the
+11-bit row, the 80-bit word, eight sleep inputs and 24 ``fakeram7_256x32``
+macros, as inside the y buffer. The small build's banks have 1,024 rows,
+which the config does not set, so only the large build's bank can be laid
+out as it stands.
+
+The flow runs as it ships, from ``syn/config.mk``, the SDC, the macro
+placement above and the hook below, and no flow procedure is replaced. Hold repair after clock tree
 synthesis and global routing keeps the flow's default budget of 20% of the
 instances. It is enough because the minimum port delays of a unit are taken
 from its own clock tree (see Constraints), so only the paths that are
@@ -1233,11 +1255,15 @@ the corners, and the power of each corner. After the finishing step the flow
 therefore runs ``syn/pnr_corners.tcl``, which writes the worst setup and hold
 slack and the TNS of each corner to ``reports/asap7/<unit>/base/6_corners.rpt``
 and the five worst setup and hold paths of each corner to
-``6_corner_paths.rpt`` in the same folder. ``syn/pnr_report.py`` then reads
-``6_corners.rpt``, the flow's metrics of the routing and finishing steps and
-the power section of the finishing report, and prints the summary below. It
-fails when a report or a section is missing, when a line does not parse, when
-detailed routing leaves a DRC violation and when any slack is negative.
+``6_corner_paths.rpt`` in the same folder. The same hook runs OpenROAD's
+``check_power_grid`` on ``VDD`` and ``VSS``, which fails when a grid shape or
+the supply pin of any instance, macros included, is not connected to the
+grid, and records the outcome in ``6_corners.rpt``. ``syn/pnr_report.py``
+then reads ``6_corners.rpt``, the flow's metrics of the routing and finishing
+steps and the power section of the finishing report, and prints the summary
+below. It fails when a report or a section is missing, when a line does not
+parse, when detailed routing leaves a DRC violation, when any slack is
+negative and when an instance is off either grid.
 
 .. list-table::
    :header-rows: 1
@@ -1256,6 +1282,9 @@ detailed routing leaves a DRC violation and when any slack is negative.
    * - ``power_w <corner>``
      - Total power at the corner from the flow's power report, with its
        default switching activity
+   * - ``power_grid <net>``
+     - ``connected`` when every shape and every instance's supply pin is on
+       the grid of the net, else ``unconnected``
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1302,12 +1331,81 @@ now covers. The first run of the adder, with the minimum port delays taken
 from the ideal clock edge, had needed 1,290 hold buffers and a budget of 60%
 of the instances.
 
-``mw_fp_mul`` (26,542 cells in ``make synth``), a y buffer bank store
-(``mw_ybuf_bank``, 24 ``fakeram7_256x32`` macros in the large build) and an x
-buffer replica have not been laid out. Each adder run took one hour on three
-cores while the machine's load average was near 40. A run of the multiplier
-was started and stopped during synthesis, to leave the machine to the
-adder's run with the margin.
+``make pnr UNIT=mw_fp_add`` was run again on commit a9d1c6a, with the power
+grid check, and gave every figure of the table above again: the same hold
+repair, 0 DRC violations, the same slack and power at both corners, 6,766
+cells and 44.8% utilization. Every instance is on the ``VDD`` and ``VSS``
+grids.
+
+``make pnr UNIT=mw_fp_mul`` was started on commit 37a4229 and had not finished
+when these results were recorded, so the multiplier has no layout figures.
+Placement, clock tree synthesis and global routing completed. Hold repair
+after clock tree synthesis found 639 endpoints within the 10 ps margin and
+inserted 868 buffers, the repair after global routing inserted 11 more, and
+neither found a setup violation. The run
+was in the first iteration of detailed routing, which an earlier run of the
+multiplier had also reached (1,946 violations at 60% of that iteration,
+which later iterations normally remove) before it was stopped.
+
+``make pnr UNIT=mw_ybuf_bank`` (large build) was run twice. The first run,
+with the macros placed by the flow, stopped in clock tree synthesis with two
+clock buffers that detailed placement could not legalize (see Layout). The
+second run, on commit a9d1c6a with ``syn/pnr_macros.tcl``, placed the 24
+macros in three rows of eight columns and completed placement, clock tree
+synthesis and global routing. After global routing the flow's estimate gave
+834.5 ps of setup slack and 10.1 ps of hold slack, worst over both corners,
+and no negative slack. Hold repair inserted 763 buffers after clock tree
+synthesis and 23 after global routing. The design then had 10,152 cells
+(most of them tap cells of the 3,188 rows) and 24 macros in a core of
+28,796 um² at 31.1% utilization. ``check_power_grid``, run by hand on the
+globally routed database, found every shape and every supply pin of
+``VDD`` and ``VSS`` connected, those of the macros included. Detailed
+routing reached 20% of its first iteration with no violation. Its memory had
+grown to 4.5 GB while another job on the machine took 15 GB and less than
+300 MB was left, so the routing was stopped. The bank has no routed figures,
+and it is listed under the known issues in the README.
+
+No x buffer replica has been laid out.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+You simulate the routed netlist of the adder or the multiplier with Icarus
+Verilog once its layout has finished::
+
+    make gate UNIT=mw_fp_add
+
+The target reads ``results/asap7/<unit>/base/6_final.v`` from the layout's
+work folder, with the platform's RVT cell models and ``empty.v``, and runs
+the bench ``dv/unit/fp/tb_fp_gate.v`` in zero delay. The flops of the cell
+models start unknown. The bench holds ``rst_n`` low for four cycles with
+every other input unknown, and fails unless ``out_valid`` is low at the end
+of reset and known in every cycle after it. It then issues the vectors that
+the unit test's generator (``dv/unit/fp/gen_vectors.py``) writes for the
+first seed of ``dv/tests/cases/fp_seeds.txt`` with 100 random operand pairs
+per format, 848 vectors in all with the special-value pairs of both formats.
+About one cycle in eight is left idle with random data on the inputs, and a
+binary32 operation carries random upper halves, as in the unit test. Every
+result is compared with SoftFloat's and must come exactly 6 cycles after its
+operands. The target fails when the netlist is missing, when Icarus cannot
+build the bench, when ``out_valid`` is unknown, when a result differs or
+comes late, and when the cycle watchdog ends the run before every vector is
+checked. Its work folder is ``$(BUILD)/gate-<build>-<unit>``.
+
+Icarus reports three ``ifnone`` specify paths of the sequential cell models
+as not supported while it builds the bench. Those paths have zero delay, and
+the bench runs without timing, so they are not needed.
+
+``make gate UNIT=mw_fp_add`` on commit a9d1c6a passed on the routed netlist
+of that run. ``out_valid`` was low after the four reset cycles, and all 848
+results matched at a latency of 6 cycles. The same bench, built by hand
+with no reset cycle, stops at once with ``out_valid`` unknown, so the models do start
+from X. The multiplier's layout had not finished, so ``make gate
+UNIT=mw_fp_mul`` has not been run on a routed netlist. The target was run
+instead, with its ``GATE_NETLIST`` set, on the netlists that OpenROAD's
+``write_verilog`` wrote from the globally routed databases of both units,
+which hold the clock tree and the hold buffers but not the cells that the
+later steps may add. Both passed with 0 errors.
 
 Throughput
 ----------

@@ -105,7 +105,8 @@ C++ compile goes through it. Other targets:
 | `make formal` | SymbiYosys proofs of the SECDED code, `mw_fifo`, the combiner's free list, the Q-channel of `mw_pwr` and the AXI channels of the read and write managers (see `doc/verification.rst`); fails on any proof that fails, errors, times out or has no verdict, except the listed known ones |
 | `make coverage` | Line and branch coverage of `rtl/` merged over the unit tests and both top-level CI suites, and the functional bins of the testbench; fails when a file is below 90% or a bin is missed, unless `dv/cov/waivers.txt` lists it as known |
 | `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing, with the clock gating checks; `BUILD_KIND=small` builds the small parameters, `UNIT=mw_spmv_top` the whole top level and `BLACKBOXES` leaves modules out; fails on a missing summary line or negative slack |
-| `make pnr UNIT=mw_fp_add` | OpenROAD flow layout of one unit through routing and finishing at both corners, then `syn/pnr_report.py`; fails on a missing report, a DRC violation or negative slack |
+| `make pnr UNIT=mw_fp_add` | OpenROAD flow layout of one unit through routing and finishing at both corners, then `syn/pnr_report.py`; fails on a missing report, a DRC violation, negative slack or an instance off the power grid |
+| `make gate UNIT=mw_fp_add` | Icarus simulation of the routed netlist of `mw_fp_add` or `mw_fp_mul` from unknown flops, after `make pnr` of the same unit; fails unless reset makes `out_valid` known and 848 SoftFloat vectors of the unit test's generator match |
 
 ## Measured results
 
@@ -140,7 +141,9 @@ Verilator 5.052 with assertions on and random initial state.
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | Met on commit 651117b: 934,527 cells, 207 macros, WNS 0; register 455.8 ps, port 475.9 ps; clock gating checks of the 10 unit gates 821.7 ps or more; fetch credit 604.8 ps and structure pop 699.6 ps (see `doc/timing.rst`) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on this release's RTL: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps) and `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps); met on earlier RTL and not run again since their last change: `mw_xbuf` on commit 81b930c, before its waiting load (370,579 cells, 384 macros, register 917.5 ps, input 204.0 ps, output 297.2 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps), `mw_fp_add` on commit 651117b (5,663 cells, register 1,276.1 ps) and the other units on RTL before 651117b; `mw_ybuf` with its abort path change is in the known issues (see Results in the timing guide) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
-| Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC) (see `doc/timing.rst`) |
+| Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd and again, with the same figures and the power grid check, on commit a9d1c6a: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC); every instance on the VDD and VSS grids (see `doc/timing.rst`) |
+| Multiplier and y buffer bank layout | `make pnr UNIT=mw_fp_mul`, `make pnr UNIT=mw_ybuf_bank` | Not finished, so no routed figures (see the known issues) |
+| Routed adder from X in Icarus | `make gate UNIT=mw_fp_add` | Passed on commit a9d1c6a: `out_valid` low after 4 reset cycles with every input unknown, 848 of 848 SoftFloat vectors matched at 6 cycles. The multiplier's routed netlist does not exist yet; its netlist after global routing passed the same bench with `GATE_NETLIST` set, as did the adder's |
 
 ## Known issues
 
@@ -168,4 +171,5 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 85 minutes to compile, so CI runs the plain suites and the coverage figures come from a separate run |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_cmd_regs.v` branches 89.3%, because no test writes the ring registers while `ENABLE` is set or wraps `DRING_CONS`; `mw_fp_lzc.v` branches 75%, because no test presents an all-zero input to the count, and whether the adder can is not decided |
-| Layout | Only `mw_fp_add` is laid out, and it meets the target. `mw_fp_mul` (26,542 cells), a y buffer bank store and an x buffer replica have not been laid out, because one adder run took an hour on three cores on the shared machine |
+| Layout | Only `mw_fp_add` is laid out, and it meets the target. `make pnr UNIT=mw_fp_mul` (commit 37a4229) had completed placement, clock tree synthesis and global routing with no setup violation (868 hold buffers) and was in the first iteration of detailed routing when these results were recorded. `make pnr UNIT=mw_ybuf_bank` failed once in clock tree synthesis with the flow's macro placement (two clock buffers could not be legalized between the halos); the second run (commit a9d1c6a), with the macros placed by `syn/pnr_macros.tcl`, completed global routing with 834.5 ps of setup and 10.1 ps of hold slack in the flow's estimate, 24 macros and a power grid that reaches every macro, and was stopped at 20% of the first detailed routing iteration because the machine ran out of memory. No x buffer replica has been laid out, and the small build's bank needs 1,024 rows, which `syn/config.mk` does not set |
+| Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. `make gate` runs only the routed adder and multiplier, and no top-level or other unit netlist has been simulated |
