@@ -17,28 +17,23 @@ YBUF_COMMON := rtl/mw_ybuf.v rtl/mw_ybuf_flags.v \
 YBUF_TEST_SRC := dv/unit/ybuf/tb_ybuf.sv dv/unit/ybuf/tb_ybuf_idle.sv $(YBUF_COMMON)
 YBUF_BANK_SRC := dv/unit/ybuf/tb_ybuf_bank.sv $(YBUF_COMMON)
 
+# Build one bench and run it: top module, folder name, sources
+define ybuf_bench
+	@echo "test-ybuf: building $(1)"
+	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+		-Irtl --top-module $(1) -Mdir $(YBUF_TEST_DIR)/$(2) -o $(1) \
+		$(3) > $(YBUF_TEST_DIR)/$(2)_build.log 2>&1 \
+		|| { cat $(YBUF_TEST_DIR)/$(2)_build.log; echo FAIL; exit 1; }
+	@echo "test-ybuf: running $(1)"
+	@( $(YBUF_TEST_DIR)/$(2)/$(1); echo "exit status $$?" ) 2>&1 | tee $(YBUF_TEST_DIR)/$(2)_run.log; \
+		if ! grep -q "^exit status 0" $(YBUF_TEST_DIR)/$(2)_run.log || ! grep -q "^PASS" $(YBUF_TEST_DIR)/$(2)_run.log \
+			|| grep -q -e '^FAIL' -e '%Error' $(YBUF_TEST_DIR)/$(2)_run.log; then \
+			echo FAIL; exit 1; fi
+endef
+
 .PHONY: test-ybuf
 test-ybuf:
 	@mkdir -p $(YBUF_TEST_DIR)
-	@echo "test-ybuf: building in $(YBUF_TEST_DIR)"
-	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		-Irtl --top-module tb_ybuf -Mdir $(YBUF_TEST_DIR)/obj -o tb_ybuf \
-		$(YBUF_TEST_SRC) > $(YBUF_TEST_DIR)/build.log 2>&1 \
-		|| { cat $(YBUF_TEST_DIR)/build.log; echo FAIL; exit 1; }
-	@echo "test-ybuf: running"
-	@( $(YBUF_TEST_DIR)/obj/tb_ybuf; echo "exit status $$?" ) 2>&1 | tee $(YBUF_TEST_DIR)/run.log; \
-		if ! grep -q "^exit status 0" $(YBUF_TEST_DIR)/run.log || ! grep -q "^PASS" $(YBUF_TEST_DIR)/run.log \
-			|| grep -q -e '^FAIL' -e '%Error' $(YBUF_TEST_DIR)/run.log; then \
-			echo FAIL; exit 1; fi
-	@echo "test-ybuf: building the update slot bench"
-	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		-Irtl --top-module tb_ybuf_bank -Mdir $(YBUF_TEST_DIR)/bank -o tb_ybuf_bank \
-		$(YBUF_BANK_SRC) > $(YBUF_TEST_DIR)/bank_build.log 2>&1 \
-		|| { cat $(YBUF_TEST_DIR)/bank_build.log; echo FAIL; exit 1; }
-	@echo "test-ybuf: running the update slot bench"
-	@( $(YBUF_TEST_DIR)/bank/tb_ybuf_bank; echo "exit status $$?" ) 2>&1 | tee $(YBUF_TEST_DIR)/bank_run.log; \
-		if ! grep -q "^exit status 0" $(YBUF_TEST_DIR)/bank_run.log || ! grep -q "^PASS" $(YBUF_TEST_DIR)/bank_run.log \
-			|| grep -q -e '^FAIL' -e '%Error' $(YBUF_TEST_DIR)/bank_run.log; then \
-			echo FAIL; exit 1; fi
+	$(call ybuf_bench,tb_ybuf,obj,$(YBUF_TEST_SRC))
+	$(call ybuf_bench,tb_ybuf_bank,bank,$(YBUF_BANK_SRC))
