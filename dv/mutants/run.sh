@@ -52,6 +52,8 @@ elif grep -q "Exiting due to" "$log"; then
   exit 2
 elif [ $status -ne 0 ]; then
   echo "mutant $id: killed by $test in $SECONDS s"
+  # Keep only the log of a killed copy, since CI runs every row and each copy holds a harness
+  find "$work" -mindepth 1 -maxdepth 1 ! -name run.log -exec rm -rf {} +
   exit 0
 fi
 echo "mutant $id: survived $test ($SECONDS s)"
