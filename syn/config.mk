@@ -64,6 +64,10 @@ export HOLD_SLACK_MARGIN    = 10
 ifneq ($(filter mw_ybuf_bank mw_xbuf_bank mw_xbuf_replica,$(DESIGN_NAME)),)
 export CORE_UTILIZATION     = 30
 export PLACE_DENSITY        = 0.50
+# Repair hold to 30 ps above zero in a unit with macros. The y buffer bank
+# repaired to 10 ps ended 4.8 ps short at the fast corner on a port-to-macro
+# enable path once detailed routing had moved its wires.
+export HOLD_SLACK_MARGIN    = 30
 endif
 # Place the y buffer bank's macros in facing columns (see syn/pnr_macros.tcl)
 ifeq ($(DESIGN_NAME),mw_ybuf_bank)
