@@ -98,13 +98,14 @@ mutant-%:
 	@dv/mutants/run.sh $*
 
 # Synthesize one unit or the top level and time it at the slow corner
-# (make synth UNIT=mw_fp_add, make synth UNIT=mw_spmv_top BUILD_KIND=small)
+# (make synth UNIT=mw_fp_add, make synth UNIT=mw_spmv_top BUILD_KIND=small,
+# make synth UNIT=mw_ecc_dec PARAMS="DATA_W 72")
 UNIT       ?= mw_fp_add
 BUILD_KIND ?= large
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) \
-	  THROUGH="$(THROUGH)" BLACKBOXES="$(BLACKBOXES)" synth sta
+	  THROUGH="$(THROUGH)" BLACKBOXES="$(BLACKBOXES)" PARAMS="$(PARAMS)" synth sta
 
 # Lay out one unit and summarize its timing, DRC, area and power
 # (make pnr UNIT=mw_fp_add)

@@ -3,7 +3,11 @@
 UNIT       ?= mw_fp_add
 BUILD_KIND ?= large
 BUILD      ?= $(abspath ../build)
-WORK       := $(BUILD)/synth-$(BUILD_KIND)-$(UNIT)
+PARAMS     ?=
+empty      :=
+space      := $(empty) $(empty)
+PARAM_TAG  := $(subst $(space),-,$(strip $(PARAMS)))
+WORK       := $(BUILD)/synth-$(BUILD_KIND)-$(UNIT)$(if $(PARAM_TAG),-$(PARAM_TAG))
 PNR_WORK   := $(BUILD)/pnr-$(BUILD_KIND)-$(UNIT)
 FLOW_HOME  ?= /opt/orfs/flow
 NUM_CORES  ?= 2
@@ -43,7 +47,7 @@ $(WORK)/netlist.v: $(RESULTS)/1_2_yosys.v
 # Time the netlist at the slow corner
 # The target fails on a missing or unparsed summary line and on negative slack.
 sta: $(WORK)/netlist.v
-	@echo "sta: $(UNIT), $(BUILD_KIND) build, at the slow corner"
+	@echo "sta: $(UNIT), $(BUILD_KIND) build$(if $(PARAMS), with $(PARAMS)), at the slow corner"
 	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(WORK)/netlist.v MW_DESIGN=$(UNIT) \
 	  MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" \
 	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
@@ -66,12 +70,12 @@ $(RESULTS)/1_2_yosys.v:
 	$(MAKE) synth
 
 synth:
-	@echo "synth: $(UNIT), $(BUILD_KIND) build, in $(WORK)"
+	@echo "synth: $(UNIT), $(BUILD_KIND) build$(if $(PARAMS), with $(PARAMS)), in $(WORK)"
 	@mkdir -p $(WORK)
 	cd $(WORK) && MW_ROOT=$(abspath ..) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath config.mk) DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) \
-	  BUILD_KIND=$(BUILD_KIND) MW_BLACKBOXES="$(BLACKBOXES)" NUM_CORES=$(NUM_CORES) \
-	  $(RESULTS)/1_2_yosys.v
+	  BUILD_KIND=$(BUILD_KIND) MW_BLACKBOXES="$(BLACKBOXES)" MW_PARAMS="$(PARAMS)" \
+	  NUM_CORES=$(NUM_CORES) $(RESULTS)/1_2_yosys.v
 
 # Lay out a unit through the whole flow, then summarize its reports
 pnr:

@@ -17,13 +17,14 @@ export VERILOG_INCLUDE_DIRS = $(MW_ROOT)/rtl
 
 # Build the large configuration unless BUILD_KIND is small. slang ignores a
 # parameter that the top module does not declare, so one set serves every unit.
+# MW_PARAMS adds name and value pairs for the unit alone (DATA_W 72).
 BUILD_KIND                 ?= large
 ifeq ($(BUILD_KIND),small)
 export VERILOG_DEFINES      = -DMW_ASAP7_CELLS -DMW_BUILD_SMALL
-export VERILOG_TOP_PARAMS   = LANES 4 RD_PORTS 2 TILE_ENTRIES 4096
+export VERILOG_TOP_PARAMS   = LANES 4 RD_PORTS 2 TILE_ENTRIES 4096 $(MW_PARAMS)
 else
 export VERILOG_DEFINES      = -DMW_ASAP7_CELLS
-export VERILOG_TOP_PARAMS   = LANES 16 RD_PORTS 8 TILE_ENTRIES 16384
+export VERILOG_TOP_PARAMS   = LANES 16 RD_PORTS 8 TILE_ENTRIES 16384 $(MW_PARAMS)
 endif
 
 # Leave the modules of MW_BLACKBOXES as black boxes, to time the paths between

@@ -5,13 +5,22 @@ set io_max [expr {$clk_period * 0.3}]
 set io_min 20
 set top_name mw_spmv_top
 
-create_clock -name clk -period $clk_period [get_ports clk]
+# Give a unit without a clock port a virtual clk of the same period. Such a
+# unit (the SECDED encoder and decoder) sits between flops of its parent, so
+# its port delays are taken from the ideal edge of that clock, as they are at
+# the top level.
+set clock_ports [get_ports -quiet clk]
+if {[llength $clock_ports] > 0} {
+  create_clock -name clk -period $clk_period $clock_ports
+} else {
+  create_clock -name clk -period $clk_period
+}
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk}]]
+set data_inputs [delete_from_list [all_inputs] $clock_ports]
 set design_name [get_name [[sta::top_instance] cell]]
 
-if {$design_name eq $top_name} {
+if {$design_name eq $top_name || [llength $clock_ports] == 0} {
   # Apply separate minimum and maximum delays on every data port
   set_input_delay -max $io_max -clock clk $data_inputs
   set_input_delay -min $io_min -clock clk $data_inputs
