@@ -105,7 +105,8 @@ BUILD_KIND ?= large
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) \
-	  THROUGH="$(THROUGH)" BLACKBOXES="$(BLACKBOXES)" PARAMS="$(PARAMS)" synth sta
+	  THROUGH="$(THROUGH)" BETWEEN="$(BETWEEN)" BLACKBOXES="$(BLACKBOXES)" PARAMS="$(PARAMS)" \
+	  synth sta
 
 # Lay out one unit and summarize its timing, DRC, area and power
 # (make pnr UNIT=mw_fp_add)

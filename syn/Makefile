@@ -12,6 +12,7 @@ PNR_WORK   := $(BUILD)/pnr-$(BUILD_KIND)-$(UNIT)
 FLOW_HOME  ?= /opt/orfs/flow
 NUM_CORES  ?= 2
 THROUGH    ?=
+BETWEEN    ?=
 BLACKBOXES ?=
 RESULTS    := $(WORK)/results/asap7/$(UNIT)/base
 LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -49,7 +50,7 @@ $(WORK)/netlist.v: $(RESULTS)/1_2_yosys.v
 sta: $(WORK)/netlist.v
 	@echo "sta: $(UNIT), $(BUILD_KIND) build$(if $(PARAMS), with $(PARAMS)), at the slow corner"
 	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(WORK)/netlist.v MW_DESIGN=$(UNIT) \
-	  MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" \
+	  MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" MW_BETWEEN="$(BETWEEN)" \
 	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
 	@sed -n '/^summary/,$$p' $(WORK)/sta.rpt
 	@for line in $(SUMMARY_LINES); do \
@@ -60,6 +61,11 @@ sta: $(WORK)/netlist.v
 	  awk -v pattern="$$pattern" '$$1 == "through" && $$2 == pattern && \
 	    $$3 == "slack_ps" && $$4 ~ /^-?[0-9.]+$$/ { found = 1 } END { exit !found }' \
 	    $(WORK)/sta.rpt || { echo "sta: FAIL, no slack through $$pattern"; exit 1; }; \
+	done
+	@for pair in $(BETWEEN); do \
+	  awk -v from="$${pair%%:*}" -v to="$${pair#*:}" '$$1 == "between" && $$2 == from && \
+	    $$3 == to && $$4 == "slack_ps" && $$5 ~ /^-?[0-9.]+$$/ { found = 1 } END { exit !found }' \
+	    $(WORK)/sta.rpt || { echo "sta: FAIL, no slack between $$pair"; exit 1; }; \
 	done
 	@if grep -Eq '^(wns_ps|.* slack_ps) -' $(WORK)/sta.rpt; then \
 	  echo "sta: FAIL, negative slack"; exit 1; fi

@@ -91,20 +91,8 @@ proc data_pins {path_end} {
   return [lrange $pins $index end]
 }
 
-# Summarize the worst path of a group, past the ideal clock network
-proc summarize {group} {
-  set path_ends [find_timing_paths -path_delay max -group_path_count 1 -path_group $group]
-  if {[llength $path_ends] == 0} {
-    puts "path $group none"
-    return
-  }
-  set path_end [lindex $path_ends 0]
-  set slack [$path_end slack]
-  set pins [data_pins $path_end]
-  set start_pin [lindex $pins 0]
-  set end_pin [lindex $pins end]
-
-  # Count the cells between the launching and capturing elements
+# Count the cells between the launching and capturing elements of a path
+proc path_depth {pins} {
   set instances {}
   foreach pin $pins {
     if {![$pin is_top_level_port]} {
@@ -115,16 +103,29 @@ proc summarize {group} {
     }
   }
   set depth [llength $instances]
-  if {![$start_pin is_top_level_port]} {
+  if {![[lindex $pins 0] is_top_level_port]} {
     incr depth -1
   }
-  if {![$end_pin is_top_level_port]} {
+  if {![[lindex $pins end] is_top_level_port]} {
     incr depth -1
   }
+  return $depth
+}
 
-  puts [format "path %s slack_ps %.1f depth %d" $group [expr {$slack * 1e12}] $depth]
-  puts "  start [describe $start_pin]"
-  puts "  end [describe $end_pin]"
+# Summarize the worst path of a group, past the ideal clock network
+proc summarize {group} {
+  set path_ends [find_timing_paths -path_delay max -group_path_count 1 -path_group $group]
+  if {[llength $path_ends] == 0} {
+    puts "path $group none"
+    return
+  }
+  set path_end [lindex $path_ends 0]
+  set slack [$path_end slack]
+  set pins [data_pins $path_end]
+
+  puts [format "path %s slack_ps %.1f depth %d" $group [expr {$slack * 1e12}] [path_depth $pins]]
+  puts "  start [describe [lindex $pins 0]]"
+  puts "  end [describe [lindex $pins end]]"
 }
 
 # Summarize the worst path through each pin pattern of MW_THROUGH
@@ -144,6 +145,75 @@ proc summarize_through {pattern} {
   puts [format "through %s slack_ps %.1f" $pattern [expr {[$path_end slack] * 1e12}]]
   puts "  start [describe [lindex $path_pins 0]]"
   puts "  end [describe [lindex $path_pins end]]"
+}
+
+# Tell whether a pin lies inside an instance, in a hierarchical netlist or in
+# a flattened one, whose names join the levels with a dot
+proc inside {pin instance} {
+  set name [get_full_name $pin]
+  foreach separator {/ .} {
+    set prefix "$instance$separator"
+    if {[string equal -length [string length $prefix] $prefix $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# Collect the launching and capturing pins of the flops and macros
+proc collect_ends {} {
+  global launch_pins capture_pins
+  set launch_pins [all_registers -edge_triggered -clock_pins]
+  set capture_pins [all_registers -edge_triggered -data_pins]
+  foreach macro [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *] {
+    foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+      if {[get_property $pin lib_pin_name] eq "clk"} {
+        lappend launch_pins $pin
+      } else {
+        lappend capture_pins $pin
+      }
+    }
+  }
+}
+
+# Summarize the worst path from the flops and macros of one instance to those
+# of another, or of the same one. A flattened netlist keeps few nets of the
+# unit ports, so these paths stand in for a path through a unit port.
+proc summarize_between {pair} {
+  global launch_pins capture_pins
+  set names [split $pair :]
+  if {[llength $names] != 2 || [lindex $names 0] eq "" || [lindex $names 1] eq ""} {
+    puts "between $pair is not a pair of instances"
+    return
+  }
+  lassign $names from to
+  set starts {}
+  foreach pin $launch_pins {
+    if {[inside $pin $from]} {
+      lappend starts $pin
+    }
+  }
+  set ends {}
+  foreach pin $capture_pins {
+    if {[inside $pin $to]} {
+      lappend ends $pin
+    }
+  }
+  if {[llength $starts] == 0 || [llength $ends] == 0} {
+    puts "between $from $to no flop or macro"
+    return
+  }
+  set path_ends [find_timing_paths -path_delay max -from $starts -to $ends -sort_by_slack]
+  if {[llength $path_ends] == 0} {
+    puts "between $from $to no path"
+    return
+  }
+  set path_end [lindex $path_ends 0]
+  set pins [data_pins $path_end]
+  puts [format "between %s %s slack_ps %.1f depth %d" $from $to \
+    [expr {[$path_end slack] * 1e12}] [path_depth $pins]]
+  puts "  start [describe [lindex $pins 0]]"
+  puts "  end [describe [lindex $pins end]]"
 }
 
 # Summarize the worst clock gating check
@@ -199,6 +269,12 @@ summarize_gates $gate_pins
 if {[info exists ::env(MW_THROUGH)]} {
   foreach pattern $::env(MW_THROUGH) {
     summarize_through $pattern
+  }
+}
+if {[info exists ::env(MW_BETWEEN)] && [llength $::env(MW_BETWEEN)] > 0} {
+  collect_ends
+  foreach pair $::env(MW_BETWEEN) {
+    summarize_between $pair
   }
 }
 
