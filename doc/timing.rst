@@ -22,8 +22,15 @@ RVT libraries and the Liberty views of the fakeram7 and fakeregfile macros.
 The macros are black boxes in synthesis, and their timing comes from the
 Liberty views. A unit that has the ``LANES``, ``RD_PORTS`` or
 ``TILE_ENTRIES`` parameter is built with the values of the large build (16, 8
-and 16,384) unless you set ``BUILD_KIND=small`` (4, 2 and 4,096). The flow
-runs on two cores (``NUM_CORES``). The top level is synthesized like a unit::
+and 16,384) unless you set ``BUILD_KIND=small`` (4, 2 and 4,096).
+``PARAMS`` sets other parameters of the unit as name and value pairs. The
+SECDED units take the x word with their default width and the y word (64 data
+bits and the 8-bit row tile tag) with::
+
+    make synth UNIT=mw_ecc_dec PARAMS="DATA_W 72"
+
+The flow runs on two cores (``NUM_CORES``). The top level is synthesized like
+a unit::
 
     make synth UNIT=mw_spmv_top BUILD_KIND=small
 
@@ -37,12 +44,26 @@ paths between the remaining units can be timed in less time::
       THROUGH="credit_valid str_pop*"
 
 A run with black boxes is flattened, because the flow's hierarchy pass needs a
-cell cost for every module, so you name top-level nets in ``THROUGH`` and get
-no breakdown by instance. In a hierarchical run you name instance pins
-(``u_fetch/s_credit_valid``). The work folder is
-``$(BUILD)/synth-<build>-<unit>``, for example
-``build/synth-small-mw_spmv_top``, so use a separate ``BUILD`` for a run with
-black boxes. The netlist is
+cell cost for every module, and you get no breakdown by instance. In a
+hierarchical run you name instance pins in ``THROUGH``
+(``u_fetch/s_credit_valid``). A flattened netlist keeps only some of the nets
+between units, and where a net is gone you name the pins of registers instead
+(``u_fetch.*credit_reg*/D``, with a dot between the levels).
+
+``BETWEEN`` names pairs of instances as ``from:to``, and the summary then
+gives the worst path from the flops and macros of the first instance to those
+of the second. In a run with black boxes this times the paths between units
+without any net of their ports, and a pair that names one instance twice
+(``u_fetch:u_fetch``) gives the worst path inside that instance::
+
+    make synth UNIT=mw_spmv_top BUILD=build/partial \
+      BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" \
+      BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_fetch"
+
+The work folder is ``$(BUILD)/synth-<build>-<unit>``, with the parameters of
+``PARAMS`` appended (``build/synth-large-mw_ecc_dec-DATA_W-72``). Use a
+separate ``BUILD`` for a run with black boxes, because its folder name is that
+of the whole top level. The netlist is
 ``results/asap7/<unit>/base/1_2_yosys.v``, the cell count of every module is
 in ``reports/asap7/<unit>/base/synth_stat.txt`` and the full timing report is
 ``sta.rpt``. The target prints a summary with the cell and macro counts, WNS,
@@ -61,10 +82,11 @@ the number whose enable has no timed path, and the worst slack.
 ``gating none``.
 
 The target fails when OpenSTA stops early, when a summary line is missing or
-does not parse, when a gate enable is untimed, and when any slack in the
-summary is negative. You can time a netlist again without synthesis, for
-example after a change to ``syn/sta.tcl``, with ``make -C syn sta`` and the
-same ``BUILD``, ``UNIT``, ``BUILD_KIND`` and ``THROUGH``.
+does not parse, when a gate enable is untimed, when a pattern of ``THROUGH``
+or a pair of ``BETWEEN`` has no timed path, and when any slack in the summary
+is negative. You can time a netlist again without synthesis, for example
+after a change to ``syn/sta.tcl``, with ``make -C syn sta`` and the same
+``BUILD``, ``UNIT``, ``BUILD_KIND``, ``PARAMS``, ``THROUGH`` and ``BETWEEN``.
 
 Constraints
 -----------
@@ -78,13 +100,15 @@ picoseconds.
    * - Constraint
      - Value
    * - Clock ``clk``
-     - 2,500 ps period, 50 ps uncertainty
+     - 2,500 ps period, 50 ps uncertainty, virtual in a unit without a clock
+       port
    * - Input and output delay, maximum
      - 750 ps (30% of the period) on every data port
    * - Input and output delay, minimum
-     - 20 ps, from the ideal edge of ``clk`` at the top level and from the
-       clock at a flop of the unit in a unit run (see below)
-   * - Virtual clock ``clk_io`` (unit runs only)
+     - 20 ps, from the ideal edge of ``clk`` at the top level and in a unit
+       without a clock port, and from the clock at a flop of the unit in
+       other unit runs (see below)
+   * - Virtual clock ``clk_io`` (unit runs with a clock port only)
      - 2,500 ps period, 50 ps uncertainty, the reference of the maximum port
        delays
    * - ``qreq_n``
@@ -111,6 +135,17 @@ as on the ideal edge of ``clk``. OpenSTA gives the same setup slack on every
 port path of the adder's synthesized netlist with either form. The top level keeps every port delay on the ideal edge of ``clk``.
 The SDC stops with an error in a unit that holds a clock gate, because its
 first flop might then sit below the gate.
+
+A unit without a clock port (``mw_ecc_enc`` and ``mw_ecc_dec``) has no flop
+to take the minimum delays from. It sits between flops of its parent, so the
+SDC gives it a virtual ``clk`` with the same period and uncertainty and takes
+every port delay from the ideal edge of that clock, as at the top level. Its
+only paths run from an input to an output through both port budgets, which
+leave 950 ps for its logic. The branch of the SDC for units with a clock port
+is unchanged. The canonical SDC of ``mw_fp_add`` (``1_synth.sdc``, written
+with ``write_sdc`` by the flow's ``1_synth`` step, run on the netlist of
+``make synth UNIT=mw_fp_add``) is the same with the SDC of commit 182533b and
+that of commit bc0ec56, and so is the adder's ``sta.rpt``.
 
 Paths are reported in three groups: from an input port (``input``), to an
 output port (``output``), and between registers and macros (``clk``). A path
@@ -162,13 +197,18 @@ than on commit 81b930c and the same 384 macros. ``mw_decode``, ``mw_comb``, ``mw
 runs in the table, apart from a definition in ``mw_defs.vh`` that they do
 not use.
 
-``mw_ecc_enc`` and ``mw_ecc_dec`` have changed since their runs (the code
-takes a data width for the y word), but they could not be timed on their
-own on commit 37a4229. ``syn/constraint.sdc`` stops both runs with the error
-that the unit has no flop to reference the port delays to, because both
-units are combinational, so ``make synth`` fails for them and their rows are
-those of the earlier runs. The decoders and encoders of the y buffer are
-timed inside ``mw_ybuf`` in its run on 37a4229.
+``mw_ecc_enc`` and ``mw_ecc_dec`` could not be timed on their own on commit
+37a4229, because the SDC stopped on a unit without a flop. With the virtual
+clock of a unit without a clock port (see Constraints) they were timed on
+commit bc0ec56 at both widths they are built with: the x word with the
+default ``DATA_W`` of 64 (``make synth UNIT=<unit>``) and the y word with
+``PARAMS="DATA_W 72"``. All four runs meet 2,500 ps. At 64 bits they give the
+same cells and slack as their earlier runs.
+
+``mw_fetch`` was not synthesized on its own again, and its rows come from
+RTL before commit 651117b. Its flops and macros were timed inside the large
+build's top level with black boxes on the RTL of commit 182533b, where every
+path among them meets 2,500 ps (see Top level).
 
 .. list-table::
    :header-rows: 1
@@ -334,20 +374,34 @@ timed inside ``mw_ybuf`` in its run on 37a4229.
      - 0
      - 2,112.3
      - 785.9
-   * - ``mw_ecc_enc`` (earlier run)
+   * - ``mw_ecc_enc``, 64 bits (bc0ec56)
      - 138
      - 0
      - 0
      - 0
      - none
      - 704.8
-   * - ``mw_ecc_dec`` (earlier run)
+   * - ``mw_ecc_enc``, 72 bits (bc0ec56)
+     - 156
+     - 0
+     - 0
+     - 0
+     - none
+     - 704.0
+   * - ``mw_ecc_dec``, 64 bits (bc0ec56)
      - 431
      - 0
      - 0
      - 0
      - none
      - 338.7
+   * - ``mw_ecc_dec``, 72 bits (bc0ec56)
+     - 485
+     - 0
+     - 0
+     - 0
+     - none
+     - 345.2
    * - ``mw_fp_add`` (37a4229)
      - 5,663
      - 0
@@ -538,18 +592,30 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``unit_en[3]``
      - 5
      - 785.9
-   * - ``mw_ecc_enc`` (earlier run)
+   * - ``mw_ecc_enc``, 64 bits (bc0ec56)
      - input
      - ``data[8]``
      - ``check[1]``
      - 6
      - 704.8
-   * - ``mw_ecc_dec`` (earlier run)
+   * - ``mw_ecc_enc``, 72 bits (bc0ec56)
+     - input
+     - ``data[45]``
+     - ``check[0]``
+     - 6
+     - 704.0
+   * - ``mw_ecc_dec``, 64 bits (bc0ec56)
      - input
      - ``data[35]``
      - ``uncorrectable``
      - 14
      - 338.7
+   * - ``mw_ecc_dec``, 72 bits (bc0ec56)
+     - input
+     - ``data[70]``
+     - ``uncorrectable``
+     - 14
+     - 345.2
 
 ``mw_wr_mgr`` has grown from 2,740 to 10,507 cells since its last run, because
 its tracking FIFO (``u_trk_fifo``, 7,914 cells) now keeps the 43-bit beat
@@ -1146,65 +1212,111 @@ Top level
 Large build with black boxes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The large build's top level was synthesized on commit 651117b with its five
-largest kinds of unit left as black boxes::
+The large build's top level was synthesized from the RTL of commit 182533b
+with its five largest kinds of unit left as black boxes::
 
-    make synth UNIT=mw_spmv_top BUILD_KIND=large BUILD=build/partial \
+    make synth UNIT=mw_spmv_top BUILD_KIND=large \
       BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" \
-      THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.head*/D"
+      THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
-The netlist holds ``mw_cmd`` with ``mw_pwr``, ``mw_seq``, ``mw_fetch`` with
-its eight read managers, ``mw_decode``, ``mw_wr_mgr`` and the 22 unit clock
-gates, so every path among them and to the ports is timed. That covers the
-unit enables into the gates, the APB and Q-channel paths, the fetch credit
-path from the sequencer and the decoder's structure pop, which runs from the
-heads of the structure streams through the decoder and back into the fetch.
-Yosys took 1 hour 35 minutes, most of it in one ABC run over the flattened
-design, on a machine with a load average near 30. Every path meets 2,500 ps.
+Yosys took 1 hour 15 minutes on a machine with a load average near 20. The
+target failed after timing, because the flattened netlist has no pin or net
+named ``u_fetch/s_credit_valid`` or ``u_decode/m_str_pop*``. Every other
+summary line was printed and meets 2,500 ps. The same netlist was then timed
+again with the scripts of commit e0943e0, which adds ``BETWEEN``::
+
+    make -C syn sta UNIT=mw_spmv_top BUILD_KIND=large \
+      THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.*head*/D" \
+      BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"
+
+That run passes, and its figures are given below next to those of the run on
+commit 651117b. The netlist holds ``mw_cmd`` with ``mw_pwr``, ``mw_seq``,
+``mw_fetch`` with its eight read managers, ``mw_decode``, ``mw_wr_mgr`` and
+the 22 unit clock gates, so every path among them and to the ports is timed.
+That covers the unit enables into the gates, the APB and Q-channel paths, the
+fetch credit path from the sequencer and the decoder's structure pop, which
+runs from the heads of the structure streams through the decoder and back
+into the fetch.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - 182533b
+     - 651117b
    * - Cells (35 of them black boxes)
+     - 547,183
      - 526,712
    * - Macros
      - 355
+     - 355
    * - WNS, TNS (ps)
      - 0, 0
+     - 0, 0
    * - Worst register path
+     - 783.0 ps, ``u_seq.state_reg[2]`` to
+       ``u_fetch.g_port[3].g_lane[0].u_idx.credit_reg[38]``, 31 cells
      - 793.9 ps, ``u_decode.rec_popped_reg[25]`` to
        ``u_decode.u_scan.g_level[0].sum_reg[225]``, 33 cells
    * - Worst input path
+     - 448.5 ps, ``s_apb_paddr[6]`` to ``s_apb_pslverr``, 10 cells
      - 404.0 ps, ``s_apb_paddr[10]`` to ``s_apb_pslverr``, 11 cells
    * - Worst output path
+     - 448.5 ps, the same path
      - 329.6 ps, ``u_cmd.u_regs.lane_sel_reg[1]`` to ``s_apb_prdata[1]``, 26
        cells
-   * - Worst clock gating check (22 gates)
-     - 891.9 ps, ``u_seq.state_reg[1]`` to the enable of the fetch's gate
-   * - Fetch credit
+   * - Clock gating checks (22 gates, none unconstrained)
+     - 896.4 ps (the fetch) to 1,857.5 ps (the decoder)
+     - 891.9 ps (the fetch) to 1,948.2 ps (the decoder)
+   * - Fetch credit (``u_fetch.*credit_reg*/D``)
+     - 783.0 ps, the worst register path
      - 796.1 ps, ``u_seq.state_reg[1]`` to
        ``u_fetch.g_port[6].g_lane[1].u_idx.credit_reg[38]``
-   * - Into the structure stream heads
+   * - Into the structure stream heads (``u_fetch.*u_str.u_stage.*head*/D``)
+     - 820.5 ps, ``u_fetch.g_port[1].g_lane[1].u_str.pos_reg[1]`` to
+       ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.g_two_regs.head1_reg[100]``,
+       35 cells
      - 840.4 ps, ``u_fetch.g_port[4].g_lane[1].u_str.pos_reg[1]`` to
        ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.head0_reg[100]``
+   * - ``u_seq`` to ``u_fetch``
+     - 783.0 ps, the fetch credit path
+     - not run
+   * - ``u_decode`` to ``u_fetch``
+     - 899.2 ps, ``u_decode.g_front[6].left[5]`` to
+       ``u_fetch.g_port[4].g_lane[0].u_str.u_stage.g_two_regs.head1_reg[100]``,
+       32 cells
+     - not run
+   * - ``u_fetch`` to ``u_decode``
+     - 823.1 ps, ``u_fetch.g_port[0].g_lane[0].u_str.credit_reg[38]`` to
+       ``u_decode.g_front[13].left[15]``, 29 cells
+     - not run
+   * - ``u_fetch`` to ``u_fetch``
+     - 820.5 ps, the path into the structure stream heads
+     - not run
 
-The slack of the gates ranges from 891.9 ps (the fetch, whose wake term ORs
-the sequencer's abort, every ``rvalid`` and every structure pop) to 1,948.2
-ps (the decoder). The flattened netlist keeps no net named ``str_pop``, so
-the pop path is bounded by the endpoints it reaches. It ends either at a
-structure head (840.4 ps or more), at the fetch's gate (891.9 ps or more) or
-at another register (793.9 ps or more).
+The slack of the gates ranges from the fetch, whose wake term ORs the
+sequencer's abort, every ``rvalid`` and every structure pop, to the decoder.
+The worst gating check runs from ``u_fetch.g_port[1].g_lane[1].u_str.pos_reg[1]``
+to the enable of the fetch's gate (``g_gate[0]``).
+
+The worst path between two flops of ``u_fetch`` starts and ends in structure
+streams of different ports. In the RTL a stream's position register reaches
+another stream only through its count to the decoder and the pop that comes
+back, or through the fetch's own request logic. The flattened netlist names
+no cell of that path, so this run cannot tell which, and it does not give the
+fetch's own cell count either. It does time ``mw_fetch`` as a whole on this
+RTL, apart from its ports to the black boxes, and every path inside it meets
+2,500 ps.
 
 Paths into and out of a black box are not timed in this run. They are the
-port paths of the unit runs, with 750 ps on each side. Of the 63
-unconstrained endpoints, the eight ``m_axi_rd_rready`` outputs, ``bready_q``
-in ``mw_wr_mgr`` and the first flop of the ``qreq_n`` synchronizer follow the
-reset or an asynchronous input. The counter inputs of ``mw_cmd``
-(``class_reg``, ``corr_sum_reg`` and ``uncorr_sum_reg``), ``lanes_idle_reg``
-in ``mw_pwr``, ``xld_first_reg`` in ``mw_fetch`` and ``fire_count_reg`` in
-``mw_seq`` are fed by the lanes and the buffers, which are black boxes here.
+port paths of the unit runs, with 750 ps on each side. The same 63 endpoints
+as on 651117b are unconstrained. The eight ``m_axi_rd_rready`` outputs,
+``bready_q`` in ``mw_wr_mgr`` and the first flop of the ``qreq_n``
+synchronizer follow the reset or an asynchronous input. The counter inputs of
+``mw_cmd`` (``class_reg``, ``corr_sum_reg`` and ``uncorr_sum_reg``),
+``lanes_idle_reg`` in ``mw_pwr``, ``xld_first_reg`` in ``mw_fetch`` and
+``fire_count_reg`` in ``mw_seq`` are fed by the lanes and the buffers, which
+are black boxes here.
 
 Small build, whole
 ~~~~~~~~~~~~~~~~~~
@@ -2667,13 +2779,12 @@ top-level run leaves the ports of five kinds of unit untimed.
 On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
 ``mw_wr_mgr``, ``mw_fp_mul``, ``mw_fp_add``, ``mw_xbuf`` and the whole
 small build were timed, and every other unit except those below has the RTL
-of its run in Results. ``mw_fetch`` with its stream hold has not been timed
-since before commit 651117b. The large build's top level with black boxes has not been timed
-since commit 651117b, so the paths between its units (the unit clock enables
-into the gates, the fetch credit and the decoder's structure pop) are
-confirmed on the current RTL only in the small build. ``mw_ecc_enc`` and ``mw_ecc_dec``
-cannot be timed on their own with the current constraints, because the SDC
-stops on a unit without a flop.
+of its run in Results. ``mw_fetch`` with its stream hold has not been
+synthesized on its own since before commit 651117b. It was timed inside the
+large build's top level with black boxes on the RTL of commit 182533b (see
+Top level), which gives neither its cell count nor its port slack and leaves
+its ports to the x buffer and the lanes untimed. ``mw_ecc_enc`` and
+``mw_ecc_dec`` were timed on their own on commit bc0ec56 at both widths.
 
 ``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"`` on commit
 b6d474b, which adds the turn of the update slots, gives 63,941 cells, 207
@@ -2691,7 +2802,7 @@ Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
 The small build's top level has 923,582 cells in ``make synth
 UNIT=mw_spmv_top BUILD_KIND=small`` on commit 37a4229. The large build's top
-level has 526,712 cells with its five largest kinds of unit left as black
-boxes, and it has never been synthesized whole. A lane with its row
+level has 547,183 cells on the RTL of commit 182533b with its five largest
+kinds of unit left as black boxes, and it has never been synthesized whole. A lane with its row
 accumulator (about 110,000 cells) does not fit either, so layout is run unit
 by unit, on the units named under Layout results.
