@@ -3,11 +3,16 @@
 UNIT       ?= mw_fp_add
 BUILD_KIND ?= large
 BUILD      ?= $(abspath ../build)
-WORK       := $(BUILD)/synth-$(BUILD_KIND)-$(UNIT)
+PARAMS     ?=
+empty      :=
+space      := $(empty) $(empty)
+PARAM_TAG  := $(subst $(space),-,$(strip $(PARAMS)))
+WORK       := $(BUILD)/synth-$(BUILD_KIND)-$(UNIT)$(if $(PARAM_TAG),-$(PARAM_TAG))
 PNR_WORK   := $(BUILD)/pnr-$(BUILD_KIND)-$(UNIT)
 FLOW_HOME  ?= /opt/orfs/flow
 NUM_CORES  ?= 2
 THROUGH    ?=
+BETWEEN    ?=
 BLACKBOXES ?=
 RESULTS    := $(WORK)/results/asap7/$(UNIT)/base
 LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -43,9 +48,9 @@ $(WORK)/netlist.v: $(RESULTS)/1_2_yosys.v
 # Time the netlist at the slow corner
 # The target fails on a missing or unparsed summary line and on negative slack.
 sta: $(WORK)/netlist.v
-	@echo "sta: $(UNIT), $(BUILD_KIND) build, at the slow corner"
+	@echo "sta: $(UNIT), $(BUILD_KIND) build$(if $(PARAMS), with $(PARAMS)), at the slow corner"
 	MW_LIBS="$(SS_LIBS)" MW_NETLIST=$(WORK)/netlist.v MW_DESIGN=$(UNIT) \
-	  MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" \
+	  MW_SDC=$(abspath constraint.sdc) MW_THROUGH="$(THROUGH)" MW_BETWEEN="$(BETWEEN)" \
 	  sta -no_init -no_splash -exit sta.tcl > $(WORK)/sta.rpt
 	@sed -n '/^summary/,$$p' $(WORK)/sta.rpt
 	@for line in $(SUMMARY_LINES); do \
@@ -57,6 +62,11 @@ sta: $(WORK)/netlist.v
 	    $$3 == "slack_ps" && $$4 ~ /^-?[0-9.]+$$/ { found = 1 } END { exit !found }' \
 	    $(WORK)/sta.rpt || { echo "sta: FAIL, no slack through $$pattern"; exit 1; }; \
 	done
+	@for pair in $(BETWEEN); do \
+	  awk -v from="$${pair%%:*}" -v to="$${pair#*:}" '$$1 == "between" && $$2 == from && \
+	    $$3 == to && $$4 == "slack_ps" && $$5 ~ /^-?[0-9.]+$$/ { found = 1 } END { exit !found }' \
+	    $(WORK)/sta.rpt || { echo "sta: FAIL, no slack between $$pair"; exit 1; }; \
+	done
 	@if grep -Eq '^(wns_ps|.* slack_ps) -' $(WORK)/sta.rpt; then \
 	  echo "sta: FAIL, negative slack"; exit 1; fi
 	@echo "sta: every timed path meets the clock"
@@ -66,12 +76,12 @@ $(RESULTS)/1_2_yosys.v:
 	$(MAKE) synth
 
 synth:
-	@echo "synth: $(UNIT), $(BUILD_KIND) build, in $(WORK)"
+	@echo "synth: $(UNIT), $(BUILD_KIND) build$(if $(PARAMS), with $(PARAMS)), in $(WORK)"
 	@mkdir -p $(WORK)
 	cd $(WORK) && MW_ROOT=$(abspath ..) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath config.mk) DESIGN_NAME=$(UNIT) WORK_HOME=$(WORK) \
-	  BUILD_KIND=$(BUILD_KIND) MW_BLACKBOXES="$(BLACKBOXES)" NUM_CORES=$(NUM_CORES) \
-	  $(RESULTS)/1_2_yosys.v
+	  BUILD_KIND=$(BUILD_KIND) MW_BLACKBOXES="$(BLACKBOXES)" MW_PARAMS="$(PARAMS)" \
+	  NUM_CORES=$(NUM_CORES) $(RESULTS)/1_2_yosys.v
 
 # Lay out a unit through the whole flow, then summarize its reports
 pnr:
