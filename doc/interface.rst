@@ -389,7 +389,8 @@ holds at most ``DRING_SIZE - 1`` descriptors.
 
 The engine fetches the next descriptor while the current job runs, validates
 it and holds it until the datapath can take it. ``DRING_CONS`` advances when a
-descriptor starts in the datapath, or when its invalid record is queued. The
+descriptor starts in the datapath, or when it fails validation or its read
+fails and its record is queued. The
 entries from ``DRING_CONS`` up to ``DRING_PROD`` belong to the engine except
 while the ring is halted.
 
@@ -442,7 +443,7 @@ Descriptor
        for; other bits are reserved and ignored
    * - 0x04
      - 4
-     - Tag, copied into the record
+     - Tag, copied into the record (see Errors for a failed descriptor read)
    * - 0x08
      - 4
      - M, rows of A and y
@@ -693,6 +694,16 @@ error's status, ``IRQ_STATUS.ERROR`` is set and the ring halts. A descriptor
 that fails validation issues no data read. When a write error of job k is
 reported after job k+1 has started, job k's record carries ``WRITE_ERROR``
 and job k+1 is aborted with ``PRIOR_WRITE_ERROR``.
+
+An error response on any beat of a descriptor gives ``READ_ERROR``, which
+takes precedence over validation, and the descriptor never starts. It issues
+no data read, and its record takes its place in ring order with unit 0 (the
+port that reads descriptors), the address of its ring entry as detail, and 0
+cycles and 0 nonzeros. The first beat holds the control word and the tag.
+When that beat returns an error, the record carries tag 0 and the
+descriptor's ``FENCE`` and ``IRQ`` flags are taken as 0, so the record does
+not set ``IRQ_STATUS.DONE``. After an error on a later beat the record
+carries the posted tag, and the flags are those posted.
 
 No write of an aborted job lands outside its y rows (M elements from its y
 address) and its completion slot, and no write burst of the job is issued

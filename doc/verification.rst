@@ -74,7 +74,9 @@ as extra.
    * - Key
      - Meaning
    * - ``desc_addr``, ``tag``
-     - Descriptor address and the tag the record must carry
+     - Descriptor address and the posted tag, which the record must carry
+       unless the descriptor's first beat is read with an error (the record
+       then carries tag 0)
    * - ``prec``, ``fmt``
      - ``b64`` or ``b32``, ``row`` or ``block``
    * - ``m``, ``y_addr``
@@ -1772,9 +1774,8 @@ cases leave empty. They run in the CI suites like any other case.
      - Seven jobs in a descriptor ring of three entries, so that
        ``DRING_CONS`` wraps twice
    * - ``small_cov_read_descriptor``
-     - SLVERR on a descriptor's first beat and DECERR on the next job's
-       last beat, then a good job (a known issue, because the first record
-       carries tag 0)
+     - SLVERR on a descriptor's first beat, so that the record carries tag
+       0, and DECERR on the next job's last beat, then a good job
    * - ``small_cov_read_descriptor_later_beats``
      - SLVERR on a descriptor's second beat and DECERR on the next job's
        last beat, then a good job

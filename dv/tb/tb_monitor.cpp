@@ -16,7 +16,11 @@ std::string hex(uint64_t value) {
 }  // namespace
 
 JobMonitor::JobMonitor(Sim &sim, const CaseSetup &setup, unsigned error_grace)
-    : sim_(sim), setup_(setup), error_grace_(error_grace), traces_(setup.jobs.size()) {
+    : sim_(sim),
+      setup_(setup),
+      error_grace_(error_grace),
+      traces_(setup.jobs.size()),
+      entries_(std::max<uint32_t>(setup.dring_size, 1)) {
   for (size_t j = 0; j < setup.jobs.size(); j++) {
     traces_[j].y_data.assign(setup.jobs[j].y_bytes(), 0);
     traces_[j].y_written.assign(setup.jobs[j].y_bytes(), 0);
@@ -26,7 +30,7 @@ JobMonitor::JobMonitor(Sim &sim, const CaseSetup &setup, unsigned error_grace)
   events.on_read_address = [this](int port, const AxiAddress &ar, uint64_t cycle) {
     on_read_address(port, ar, cycle);
   };
-  events.on_read_beat = nullptr;
+  events.on_read_beat = [this](int, uint64_t addr, unsigned resp, uint64_t) { on_read_beat(addr, resp); };
   events.on_write_address = [this](const AxiAddress &aw, uint64_t since, uint64_t cycle) {
     on_write_address(aw, since, cycle);
   };
@@ -40,6 +44,7 @@ JobMonitor::JobMonitor(Sim &sim, const CaseSetup &setup, unsigned error_grace)
 JobMonitor::~JobMonitor() {
   AxiEvents &events = sim_.axi.events();
   events.on_read_address = nullptr;
+  events.on_read_beat = nullptr;
   events.on_write_address = nullptr;
   events.on_write_burst = nullptr;
   events.on_write_response = nullptr;
@@ -51,11 +56,13 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
     sim_.fail("read issued on port " + std::to_string(port) + " at " + hex(ar.addr) +
               " while the ring is halted");
 
-  // A job that fails validation, its lane table included, reads no x and no y_old
+  // A job that fails validation, its lane table included, or whose descriptor read failed
+  // reads no x and no y_old
   uint64_t end = ar.addr + (ar.len + 1) * kBeatBytes;
   for (size_t j = 0; j < setup_.jobs.size() && j < posted_; j++) {
     const JobInfo &job = setup_.jobs[j];
-    if (job.expect_status != kStatusDescInvalid) continue;
+    bool read_failed = entry_read(j).any_failed && j + setup_.dring_size >= posted_;
+    if (job.expect_status != kStatusDescInvalid && !read_failed) continue;
     uint64_t data_start = job.x_addr - job.x_addr % kBeatBytes;
     uint64_t data_end = job.y_addr + job.y_bytes();
     if (ar.addr < data_end && end > data_start)
@@ -91,6 +98,21 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
                   std::to_string(k) + " had its response, cycle " + std::to_string(cycle));
     }
     sim_.note("FENCE job " + std::to_string(j) + " started after every earlier record");
+  }
+}
+
+// Follow the reads of every descriptor ring entry, the first beat holding the tag
+void JobMonitor::on_read_beat(uint64_t addr, unsigned resp) {
+  uint64_t ring_bytes = static_cast<uint64_t>(setup_.dring_size) * kDescBytes;
+  if (addr < setup_.dring_base || addr >= setup_.dring_base + ring_bytes) return;
+  uint64_t offset = addr - setup_.dring_base;
+  EntryRead &entry = entries_[offset / kDescBytes];
+  bool failed = resp != kRespOkay;
+  if (offset % kDescBytes == 0) {
+    entry.tag_failed = failed;
+    entry.any_failed = failed;
+  } else {
+    entry.any_failed = entry.any_failed || failed;
   }
 }
 

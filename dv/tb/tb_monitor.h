@@ -24,6 +24,12 @@ struct JobTrace {
   bool fence_checked = false;
 };
 
+// Responses of the last read of one descriptor ring entry
+struct EntryRead {
+  bool tag_failed = false;
+  bool any_failed = false;
+};
+
 class JobMonitor {
  public:
   JobMonitor(Sim &sim, const CaseSetup &setup, unsigned error_grace);
@@ -38,6 +44,7 @@ class JobMonitor {
   void resumed(uint64_t cycle) { resume_cycle_ = cycle; }
 
   const JobTrace &trace(size_t job) const { return traces_[job]; }
+  const EntryRead &entry_read(size_t job) const { return entries_[job % entries_.size()]; }
   uint64_t records_issued() const { return records_issued_; }
   uint64_t records_done() const { return records_done_; }
   uint64_t y_bursts() const { return y_bursts_; }
@@ -50,6 +57,7 @@ class JobMonitor {
   };
 
   void on_read_address(int port, const AxiAddress &ar, uint64_t cycle);
+  void on_read_beat(uint64_t addr, unsigned resp);
   void on_write_address(const AxiAddress &aw, uint64_t valid_since, uint64_t cycle);
   void on_write_burst(const AxiAddress &aw, const std::vector<AxiWriteBeat> &beats, uint64_t cycle);
   void on_write_response(const AxiAddress &aw, unsigned resp, uint64_t cycle);
@@ -60,6 +68,7 @@ class JobMonitor {
   const CaseSetup &setup_;
   unsigned error_grace_;
   std::vector<JobTrace> traces_;
+  std::vector<EntryRead> entries_;
   std::deque<BurstOwner> awaiting_data_;
   std::deque<BurstOwner> awaiting_response_;
   uint64_t posted_ = 0;

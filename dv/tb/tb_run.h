@@ -429,6 +429,27 @@ class CaseRun {
                 hex(first->burst_addr));
   }
 
+  // Record of a descriptor that was read with an error and never started
+  void check_descriptor_error(size_t index, const uint8_t *record, const std::string &name) {
+    uint64_t entry = setup_.dring_base + (index % setup_.dring_size) * kDescBytes;
+    uint64_t detail = 0;
+    uint64_t cycles = 0;
+    uint64_t nnz = 0;
+    std::memcpy(&detail, record + 0x08, 8);
+    std::memcpy(&cycles, record + 0x10, 8);
+    std::memcpy(&nnz, record + 0x18, 8);
+    if (record[4] != kStatusReadError)
+      sim_.fail(name + ": status " + std::to_string(record[4]) + " after a descriptor read error, expected " +
+                std::to_string(kStatusReadError));
+    if (record[5] != 0)
+      sim_.fail(name + ": record unit " + std::to_string(record[5]) + " after a descriptor read error");
+    if (detail != entry)
+      sim_.fail(name + ": record detail " + hex(detail) + ", expected the descriptor entry " + hex(entry));
+    if (cycles != 0 || nnz != 0)
+      sim_.fail(name + ": record counts " + std::to_string(cycles) + " cycles and " + std::to_string(nnz) +
+                " nonzeros for a descriptor that never started");
+  }
+
   // Check one completion record and the job it reports
   bool process_record(size_t index) {
     const JobInfo &job = setup_.jobs[index];
@@ -450,7 +471,11 @@ class CaseRun {
     sim_.note(name + ": record tag " + hex(tag) + " status " + std::to_string(status) + " nnz " +
               std::to_string(nnz) + " cycles " + std::to_string(cycles));
 
-    if (tag != job.tag) sim_.fail(name + ": record tag " + hex(tag) + ", expected " + hex(job.tag));
+    // Expect tag 0 when the descriptor beat holding the tag was read with an error
+    const EntryRead &entry = monitor_.entry_read(index);
+    uint32_t expect_tag = entry.tag_failed ? 0 : job.tag;
+    if (tag != expect_tag) sim_.fail(name + ": record tag " + hex(tag) + ", expected " + hex(expect_tag));
+    if (entry.any_failed) check_descriptor_error(index, record, name);
     if (flags != 0x8000) sim_.fail(name + ": record bytes 6-7 read " + hex(flags) + ", expected 0x8000");
     // A job that started before its predecessor's write error was reported is aborted with
     // PRIOR_WRITE_ERROR, and one that had not started runs after the resume, so either is legal.

@@ -171,6 +171,5 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile at `-O1` on a shared machine (85 minutes at `-O2` before), so CI runs the plain suites and the coverage figures come from a separate run |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_fp_lzc.v` branches 75%, because its all-zero arm is never taken. The adder and the multiplier append ones below the value they count, so they cannot present zero, and the row accumulator's pool presents zero only with all 24 entries in use, which no test reaches (a probe of the pool count over the accumulator bench's profiles, run outside any make target, found at most 16) |
-| Record tag after a descriptor read error | A SLVERR on the first beat of a descriptor, which holds the tag, gives a record with tag 0, and the interface specification does not say which tag such a record carries. The testbench expects the posted tag, so `small_cov_read_descriptor` fails and is listed in `dv/tests/known_issues.txt`; errors on the other beats are tested by `small_cov_read_descriptor_later_beats` |
 | Layout | Only `mw_fp_add` is laid out, and it meets the target. `make pnr UNIT=mw_fp_mul` (commit 37a4229) had completed placement, clock tree synthesis and global routing with no setup violation (868 hold buffers) and was in the first iteration of detailed routing when these results were recorded. `make pnr UNIT=mw_ybuf_bank` failed once in clock tree synthesis with the flow's macro placement (two clock buffers could not be legalized between the halos); the second run (commit a9d1c6a), with the macros placed by `syn/pnr_macros.tcl`, completed global routing with 834.5 ps of setup and 10.1 ps of hold slack in the flow's estimate, 24 macros and a power grid that reaches every macro, and was stopped at 20% of the first detailed routing iteration because the machine ran out of memory. No x buffer replica has been laid out, and the small build's bank needs 1,024 rows, which `syn/config.mk` does not set |
 | Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. `make gate` runs only the routed adder and multiplier, and no top-level or other unit netlist has been simulated |
