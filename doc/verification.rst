@@ -1377,9 +1377,9 @@ The rows that no test kills are listed below. The two waivers are the limit.
    * - M35
      - Proved equivalent with eqy for the small build's parameters and with ``--passes`` for the large build's (``LANES=16 CONTEXTS=48 ORDER_DEPTH=2``). ``free_count >= 2`` and ``free_count > 2`` differ only at 2, where the else branch also gives two starts.
    * - M38
-     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4``). The large build's run (``LANES=16``) did not finish: the run with the merge reached its one-hour limit, and the run without it, with 60,576 pairs, was stopped. In the netlist that slang and Yosys build, the extra loop pass, which reads a pick bit past the last adder, changes nothing.
+     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4``), not for the large build's (``LANES=16``). A first large-build run did not finish: the run with the merge reached its one-hour limit, and the run without it, with 60,576 pairs, was stopped. ``dv/mutants/equiv.sh --passes M38 mw_comb LANES=16`` was then run on commit 6eab107 under ``ulimit -v 7000000`` (7 GB) and ``timeout 3600``, and it also reached the one-hour limit in the run with the merge, at about 1.4 GB resident. The merge took about 47 minutes and left 43,625 pairs unproven, and ``equiv_simple`` had tried 43 of them (30 proved, 12 left for ``equiv_induct``) when the run was stopped. In the netlist that slang and Yosys build for the small build, the extra loop pass, which reads a pick bit past the last adder, changes nothing.
    * - M47
-     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default. The large build's parameters were not run.
+     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default, not for the large build's (``LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``). ``dv/mutants/equiv.sh --passes M47 mw_xbuf LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``, run on commit 182533b under ``ulimit -v 7000000`` (7 GB) and ``timeout 3600``, ran out of memory in both of its Yosys runs and ended after 23 minutes. The run with the merge aborted after about 9 minutes, and its error output was overwritten by the second run. The run without the merge paired 300,784 signals and failed to allocate memory in ``equiv_simple`` after 14 minutes, at 5.9 GB resident, with 4,246 pairs proved and none refuted.
    * - M48
      - Proved equivalent with ``--miter`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``) on commit 2fb4f1e, in 7 minutes with at most 2.8 GB in one process. The register loads in the same edge as the injection mode, and a flip uses it only with an armed double injection, so its reset value never reaches an output. eqy and ``--passes`` pair the register by name and cannot show this. The same ``--miter`` run on M29, which ``test-xbuf`` kills, fails with a counterexample at step 1. The large build's run (``LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``) was stopped while Yosys built its miter, at 15.2 GB of memory, so M48 is not proved for the large build.
    * - M68

@@ -126,9 +126,9 @@ Verilator 5.052 with assertions on and random initial state.
 | y buffer update slots on one bank, large build | `make test-ybuf` | Pass on commit b6d474b; 2,048 rows with every update on bank 7 from ports 0 and 1, longest wait in a slot 12 cycles (limit 32), before and after an abort, every row exact; the RTL before the slot turn gives 506 cycles and fails |
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
-| Reference model against SciPy and exact sums | `make model-check` | Pass, 177 cases |
-| Top level, small build | `make test-top-small` | 184 passed, 0 failed, and the two runs of `small_cov_read_descriptor` reported as KNOWN (see the known issues), in `.ci/run` on commit 03d2ae5 (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included, and the cases for the paired replay, many rows in the combiner and two x loads in flight) |
-| Top level, large build | `make test-top-large` | 129 passed, 0 failed (the same tests where the large build has them), in `.ci/run` on commit 03d2ae5 |
+| Reference model against SciPy and exact sums | `make model-check` | 228 of 229 cases pass on commit 6eab107, and `large_regress_362` is printed as KNOWN (see the known issues) |
+| Top level, small build | `make test-top-small` | 186 passed, 0 failed, at `TB_JOBS=3` on commit 6eab107 (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included, and the cases for the paired replay, many rows in the combiner and two x loads in flight) |
+| Top level, large build | `make test-top-large` | 129 passed, 0 failed (the same tests where the large build has them), at `TB_JOBS=3` on commit 6eab107 |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | On commit b6d2a73, whose RTL is this release's (with the turn of the y buffer's update slots), at `TB_JOBS=3`: small 200 passed, 0 failed (9.0 minutes); large 200 passed, 0 failed (23.0 minutes); the slowest job used 22.3% (small) and 18.2% (large) of its completion bound. On commit 37a4229, before the turn: the same counts (14.9 and 28.1 minutes on a machine with a load average of 18 to 32). Seeds 201 to 400 through the same runner, two at a time on 37a4229: small 200 passed; large 199 passed and seed 362 failed the result check (see the known issues) |
 | Row-interleaved throughput | `make throughput` | Small 96.49% (51,816 cycles) and large 88.46% (14,130 cycles) of peak (target 85%), met |
 | Block-interleaved throughput | `make throughput` | Met on commit b6d474b: small 84.99% (58,825 cycles) and large 81.30% (15,374 cycles) of peak (target 80%); the large build's y buffer update slots take turns on a shared bank, which took 398 cycles off the large run; the cycle account of both builds is under Throughput in the timing guide |
@@ -163,7 +163,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Unit area | `mw_xbuf` 371,344 cells on commit 37a4229 (16 lanes 205,335, the two replicas without their lanes 123,731, the load beat mapping 42,278), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
-| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only; the large-build run of M38 did not finish in the time given, M47's was not run, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` (run on commit 2fb4f1e) proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), again not with eqy or mcy, because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
+| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only. For the large build's parameters, `dv/mutants/equiv.sh --passes` under `ulimit -v 7000000` (7 GB) and `timeout 3600` did not finish. M47 (commit 182533b) ran out of memory in both of its Yosys runs within 23 minutes, with 4,246 of 300,784 pairs proved, and M38 (commit 6eab107) reached the one-hour limit with 43,625 pairs left after the merge, of which 30 were proved. An earlier large-build run of M38 did not finish either, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` (run on commit 2fb4f1e) proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), again not with eqy or mcy, because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
 | CI takes longer than its half-hour aim | `.ci/run` passed in 49 minutes 9 seconds (with the installs) in a clean clone of commit 03d2ae5 with an empty HOME and an empty compiler cache on 8 cores, with the 200-seed regression of both builds and a layout running beside it (load average 15 to 23). Lint, elab, every unit test, both top-level suites (small 184 passed and 2 runs KNOWN, large 129 passed), the CI regression seeds, the model checks (one case KNOWN), the 10 proofs and all 77 CI mutants passed. The CI run that landed commit 37a4229 took 1,795 seconds on an 8-core machine. Limited to two cores (`taskset` on two cores, so that `nproc` and the make jobs were 2), `.ci/run` in a clean clone of commit 37a4229 with an empty HOME and compiler cache passed in 126 minutes 42 seconds, over the 120-minute limit of a two-core machine, while the other six cores ran other work at a load average of 20 to 45. It used 222 minutes of CPU time, so on two idle cores it would still take close to the limit. An earlier two-core attempt, on commit 8e743d2, was stopped after 94 minutes |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Result check bound on underflowing products | Seed 362 of the large build's random regression (`large_regress_362` in `dv/tests/cases/regress_large.json`) fails the result check in row 38 of job 1, a binary32 row with one subnormal product and α of 2.5. The engine's y equals the model's bit for bit, and both equal the product rounded and then scaled by α and rounded again. The check allows half a subnormal step per operation but does not scale the products' share by the magnitude of α, so the row is 2.42e-45 from the exact value against a bound of 2.10e-45. `make model-check` prints the case as KNOWN while it stays listed. Widening the bound is a change of a check threshold and is not made here |
