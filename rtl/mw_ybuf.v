@@ -137,6 +137,7 @@ module mw_ybuf #(
   localparam BUSY_N = (3 + LAST_AGE) * UPD_RATE;
 
   wire [         LANES-1:0] upd_take;
+  wire [   LANES*ROW_W-1:0] upd_take_row;
   wire [         LANES-1:0] token;
   wire [        BUSY_N-1:0] busy_valid;
   wire [  BUSY_N*ROW_W-1:0] busy_row;
@@ -183,7 +184,7 @@ module mw_ybuf #(
       .s_rmark_final (s_rmark_final),
       .upto          (upto),
       .take          (upd_take),
-      .take_row      (s_upd_row),
+      .take_row      (upd_take_row),
       .ended         (ended_reg),
       .busy_valid    (busy_valid),
       .busy_row      (busy_row),
@@ -213,13 +214,14 @@ module mw_ybuf #(
       .job_prec      (job_prec),
       .open          (run && tile_active_reg && !upd_done_reg),
       .rmw           (col_reg != 0),
-      .ended         (ended_reg),
+      .col_end       (barrier),
       .s_upd_valid   (s_upd_valid),
       .s_upd_ready   (s_upd_ready),
       .s_upd_data    (s_upd_data),
       .s_upd_row     (s_upd_row),
       .s_upd_tile_end(s_upd_tile_end),
       .take          (upd_take),
+      .take_row      (upd_take_row),
       .token         (token),
       .busy_valid    (busy_valid),
       .busy_row      (busy_row),
@@ -267,7 +269,7 @@ module mw_ybuf #(
             col_reg <= col_reg + 1'b1;
           end
         end else begin
-          ended_reg <= ended_reg | (token & s_upd_valid);
+          ended_reg <= ended_reg | token;
         end
         if (group_issue) begin
           frontier_reg      <= frontier_next_reg;

@@ -18,7 +18,7 @@ module mw_ybuf_upd #(
     // column tile
     input  wire                          open,
     input  wire                          rmw,
-    input  wire [             LANES-1:0] ended,
+    input  wire                          col_end,
     // updates
     input  wire [             LANES-1:0] s_upd_valid,
     output wire [             LANES-1:0] s_upd_ready,
@@ -26,6 +26,7 @@ module mw_ybuf_upd #(
     input  wire [   LANES*`MW_ROW_W-1:0] s_upd_row,
     input  wire [             LANES-1:0] s_upd_tile_end,
     output reg  [             LANES-1:0] take,
+    output wire [   LANES*`MW_ROW_W-1:0] take_row,
     output reg  [             LANES-1:0] token,
     // updates still held
     output reg  [            BUSY_N-1:0] busy_valid,
@@ -58,6 +59,26 @@ module mw_ybuf_upd #(
   integer                      u;
   integer                      j;
   integer                      a;
+
+  // Port skid buffers, a front and a back entry per lane
+  reg     [         LANES-1:0] port_ready_reg;
+  reg     [         LANES-1:0] closed_reg;
+  reg     [         LANES-1:0] closed_next;
+  reg     [         LANES-1:0] accept;
+  reg     [         LANES-1:0] port_pop;
+  reg     [         LANES-1:0] front_held_reg;
+  reg     [         LANES-1:0] front_end_reg;
+  reg     [   LANES*ROW_W-1:0] front_row_reg;
+  reg     [    LANES*FP_W-1:0] front_data_reg;
+  reg     [         LANES-1:0] front_next;
+  reg     [         LANES-1:0] front_fill;
+  reg     [         LANES-1:0] front_move;
+  reg     [         LANES-1:0] back_held_reg;
+  reg     [         LANES-1:0] back_end_reg;
+  reg     [   LANES*ROW_W-1:0] back_row_reg;
+  reg     [    LANES*FP_W-1:0] back_data_reg;
+  reg     [         LANES-1:0] back_next;
+  reg     [         LANES-1:0] back_fill;
 
   // Update selection
   reg     [         LANES-1:0] want;
@@ -92,10 +113,71 @@ module mw_ybuf_upd #(
   reg     [      UPD_RATE-1:0] age_rmw_reg    [     1:SUM_AGE];
   reg     [ UPD_RATE*FP_W-1:0] age_data_reg   [     1:SUM_AGE];
 
+  // Accept while the skid has room and the port has not ended its column tile
+  // Ready is a register loaded from the next skid and port state, which keeps
+  // the selection off the s_upd_ready path. A port takes nothing after its tile
+  // end until the column tile ends, so every held entry belongs to the open
+  // column tile.
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
-      want[l]  = open && s_upd_valid[l] && !s_upd_tile_end[l] && !ended[l];
-      token[l] = open && s_upd_valid[l] && s_upd_tile_end[l] && !ended[l];
+      accept[l] = open && port_ready_reg[l] && s_upd_valid[l];
+      port_pop[l] = take[l] || token[l];
+      front_fill[l] = accept[l] && (!front_held_reg[l] || (port_pop[l] && !back_held_reg[l]));
+      front_move[l] = port_pop[l] && back_held_reg[l];
+      back_fill[l] = accept[l] && front_held_reg[l] && !port_pop[l];
+      front_next[l] = (front_held_reg[l] && !port_pop[l]) || back_held_reg[l] || accept[l];
+      back_next[l] = (back_held_reg[l] && !port_pop[l]) || back_fill[l];
+      closed_next[l] = !col_end && (closed_reg[l] || (accept[l] && s_upd_tile_end[l]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      front_held_reg <= {LANES{1'b0}};
+      back_held_reg  <= {LANES{1'b0}};
+      closed_reg     <= {LANES{1'b0}};
+      port_ready_reg <= {LANES{1'b1}};
+    end else begin
+      front_held_reg <= front_next;
+      back_held_reg  <= back_next;
+      closed_reg     <= closed_next;
+      port_ready_reg <= ~closed_next & ~back_next;
+    end
+  end
+
+  // Load the row and data only with an update, since a tile end carries neither
+  always @(posedge clk) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (front_move[l]) begin
+        front_end_reg[l] <= back_end_reg[l];
+        if (!back_end_reg[l]) begin
+          front_row_reg[l*ROW_W+:ROW_W] <= back_row_reg[l*ROW_W+:ROW_W];
+          front_data_reg[l*FP_W+:FP_W]  <= back_data_reg[l*FP_W+:FP_W];
+        end
+      end else if (front_fill[l]) begin
+        front_end_reg[l] <= s_upd_tile_end[l];
+        if (!s_upd_tile_end[l]) begin
+          front_row_reg[l*ROW_W+:ROW_W] <= s_upd_row[l*ROW_W+:ROW_W];
+          front_data_reg[l*FP_W+:FP_W]  <= s_upd_data[l*FP_W+:FP_W];
+        end
+      end
+      if (back_fill[l]) begin
+        back_end_reg[l] <= s_upd_tile_end[l];
+        if (!s_upd_tile_end[l]) begin
+          back_row_reg[l*ROW_W+:ROW_W] <= s_upd_row[l*ROW_W+:ROW_W];
+          back_data_reg[l*FP_W+:FP_W]  <= s_upd_data[l*FP_W+:FP_W];
+        end
+      end
+    end
+  end
+
+  assign take_row = front_row_reg;
+
+  // Offer the front entries to the selection
+  always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      want[l]  = front_held_reg[l] && !front_end_reg[l];
+      token[l] = front_held_reg[l] && front_end_reg[l];
       above[l] = (l >= pointer_reg);
     end
   end
@@ -127,14 +209,14 @@ module mw_ybuf_upd #(
       pick_data[u] = {FP_W{1'b0}};
       for (l = 0; l < LANES; l = l + 1) begin
         if (pick[u][l]) begin
-          pick_row[u]  = pick_row[u] | s_upd_row[l*ROW_W+:ROW_W];
-          pick_data[u] = pick_data[u] | s_upd_data[l*FP_W+:FP_W];
+          pick_row[u]  = pick_row[u] | front_row_reg[l*ROW_W+:ROW_W];
+          pick_data[u] = pick_data[u] | front_data_reg[l*FP_W+:FP_W];
         end
       end
     end
   end
 
-  // Fill the slot queues with room, so ready comes from registered counts
+  // Fill the slot queues with room
   always @* begin
     next_pick = 1'b0;
     for (u = 0; u < UPD_RATE; u = u + 1) begin
@@ -155,7 +237,7 @@ module mw_ybuf_upd #(
   // Take the picks that the queues have room for
   // A single wanted lane is both the first and the last pick, so the last pick
   // is taken without the check that it differs from the first. That keeps the
-  // comparison off the path from s_upd_valid to s_upd_ready.
+  // comparison off the path from the front entries back to the skids.
   reg [UPD_RATE-1:0] room;
 
   always @* begin
@@ -169,10 +251,8 @@ module mw_ybuf_upd #(
   end
 
   // Drop updates of an aborted job
-  // The selection behind take and token ignores abort, and every register that
-  // it loads is cleared by abort, so abort reaches s_upd_ready through the
-  // last multiplexer alone.
-  assign s_upd_ready = !run ? {LANES{1'b0}} : abort ? {LANES{1'b1}} : (take | token);
+  assign s_upd_ready = !run ? {LANES{1'b0}} : abort ? {LANES{1'b1}} :
+      ({LANES{open}} & port_ready_reg);
 
   // Rotate the first pick
   always @(posedge clk) begin

@@ -19,6 +19,7 @@ module mw_ybuf_chk #(
     input logic [          LANES-1:0] s_upd_valid,
     input logic [          LANES-1:0] s_upd_ready,
     input logic [LANES*`MW_ROW_W-1:0] s_upd_row,
+    input logic [ LANES*`MW_FP_W-1:0] s_upd_data,
     input logic [          LANES-1:0] s_upd_tile_end,
     input logic                       s_rmark_valid,
     input logic                       s_rmark_ready,
@@ -64,10 +65,26 @@ module mw_ybuf_chk #(
     input logic [       UPD_RATE-1:0] slot_valid,
     input logic [       UPD_RATE-1:0] issue,
     input logic [       UPD_RATE-1:0] age_valid       [1:LAST_AGE],
-    input logic [          SUM_AGE:1] group_valid
+    input logic [          SUM_AGE:1] group_valid,
+    input logic                       open,
+    input logic [          LANES-1:0] ended,
+    input logic [          LANES-1:0] accept,
+    input logic [          LANES-1:0] port_pop,
+    input logic [          LANES-1:0] front_fill,
+    input logic [          LANES-1:0] front_move,
+    input logic [          LANES-1:0] back_fill,
+    input logic [          LANES-1:0] front_held,
+    input logic [          LANES-1:0] front_end,
+    input logic [LANES*`MW_ROW_W-1:0] front_row,
+    input logic [ LANES*`MW_FP_W-1:0] front_data,
+    input logic [          LANES-1:0] back_held,
+    input logic [          LANES-1:0] back_end,
+    input logic [LANES*`MW_ROW_W-1:0] back_row,
+    input logic [ LANES*`MW_FP_W-1:0] back_data
 );
 
   localparam int RW = `MW_ROW_W;
+  localparam int FW = `MW_FP_W;
   localparam int PROBES = UPD_RATE * (3 + LAST_AGE) + SUM_AGE + 1;
 
   // Update queues, slots, the update pipeline, the group pipeline and the row tile
@@ -106,6 +123,30 @@ module mw_ybuf_chk #(
       .clk  (clk),
       .en   (probe_en),
       .valid(probe_valid)
+  );
+
+  // Port skids, the tile end flags and the row and data of updates
+  logic [3*LANES-1:0] skid_en;
+  logic [3*LANES-1:0] skid_valid;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      skid_en[l] = front_fill[l] || front_move[l];
+      skid_valid[l] = front_fill[l] ? s_upd_valid[l] : back_held[l];
+      skid_en[LANES+l] = front_move[l] ? !back_end[l] : front_fill[l] && !s_upd_tile_end[l];
+      skid_valid[LANES+l] = front_move[l] ? back_held[l] : s_upd_valid[l];
+      skid_en[2*LANES+l] = back_fill[l];
+      skid_valid[2*LANES+l] = s_upd_valid[l];
+    end
+  end
+
+  mw_en_probe #(
+      .KIND ("datapath"),
+      .WIDTH(3 * LANES)
+  ) u_skid_en_probe (
+      .clk  (clk),
+      .en   (skid_en),
+      .valid(skid_valid)
   );
 
   // Nothing accepted or offered in reset
@@ -259,6 +300,97 @@ module mw_ybuf_chk #(
       assert property (@(posedge clk) disable iff (!rst_n || abort)
           s_rmark_valid && s_rmark_set[l] |-> s_rmark_row[l*RW+:RW] < s_rmark_upto)
       else $error("mw_ybuf_chk %m: mark row at or above upto");
+
+      // Port ready leads the skid, so an accepted entry always finds room
+      a_skid_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_upd_valid[l] && s_upd_ready[l] |-> !back_held[l] && accept[l])
+      else $error("mw_ybuf_chk %m: lane %0d update accepted into a full skid", l);
+      a_skid_front_first :
+      assert property (@(posedge clk) disable iff (!rst_n) back_held[l] |-> front_held[l])
+      else $error("mw_ybuf_chk %m: lane %0d skid back entry without a front entry", l);
+
+      // Entries leave in the order they arrived
+      a_skid_enter_front :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          accept[l] && (!front_held[l] || (port_pop[l] && !back_held[l])) |=>
+          front_held[l] && front_end[l] == $past(
+          s_upd_tile_end[l]
+      ) && (front_end[l] || (front_row[l*RW+:RW] == $past(
+          s_upd_row[l*RW+:RW]
+      ) && front_data[l*FW+:FW] == $past(
+          s_upd_data[l*FW+:FW]
+      ))))
+      else $error("mw_ybuf_chk %m: lane %0d update lost on its way to the skid front", l);
+      a_skid_enter_back :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          accept[l] && front_held[l] && !port_pop[l] |=> back_held[l] && back_end[l] == $past(
+          s_upd_tile_end[l]
+      ) && (back_end[l] || (back_row[l*RW+:RW] == $past(
+          s_upd_row[l*RW+:RW]
+      ) && back_data[l*FW+:FW] == $past(
+          s_upd_data[l*FW+:FW]
+      ))))
+      else $error("mw_ybuf_chk %m: lane %0d update lost on its way to the skid back", l);
+      a_skid_advance :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          back_held[l] && port_pop[l] |=> front_held[l] && front_end[l] == $past(
+          back_end[l]
+      ) && (front_end[l] || (front_row[l*RW+:RW] == $past(
+          back_row[l*RW+:RW]
+      ) && front_data[l*FW+:FW] == $past(
+          back_data[l*FW+:FW]
+      ))))
+      else $error("mw_ybuf_chk %m: lane %0d skid back entry not moved to the front", l);
+      a_skid_hold :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          front_held[l] && !port_pop[l] |=> front_held[l] && $stable(
+          front_end[l]
+      ) && (front_end[l] || ($stable(
+          front_row[l*RW+:RW]
+      ) && $stable(
+          front_data[l*FW+:FW]
+      ))))
+      else $error("mw_ybuf_chk %m: lane %0d skid front changed before it left", l);
+
+      // Count entries in and out of each skid
+      int skid_in;
+      int skid_out;
+      always_ff @(posedge clk) begin
+        if (!rst_n || abort) begin
+          skid_in  <= 0;
+          skid_out <= 0;
+        end else begin
+          skid_in  <= skid_in + int'(accept[l]);
+          skid_out <= skid_out + int'(port_pop[l]);
+        end
+      end
+      a_skid_count :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          skid_in - skid_out == int'(front_held[l]) + int'(back_held[l]))
+      else
+        $error(
+            "mw_ybuf_chk %m: lane %0d skid holds %0d entries, %0d in and %0d out",
+            l,
+            int'(front_held[l]) + int'(back_held[l]),
+            skid_in,
+            skid_out
+        );
+
+      // Every held entry belongs to the open column tile of its port
+      a_skid_open :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          front_held[l] |-> open && !ended[l])
+      else $error("mw_ybuf_chk %m: lane %0d skid holds an entry outside its column tile", l);
+
+      // A port that has passed its tile end takes nothing more in the column tile
+      a_closed_after_end :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          s_upd_valid[l] && s_upd_ready[l] && s_upd_tile_end[l] |=> !s_upd_ready[l] || abort)
+      else $error("mw_ybuf_chk %m: lane %0d ready in the cycle after its tile end", l);
+      a_closed_while_ended :
+      assert property (@(posedge clk) disable iff (!rst_n || abort) ended[l] |-> !s_upd_ready[l])
+      else $error("mw_ybuf_chk %m: lane %0d ready after it ended the column tile", l);
     end
   endgenerate
 
@@ -281,6 +413,7 @@ bind mw_ybuf mw_ybuf_chk #(
     .s_upd_valid     (s_upd_valid),
     .s_upd_ready     (s_upd_ready),
     .s_upd_row       (s_upd_row),
+    .s_upd_data      (s_upd_data),
     .s_upd_tile_end  (s_upd_tile_end),
     .s_rmark_valid   (s_rmark_valid),
     .s_rmark_ready   (s_rmark_ready),
@@ -326,7 +459,22 @@ bind mw_ybuf mw_ybuf_chk #(
     .slot_valid      (u_upd.slot_valid_reg),
     .issue           (u_upd.issue),
     .age_valid       (u_upd.age_valid_reg),
-    .group_valid     (group_valid_reg)
+    .group_valid     (group_valid_reg),
+    .open            (u_upd.open),
+    .ended           (ended_reg),
+    .accept          (u_upd.accept),
+    .port_pop        (u_upd.port_pop),
+    .front_fill      (u_upd.front_fill),
+    .front_move      (u_upd.front_move),
+    .back_fill       (u_upd.back_fill),
+    .front_held      (u_upd.front_held_reg),
+    .front_end       (u_upd.front_end_reg),
+    .front_row       (u_upd.front_row_reg),
+    .front_data      (u_upd.front_data_reg),
+    .back_held       (u_upd.back_held_reg),
+    .back_end        (u_upd.back_end_reg),
+    .back_row        (u_upd.back_row_reg),
+    .back_data       (u_upd.back_data_reg)
 );
 
 module mw_ybuf_wb_chk #(

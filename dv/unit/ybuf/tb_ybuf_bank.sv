@@ -203,17 +203,18 @@ module tb_ybuf_bank;
     end
   endtask
 
+  // Offer the tile end on every port, each held until its own port takes it
   task automatic end_column();
+    logic [LANES-1:0] taken;
     @(negedge clk);
     upd_valid = '1;
     upd_tile_end = '1;
-    #1;
-    while (upd_ready != '1) begin
-      @(negedge clk);
-      #1;
+    while (upd_valid != '0) begin
+      #1 taken = upd_valid & upd_ready;
+      @(posedge clk);
+      #1 upd_valid = upd_valid & ~taken;
+      if (upd_valid != '0) @(negedge clk);
     end
-    @(posedge clk);
-    #1 upd_valid = '0;
     upd_tile_end = '0;
   endtask
 
