@@ -1147,6 +1147,21 @@ the y buffer writes a zero word with tag 0 into every bank row before it
 takes the next row tile. The sweep writes the same row of every 256-row
 macro slice of a bank at once, so it takes 256 cycles in both builds.
 
+Each update port ends in a skid buffer of two entries, a front and a back
+entry. ``s_upd_ready`` comes from a register that is set while the back entry
+is free and the port has not taken its tile end in the open column tile, and
+``abort`` still forces it high. A port therefore takes one update per cycle
+while the selection empties its front entry every cycle, and two more once
+the selection stops. The selection picks up to ``UPD_RATE`` front entries
+per cycle, in rotated lane order, for the slot queues. A tile end passes
+through the skid like an update, so it leaves after every earlier update of
+its port, and the port counts as ended only then. After its tile end a port
+takes nothing until the column tile ends, so no skid holds an entry of the
+next column tile and the barrier finds every skid empty. The row taken from
+a port, which the frontier watches, is recorded when the entry leaves the
+skid, so an update in a skid still holds the frontier. The skids are cleared
+by reset and abort.
+
 Updates of the first column tile are written without a read. An update of a
 later column tile reads its row and adds its tile sum to the stored sum when
 the tag matches, or to -0 otherwise. This relies on at most one update per
@@ -1194,8 +1209,8 @@ injection flips its bits (0 to 79) in the next write of a sum to row
 ``ecc_inject_entry``, the sweep excepted, and ``m_inject_done`` pulses in the
 cycle after.
 
-The update selection, slot queues, issue and the read-add-write pipeline with
-its adders are in ``mw_ybuf_upd``. The banks, tags, sweep and SECDED logic
+The port skids, update selection, slot queues, issue and the read-add-write
+pipeline with its adders are in ``mw_ybuf_upd``. The banks, tags, sweep and SECDED logic
 are in ``mw_ybuf_store`` and ``mw_ybuf_bank``, the row progress is in
 ``mw_ybuf_flags`` and the scaling and burst assembly are in ``mw_ybuf_wb``.
 

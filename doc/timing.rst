@@ -594,6 +594,55 @@ not finish while its row flags were 16,384-bit vectors of flops in
 ``mw_ybuf_flags``, and they were replaced by row tile tags in the bank words
 and a per-port row progress.
 
+``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"`` on commit
+b6d474b missed the clock by 94.6 ps on the port path from ``s_upd_valid[0]``
+to ``s_upd_ready[11]``, which ran through the whole update selection in one
+cycle. Every update port now ends in a skid of two entries in
+``mw_ybuf_upd``, and its ready is a register, gated only by ``run``,
+``abort`` and the open term of the column tile, which is itself made from
+registers (see the y buffer in the microarchitecture guide). The same target
+meets 2,500 ps on commit a51a3d7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Black-box run of ``mw_ybuf``
+     - b6d474b
+     - a51a3d7
+   * - Cells outside the adders and multipliers
+     - 63,941
+     - 75,385
+   * - Macros
+     - 207
+     - 207
+   * - WNS (ps)
+     - −94.6
+     - 0
+   * - TNS (ps)
+     - −317.9
+     - 0
+   * - Register slack (ps)
+     - 827.4
+     - 845.8
+   * - Input slack (ps)
+     - Not recorded
+     - 236.0 (``job_prec`` to ``u_wb.yreq_addr_reg[33]``, 29 cells)
+   * - Output slack (ps)
+     - −94.6 (``s_upd_valid[0]`` to ``s_upd_ready[11]``)
+     - 735.1 (``abort`` to ``s_ytile_ready``, 5 cells)
+   * - Worst path into ``s_upd_ready`` (ps)
+     - −94.6
+     - 768.4 (from ``abort``, 4 cells)
+
+The skids add 11,444 cells, most of them the 2,320 flops of the skid entries
+and their load multiplexers. The selection now starts at the front entries
+of the skids, and the worst path from ``u_upd.front_held_reg`` has
+1,295.9 ps of slack. The worst path from ``s_upd_valid`` ends in a skid
+register with 1,342.9 ps. The last two figures and the path into
+``s_upd_ready`` were read from the netlist of this run with OpenSTA, outside
+the target. The whole unit (``make synth UNIT=mw_ybuf``) has not been
+synthesized with the skids.
+
 Area of the stream fetch
 ------------------------
 
@@ -2675,17 +2724,11 @@ confirmed on the current RTL only in the small build. ``mw_ecc_enc`` and ``mw_ec
 cannot be timed on their own with the current constraints, because the SDC
 stops on a unit without a flop.
 
-``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"`` on commit
-b6d474b, which adds the turn of the update slots, gives 63,941 cells, 207
-macros and 827.4 ps of register slack, but the port path from
-``s_upd_valid[0]`` to ``s_upd_ready[11]`` misses by 94.6 ps (TNS 317.9 ps).
-The same run on commit 37a4229 met, with 63,808 cells, 845.0 ps of register
-slack and 42.5 ps on its tightest port path, from ``s_upd_tile_end[1]`` to
-``s_upd_ready[1]`` through the same selection. The turn does not change the
-selection from the port valids to the readies in the same cycle, so the two
-runs differ in how synthesis built it, and the selection has too little
-margin in either run. Its fix is to take the update ports' readies from
-registers, which is not made here.
+The whole ``mw_ybuf`` was last synthesized on commit 37a4229, before the
+turn of the update slots and the port skids. With both, only its black-box
+run (``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"``, on commit
+a51a3d7) has been timed, and it meets 2,500 ps (see Results). The adders and
+multipliers that this run leaves out have not changed.
 
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
