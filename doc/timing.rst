@@ -2706,6 +2706,59 @@ halted on the combiner order for 2,325 cycles, against 2,193. What is left at
 the end is the drain of 309 write beats at one per cycle and the 400 cycles
 of the last write response and the record, which the row run has as well.
 
+Port skids
+~~~~~~~~~~
+
+Every update port of the y buffer now ends in a skid of two entries, so an
+update reaches the selection one cycle later than before (see the y buffer in
+the microarchitecture guide). ``make throughput`` on commit a51a3d7 gives the
+figures below, and every run still meets its target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, row
+     - Large, block
+     - Small, row
+     - Small, block
+   * - Cycles, doorbell to interrupt
+     - 14,131
+     - 15,380
+     - 51,818
+     - 58,826
+   * - Share of peak (target)
+     - 88.45% (85%)
+     - 81.27% (80%)
+     - 96.49% (85%)
+     - 84.99% (80%)
+   * - Cycles more than on b6d474b
+     - 1
+     - 6
+     - 2
+     - 1
+   * - Last nonzero to interrupt
+     - 494
+     - 876
+     - 491
+     - 905
+   * - Write beats left at the last nonzero
+     - 19 of 1,781
+     - 311 of 1,337
+     - 10 of 1,789
+     - 246 of 1,335
+   * - Decoder halted on the combiner order
+     - 0
+     - 2,277
+     - 0
+     - 0
+
+The large block run meets 80% by 245 cycles, against 251. In its last column
+tile the frontier is without a group in 833 cycles, against 821: 406 behind
+an update of its group, 278 on a bank being written and 149 on an owing
+port. The extra cycles come from the update that waits one cycle longer
+before the frontier counts it as taken.
+
 Not covered
 -----------
 

@@ -123,15 +123,15 @@ Verilator 5.052 with assertions on and random initial state.
 | x buffer, lowest lane rate (need 0.97) | `make test-xbuf` | Pass; uniform random columns 0.998 (large) and 0.999 (small); hot column, every lane on one entry, 1.000; dense column, half the requests on one entry, 0.994 (large) and 0.999 (small); 0.999 with sleep on and a 1,000-entry extent; single and double flips in both replicas; loads into a sleeping half; a second load waiting behind the first, clean and with an injection, an abort, a reset or bank sleep while it waits |
 | x buffer, half-tile load while every lane reads the other half | `make test-xbuf` | Pass; the load takes 520 cycles (large) and 262 (small) against one column tile of the block benchmark, 1,562 cycles; lowest lane rate during it 0.996 (large) and 1.000 (small) |
 | y buffer SECDED, row tile tags and bank sleep, small build | `make test-ybuf` | Pass; one corrected word, one uncorrectable word with no burst after it, an untagged row reads +0; 7,926 written words identical with sleep off and on; idle low while a row tile is open and high after 32 quiet cycles |
-| y buffer update slots on one bank, large build | `make test-ybuf` | Pass on commit b6d474b; 2,048 rows with every update on bank 7 from ports 0 and 1, longest wait in a slot 12 cycles (limit 32), before and after an abort, every row exact; the RTL before the slot turn gives 506 cycles and fails |
+| y buffer update slots on one bank, large build | `make test-ybuf` | Pass on commits b6d474b and a51a3d7 (with the port skids); 2,048 rows with every update on bank 7 from ports 0 and 1, longest wait in a slot 12 cycles (limit 32), before and after an abort, every row exact; the RTL before the slot turn gives 506 cycles and fails. The bench now holds each port's tile end until that port takes it, because the skids no longer take the tile ends of all ports in one cycle |
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
 | Reference model against SciPy and exact sums | `make model-check` | Pass, 177 cases |
 | Top level, small build | `make test-top-small` | 184 passed, 0 failed, and the two runs of `small_cov_read_descriptor` reported as KNOWN (see the known issues), in `.ci/run` on commit 03d2ae5 (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included, and the cases for the paired replay, many rows in the combiner and two x loads in flight) |
 | Top level, large build | `make test-top-large` | 129 passed, 0 failed (the same tests where the large build has them), in `.ci/run` on commit 03d2ae5 |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | On commit b6d2a73, whose RTL is this release's (with the turn of the y buffer's update slots), at `TB_JOBS=3`: small 200 passed, 0 failed (9.0 minutes); large 200 passed, 0 failed (23.0 minutes); the slowest job used 22.3% (small) and 18.2% (large) of its completion bound. On commit 37a4229, before the turn: the same counts (14.9 and 28.1 minutes on a machine with a load average of 18 to 32). Seeds 201 to 400 through the same runner, two at a time on 37a4229: small 200 passed; large 199 passed and seed 362 failed the result check (see the known issues) |
-| Row-interleaved throughput | `make throughput` | Small 96.49% (51,816 cycles) and large 88.46% (14,130 cycles) of peak (target 85%), met |
-| Block-interleaved throughput | `make throughput` | Met on commit b6d474b: small 84.99% (58,825 cycles) and large 81.30% (15,374 cycles) of peak (target 80%); the large build's y buffer update slots take turns on a shared bank, which took 398 cycles off the large run; the cycle account of both builds is under Throughput in the timing guide |
+| Row-interleaved throughput | `make throughput` | Met on commit a51a3d7, with the y buffer's port skids: small 96.49% (51,818 cycles) and large 88.45% (14,131 cycles) of peak (target 85%); before the skids, small 96.49% (51,816 cycles) and large 88.46% (14,130 cycles) |
+| Block-interleaved throughput | `make throughput` | Met on commit a51a3d7, with the y buffer's port skids: small 84.99% (58,826 cycles) and large 81.27% (15,380 cycles) of peak (target 80%). Met on commit b6d474b: small 84.99% (58,825 cycles) and large 81.30% (15,374 cycles); the large build's y buffer update slots take turns on a shared bank, which took 398 cycles off the large run; the cycle account of both builds is under Throughput in the timing guide |
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | On commit b6d474b: large row 0.000% (42 of 9,077,555), large block 0.002% (154 of 9,342,932), small row 0.000% (14 of 9,093,286), small block 0.003% (262 of 9,325,760) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs on commit b6d474b (target at most 32), met |
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
