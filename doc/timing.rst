@@ -660,6 +660,55 @@ not finish while its row flags were 16,384-bit vectors of flops in
 ``mw_ybuf_flags``, and they were replaced by row tile tags in the bank words
 and a per-port row progress.
 
+``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"`` on commit
+b6d474b missed the clock by 94.6 ps on the port path from ``s_upd_valid[0]``
+to ``s_upd_ready[11]``, which ran through the whole update selection in one
+cycle. Every update port now ends in a skid of two entries in
+``mw_ybuf_upd``, and its ready is a register, gated only by ``run``,
+``abort`` and the open term of the column tile, which is itself made from
+registers (see the y buffer in the microarchitecture guide). The same target
+meets 2,500 ps on commit a51a3d7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Black-box run of ``mw_ybuf``
+     - b6d474b
+     - a51a3d7
+   * - Cells outside the adders and multipliers
+     - 63,941
+     - 75,385
+   * - Macros
+     - 207
+     - 207
+   * - WNS (ps)
+     - −94.6
+     - 0
+   * - TNS (ps)
+     - −317.9
+     - 0
+   * - Register slack (ps)
+     - 827.4
+     - 845.8
+   * - Input slack (ps)
+     - Not recorded
+     - 236.0 (``job_prec`` to ``u_wb.yreq_addr_reg[33]``, 29 cells)
+   * - Output slack (ps)
+     - −94.6 (``s_upd_valid[0]`` to ``s_upd_ready[11]``)
+     - 735.1 (``abort`` to ``s_ytile_ready``, 5 cells)
+   * - Worst path into ``s_upd_ready`` (ps)
+     - −94.6
+     - 768.4 (from ``abort``, 4 cells)
+
+The skids add 11,444 cells, most of them the 2,320 flops of the skid entries
+and their load multiplexers. The selection now starts at the front entries
+of the skids, and the worst path from ``u_upd.front_held_reg`` has
+1,295.9 ps of slack. The worst path from ``s_upd_valid`` ends in a skid
+register with 1,342.9 ps. The last two figures and the path into
+``s_upd_ready`` were read from the netlist of this run with OpenSTA, outside
+the target. The whole unit (``make synth UNIT=mw_ybuf``) has not been
+synthesized with the skids.
+
 Area of the stream fetch
 ------------------------
 
@@ -2769,6 +2818,59 @@ halted on the combiner order for 2,325 cycles, against 2,193. What is left at
 the end is the drain of 309 write beats at one per cycle and the 400 cycles
 of the last write response and the record, which the row run has as well.
 
+Port skids
+~~~~~~~~~~
+
+Every update port of the y buffer now ends in a skid of two entries, so an
+update reaches the selection one cycle later than before (see the y buffer in
+the microarchitecture guide). ``make throughput`` on commit a51a3d7 gives the
+figures below, and every run still meets its target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large, row
+     - Large, block
+     - Small, row
+     - Small, block
+   * - Cycles, doorbell to interrupt
+     - 14,131
+     - 15,380
+     - 51,818
+     - 58,826
+   * - Share of peak (target)
+     - 88.45% (85%)
+     - 81.27% (80%)
+     - 96.49% (85%)
+     - 84.99% (80%)
+   * - Cycles more than on b6d474b
+     - 1
+     - 6
+     - 2
+     - 1
+   * - Last nonzero to interrupt
+     - 494
+     - 876
+     - 491
+     - 905
+   * - Write beats left at the last nonzero
+     - 19 of 1,781
+     - 311 of 1,337
+     - 10 of 1,789
+     - 246 of 1,335
+   * - Decoder halted on the combiner order
+     - 0
+     - 2,277
+     - 0
+     - 0
+
+The large block run meets 80% by 245 cycles, against 251. In its last column
+tile the frontier is without a group in 833 cycles, against 821: 406 behind
+an update of its group, 278 on a bank being written and 149 on an owing
+port. The extra cycles come from the update that waits one cycle longer
+before the frontier counts it as taken.
+
 Not covered
 -----------
 
@@ -2786,17 +2888,11 @@ Top level), which gives neither its cell count nor its port slack and leaves
 its ports to the x buffer and the lanes untimed. ``mw_ecc_enc`` and
 ``mw_ecc_dec`` were timed on their own on commit bc0ec56 at both widths.
 
-``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"`` on commit
-b6d474b, which adds the turn of the update slots, gives 63,941 cells, 207
-macros and 827.4 ps of register slack, but the port path from
-``s_upd_valid[0]`` to ``s_upd_ready[11]`` misses by 94.6 ps (TNS 317.9 ps).
-The same run on commit 37a4229 met, with 63,808 cells, 845.0 ps of register
-slack and 42.5 ps on its tightest port path, from ``s_upd_tile_end[1]`` to
-``s_upd_ready[1]`` through the same selection. The turn does not change the
-selection from the port valids to the readies in the same cycle, so the two
-runs differ in how synthesis built it, and the selection has too little
-margin in either run. Its fix is to take the update ports' readies from
-registers, which is not made here.
+The whole ``mw_ybuf`` was last synthesized on commit 37a4229, before the
+turn of the update slots and the port skids. With both, only its black-box
+run (``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"``, on commit
+a51a3d7) has been timed, and it meets 2,500 ps (see Results). The adders and
+multipliers that this run leaves out have not changed.
 
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
