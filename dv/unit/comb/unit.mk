@@ -1,7 +1,6 @@
 # Cross-lane combiner unit test
 
-VERILATOR ?= verilator
-BUILD ?= build
+include dv/unit/bench.mk
 
 COMB_TEST_DIR := $(BUILD)/test-comb
 COMB_SEEDS := $(shell cat dv/tests/cases/comb_seeds.txt)
@@ -19,12 +18,8 @@ test-comb: test-comb-16 test-comb-4
 	@echo "test-comb: PASS"
 
 test-comb-16 test-comb-4: test-comb-%:
-	@mkdir -p $(COMB_TEST_DIR)/lanes$*
-	@echo "test-comb: building $* lanes"
-	@$(VERILATOR) $(COMB_VFLAGS) -GLANES=$* -CFLAGS -DTB_LANES=$* \
-		-Mdir $(COMB_TEST_DIR)/lanes$* -o Vtb $(COMB_RTL) $(COMB_CHK) dv/unit/comb/tb_comb.cpp \
-		> $(COMB_TEST_DIR)/lanes$*/build.log 2>&1 \
-		|| { cat $(COMB_TEST_DIR)/lanes$*/build.log; echo "test-comb: FAIL (build, $* lanes)"; exit 1; }
+	$(call unit_build,test-comb,$(COMB_TEST_DIR)/lanes$*,$(COMB_TEST_DIR)/lanes$*/build.log,$(COMB_VFLAGS) \
+		-GLANES=$* -CFLAGS -DTB_LANES=$* -o Vtb $(COMB_RTL) $(COMB_CHK) dv/unit/comb/tb_comb.cpp)
 	@set -e; for seed in $(COMB_SEEDS); do \
 		echo "test-comb: running $* lanes, seed $$seed"; \
 		$(COMB_TEST_DIR)/lanes$*/Vtb $$seed; done

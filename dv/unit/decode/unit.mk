@@ -1,9 +1,6 @@
-# Unit test of mw_decode: `make test-decode` builds the large and small lane
-# counts in $(BUILD)/test-decode, runs both, prints progress and PASS or FAIL,
-# and exits non-zero on failure.
+# Structure decoder unit test
 
-VERILATOR ?= verilator
-BUILD ?= build
+include dv/unit/bench.mk
 
 DECODE_TEST_DIR := $(BUILD)/test-decode
 DECODE_SEEDS := dv/tests/cases/decode_seeds.txt
@@ -21,14 +18,6 @@ test-decode: test-decode-16 test-decode-4
 	@echo "test-decode: PASS"
 
 test-decode-16 test-decode-4: test-decode-%:
-	@mkdir -p $(DECODE_TEST_DIR)/lanes$*
-	@echo "test-decode: building $* lanes"
-	@$(VERILATOR) $(DECODE_VFLAGS) -GLANES=$* -CFLAGS -DTB_LANES=$* \
-		-Mdir $(DECODE_TEST_DIR)/lanes$* -o Vtb $(DECODE_SRC) dv/unit/decode/tb_decode.cpp \
-		> $(DECODE_TEST_DIR)/lanes$*/build.log 2>&1 \
-		|| { cat $(DECODE_TEST_DIR)/lanes$*/build.log; echo "test-decode: FAIL (build)"; exit 1; }
-	@echo "test-decode: running $* lanes"
-	@$(DECODE_TEST_DIR)/lanes$*/Vtb $(DECODE_SEEDS) > $(DECODE_TEST_DIR)/lanes$*/run.log 2>&1; \
-		rc=$$?; cat $(DECODE_TEST_DIR)/lanes$*/run.log; \
-		if [ $$rc -ne 0 ] || ! grep -q '^PASS' $(DECODE_TEST_DIR)/lanes$*/run.log; then \
-			echo "test-decode: FAIL ($* lanes)"; exit 1; fi
+	$(call unit_build,test-decode,$(DECODE_TEST_DIR)/lanes$*,$(DECODE_TEST_DIR)/lanes$*/build.log,$(DECODE_VFLAGS) \
+		-GLANES=$* -CFLAGS -DTB_LANES=$* -o Vtb $(DECODE_SRC) dv/unit/decode/tb_decode.cpp)
+	$(call unit_run,test-decode,$(DECODE_TEST_DIR)/lanes$*/run.log,$(DECODE_TEST_DIR)/lanes$*/Vtb $(DECODE_SEEDS))

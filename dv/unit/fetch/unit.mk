@@ -1,7 +1,6 @@
 # Stream fetch unit test
 
-BUILD ?= build
-VERILATOR ?= verilator
+include dv/unit/bench.mk
 
 FETCH_BUILD := $(BUILD)/test-fetch
 FETCH_SEEDS := dv/tests/cases/fetch_seeds.txt
@@ -36,14 +35,10 @@ test-fetch: test-fetch-small test-fetch-large
 	@echo "test-fetch: PASS"
 
 test-fetch-small test-fetch-large: test-fetch-%:
-	@mkdir -p $(FETCH_BUILD)/$*
-	@echo "test-fetch: building the $* build"
-	@$(VERILATOR) $(FETCH_VFLAGS) \
+	$(call unit_build,test-fetch,$(FETCH_BUILD)/$*,$(FETCH_BUILD)/$*/build.log,$(FETCH_VFLAGS) \
 		-GLANES=$(word 1,$(FETCH_$*)) -GRD_PORTS=$(word 2,$(FETCH_$*)) \
 		-GTILE_ENTRIES=$(word 3,$(FETCH_$*)) -CFLAGS -DTB_LANES=$(word 1,$(FETCH_$*)) \
-		-Mdir $(FETCH_BUILD)/$* -o Vtb $(FETCH_SRC) $(abspath dv/unit/fetch/fetch_tb.cpp) \
-		> $(FETCH_BUILD)/$*/build.log 2>&1 \
-		|| { cat $(FETCH_BUILD)/$*/build.log; echo "test-fetch: FAIL (build)"; exit 1; }
+		-o Vtb $(FETCH_SRC) $(abspath dv/unit/fetch/fetch_tb.cpp))
 	@echo "test-fetch: running the $* build"
 	@for t in $(FETCH_RUN_$*); do \
 		$(FETCH_BUILD)/$*/Vtb $$t $(FETCH_SEEDS) || { echo "test-fetch: FAIL ($* build, $$t)"; exit 1; }; \

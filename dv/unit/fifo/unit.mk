@@ -1,8 +1,6 @@
-# Unit test of mw_fifo: `make test-fifo` builds in $(BUILD)/test-fifo and
-# runs; the run prints PASS or FAIL and exits non-zero on failure.
+# FIFO unit test
 
-VERILATOR ?= verilator
-BUILD ?= build
+include dv/unit/bench.mk
 
 FIFO_TEST_DIR := $(BUILD)/test-fifo
 FIFO_TEST_SRC := dv/unit/fifo/tb_fifo.sv rtl/mw_fifo.v rtl/mw_ram_1r1w.v \
@@ -12,13 +10,4 @@ FIFO_TEST_SRC := dv/unit/fifo/tb_fifo.sv rtl/mw_fifo.v rtl/mw_ram_1r1w.v \
 
 .PHONY: test-fifo
 test-fifo:
-	@mkdir -p $(FIFO_TEST_DIR)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl --top-module tb_fifo -Mdir $(FIFO_TEST_DIR)/obj -o tb_fifo \
-		$(FIFO_TEST_SRC) > $(FIFO_TEST_DIR)/build.log 2>&1 \
-		|| { cat $(FIFO_TEST_DIR)/build.log; echo FAIL; exit 1; }
-	@$(FIFO_TEST_DIR)/obj/tb_fifo > $(FIFO_TEST_DIR)/run.log 2>&1; rc=$$?; \
-		cat $(FIFO_TEST_DIR)/run.log; \
-		if [ $$rc -ne 0 ] || ! grep -q '^PASS' $(FIFO_TEST_DIR)/run.log \
-			|| grep -q -e '^FAIL' -e '%Error' $(FIFO_TEST_DIR)/run.log; then \
-			echo FAIL; exit 1; fi
+	$(call unit_sv_bench,test-fifo,tb_fifo,$(FIFO_TEST_DIR)/obj,$(FIFO_TEST_DIR)/,$(FIFO_TEST_SRC))

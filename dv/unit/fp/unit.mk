@@ -1,7 +1,7 @@
 # Floating-point adder and multiplier unit tests
 
-BUILD ?= build
-VERILATOR ?= verilator
+include dv/unit/bench.mk
+
 PYTHON ?= python3
 
 FP_UNIT_DIR := dv/unit/fp
@@ -13,12 +13,8 @@ FP_VFLAGS := -Wall -Wno-fatal --cc --exe --build -j 2 --assert -Irtl -Idv/chk \
 .PHONY: test-fp-add test-fp-mul
 
 test-fp-add test-fp-mul: test-fp-%:
-	@echo "test-fp-$*: building"
-	@mkdir -p $(BUILD)/test-fp-$*
-	@$(VERILATOR) $(FP_VFLAGS) --top-module mw_fp_$* -Mdir $(BUILD)/test-fp-$*/obj \
-		rtl/mw_fp_$*.v $(FP_RTL) dv/chk/mw_fp_chk.sv $(FP_UNIT_DIR)/tb_fp.cpp \
-		-o Vtb > $(BUILD)/test-fp-$*/build.log 2>&1 \
-		|| (cat $(BUILD)/test-fp-$*/build.log; echo "test-fp-$*: FAIL (build)"; exit 1)
+	$(call unit_build,test-fp-$*,$(BUILD)/test-fp-$*/obj,$(BUILD)/test-fp-$*/build.log,$(FP_VFLAGS) \
+		--top-module mw_fp_$* rtl/mw_fp_$*.v $(FP_RTL) dv/chk/mw_fp_chk.sv $(FP_UNIT_DIR)/tb_fp.cpp -o Vtb)
 	@set -e; for seed in $(FP_SEEDS); do \
 		$(PYTHON) $(FP_UNIT_DIR)/gen_vectors.py $* --seed $$seed \
 			--out $(BUILD)/test-fp-$*/vectors_$$seed.txt; \

@@ -1,7 +1,6 @@
 # Row accumulator unit test
 
-BUILD ?= build
-VERILATOR ?= verilator
+include dv/unit/bench.mk
 
 RACC_UNIT_DIR := dv/unit/racc
 RACC_PARAMS ?=
@@ -13,12 +12,8 @@ RACC_CHK := dv/chk/mw_racc_chk.sv dv/chk/mw_fp_chk.sv
 .PHONY: test-racc
 
 test-racc:
-	@echo "test-racc: building"
-	@mkdir -p $(BUILD)/test-racc
-	@$(VERILATOR) -Wall -Wno-fatal --cc --exe --build -j 2 --assert -Irtl -Idv/chk \
-		$(RACC_PARAMS) --top-module mw_racc -Mdir $(BUILD)/test-racc/obj -CFLAGS "-O1 -ffp-contract=off" \
-		$(RACC_RTL) $(RACC_CHK) $(RACC_UNIT_DIR)/tb_racc.cpp -o Vtb \
-		> $(BUILD)/test-racc/build.log 2>&1 \
-		|| (cat $(BUILD)/test-racc/build.log; echo "test-racc: FAIL (build)"; exit 1)
+	$(call unit_build,test-racc,$(BUILD)/test-racc/obj,$(BUILD)/test-racc/build.log,-Wall -Wno-fatal --cc --exe \
+		--build -j 2 --assert -Irtl -Idv/chk $(RACC_PARAMS) --top-module mw_racc -CFLAGS "-O1 -ffp-contract=off" \
+		$(RACC_RTL) $(RACC_CHK) $(RACC_UNIT_DIR)/tb_racc.cpp -o Vtb)
 	@set -e; for seed in $(RACC_SEEDS); do $(BUILD)/test-racc/obj/Vtb $$seed; done
 	@echo "test-racc: PASS"

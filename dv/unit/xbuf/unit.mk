@@ -1,9 +1,6 @@
-# Unit test of mw_xbuf: `make test-xbuf` builds in $(BUILD)/test-xbuf and
-# runs; the run prints progress, the grant rates and PASS or FAIL, and exits
-# non-zero on failure.
+# x buffer unit test
 
-VERILATOR ?= verilator
-BUILD ?= build
+include dv/unit/bench.mk
 
 XBUF_TEST_DIR := $(BUILD)/test-xbuf
 XBUF_TEST_SRC := dv/unit/xbuf/tb_xbuf.sv dv/unit/xbuf/tb_xbuf_harness.sv dv/unit/xbuf/tb_xbuf_fair.sv \
@@ -14,15 +11,4 @@ XBUF_TEST_SRC := dv/unit/xbuf/tb_xbuf.sv dv/unit/xbuf/tb_xbuf_harness.sv dv/unit
 
 .PHONY: test-xbuf
 test-xbuf:
-	@mkdir -p $(XBUF_TEST_DIR)
-	@echo "test-xbuf: building in $(XBUF_TEST_DIR)"
-	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		-Irtl --top-module tb_xbuf -Mdir $(XBUF_TEST_DIR)/obj -o tb_xbuf \
-		$(XBUF_TEST_SRC) > $(XBUF_TEST_DIR)/build.log 2>&1 \
-		|| { cat $(XBUF_TEST_DIR)/build.log; echo FAIL; exit 1; }
-	@echo "test-xbuf: running"
-	@( $(XBUF_TEST_DIR)/obj/tb_xbuf; echo "exit status $$?" ) 2>&1 | tee $(XBUF_TEST_DIR)/run.log; \
-		if ! grep -q "^exit status 0" $(XBUF_TEST_DIR)/run.log || ! grep -q "^PASS" $(XBUF_TEST_DIR)/run.log \
-			|| grep -q -e '^FAIL' -e '%Error' $(XBUF_TEST_DIR)/run.log; then \
-			echo FAIL; exit 1; fi
+	$(call unit_sv_bench,test-xbuf,tb_xbuf,$(XBUF_TEST_DIR)/obj,$(XBUF_TEST_DIR)/,$(XBUF_TEST_SRC),-j 2 $(UNIT_SV_O0))

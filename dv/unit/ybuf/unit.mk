@@ -1,9 +1,7 @@
-# Unit test of mw_ybuf: `make test-ybuf` builds the small build's bench and the
-# large build's update slot bench in $(BUILD)/test-ybuf and runs both; each run
-# prints its steps and PASS or FAIL, and the target exits non-zero on a failure.
+# y buffer unit tests
+# The small build's bench and the large build's update slot bench run one after the other.
 
-VERILATOR ?= verilator
-BUILD ?= build
+include dv/unit/bench.mk
 
 YBUF_TEST_DIR := $(BUILD)/test-ybuf
 YBUF_COMMON := rtl/mw_ybuf.v rtl/mw_ybuf_flags.v \
@@ -17,23 +15,7 @@ YBUF_COMMON := rtl/mw_ybuf.v rtl/mw_ybuf_flags.v \
 YBUF_TEST_SRC := dv/unit/ybuf/tb_ybuf.sv dv/unit/ybuf/tb_ybuf_idle.sv $(YBUF_COMMON)
 YBUF_BANK_SRC := dv/unit/ybuf/tb_ybuf_bank.sv $(YBUF_COMMON)
 
-# Build one bench and run it: top module, folder name, sources
-define ybuf_bench
-	@echo "test-ybuf: building $(1)"
-	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		-Irtl --top-module $(1) -Mdir $(YBUF_TEST_DIR)/$(2) -o $(1) \
-		$(3) > $(YBUF_TEST_DIR)/$(2)_build.log 2>&1 \
-		|| { cat $(YBUF_TEST_DIR)/$(2)_build.log; echo FAIL; exit 1; }
-	@echo "test-ybuf: running $(1)"
-	@( $(YBUF_TEST_DIR)/$(2)/$(1); echo "exit status $$?" ) 2>&1 | tee $(YBUF_TEST_DIR)/$(2)_run.log; \
-		if ! grep -q "^exit status 0" $(YBUF_TEST_DIR)/$(2)_run.log || ! grep -q "^PASS" $(YBUF_TEST_DIR)/$(2)_run.log \
-			|| grep -q -e '^FAIL' -e '%Error' $(YBUF_TEST_DIR)/$(2)_run.log; then \
-			echo FAIL; exit 1; fi
-endef
-
 .PHONY: test-ybuf
 test-ybuf:
-	@mkdir -p $(YBUF_TEST_DIR)
-	$(call ybuf_bench,tb_ybuf,obj,$(YBUF_TEST_SRC))
-	$(call ybuf_bench,tb_ybuf_bank,bank,$(YBUF_BANK_SRC))
+	$(call unit_sv_bench,test-ybuf,tb_ybuf,$(YBUF_TEST_DIR)/obj,$(YBUF_TEST_DIR)/obj_,$(YBUF_TEST_SRC),-j 2 -Idv/unit/ybuf $(UNIT_SV_O0))
+	$(call unit_sv_bench,test-ybuf,tb_ybuf_bank,$(YBUF_TEST_DIR)/bank,$(YBUF_TEST_DIR)/bank_,$(YBUF_BANK_SRC),-j 2 -Idv/unit/ybuf $(UNIT_SV_O0))
