@@ -566,6 +566,12 @@ class Bench {
     dut_->job_fmt = 0;
   }
 
+  // Reset for four cycles, then take jobs in one format
+  Bench(uint64_t seed, bool fmt) : Bench(seed) {
+    reset(4);
+    set_fmt(fmt);
+  }
+
   uint64_t cycle() const { return cycle_; }
   int failures() const { return failures_; }
 
@@ -745,6 +751,8 @@ class Bench {
     }
     return true;
   }
+
+  bool passes(uint64_t limit) { return run_until_drained(limit) && failures_ == 0; }
 
   // Error cases
   bool error_seen_ = false;
@@ -1090,23 +1098,19 @@ Tile tile_of(bool fmt, const std::vector<uint16_t>& entries) {
 
 // Random multi-tile jobs in one format
 bool run_random(uint64_t seed, bool fmt, int tiles, int starve, int stall) {
-  Bench bench(seed);
+  Bench bench(seed, fmt);
   std::mt19937_64 rng(seed * 7919 + 1);
-  bench.reset(4);
-  bench.set_fmt(fmt);
   bench.starve_percent = starve;
   bench.job_stall_percent = stall;
   bench.mark_stall_percent = stall;
   bench.order_stall_percent = stall;
   for (int t = 0; t < tiles; ++t) bench.queue_tile(make_random_tile(rng, fmt, rng() % 2));
-  return bench.run_until_drained(200000) && bench.failures() == 0;
+  return bench.passes(200000);
 }
 
 // Empty runs of 1 and 16,383 rows at the ends of a tile and of a lane
 bool run_runs(uint64_t seed, bool fmt) {
-  Bench bench(seed);
-  bench.reset(4);
-  bench.set_fmt(fmt);
+  Bench bench(seed, fmt);
   bench.starve_percent = 20;
   bench.job_stall_percent = 10;
   bench.order_stall_percent = 30;
@@ -1146,15 +1150,13 @@ bool run_runs(uint64_t seed, bool fmt) {
   }
   // Zero-length rows among runs
   bench.queue_tile(tile_of(fmt, {0, 0, one, 0, 6, 0, one, 0}));
-  return bench.run_until_drained(400000) && bench.failures() == 0;
+  return bench.passes(400000);
 }
 
 // Rows longer than the others and many zero-type entries on one lane
 bool run_long(uint64_t seed, bool fmt) {
-  Bench bench(seed);
+  Bench bench(seed, fmt);
   std::mt19937_64 rng(seed);
-  bench.reset(4);
-  bench.set_fmt(fmt);
   bench.starve_percent = 10;
   bench.order_stall_percent = 20;
   std::vector<int> rows;
@@ -1166,19 +1168,17 @@ bool run_long(uint64_t seed, bool fmt) {
   bench.queue_tile(make_tile(rng, fmt, rows, 256, 0, true));
   bench.queue_tile(make_tile(rng, fmt, rows, 256, 100, true));
   bench.queue_tile(make_tile(rng, fmt, rows, 256, 30, false));
-  return bench.run_until_drained(100000) && bench.failures() == 0;
+  return bench.passes(100000);
 }
 
 // Every lane tied on every step: one step per cycle in either format
 bool run_tied(uint64_t seed, bool fmt) {
-  Bench bench(seed);
+  Bench bench(seed, fmt);
   std::mt19937_64 rng(seed);
-  bench.reset(4);
-  bench.set_fmt(fmt);
   const int steps = 64;
   std::vector<int> rows(steps * kLanes, 1);
   bench.queue_tile(make_tile(rng, fmt, rows, 32, 0, true));
-  bool ok = bench.run_until_drained(10000) && bench.failures() == 0;
+  bool ok = bench.passes(10000);
   uint64_t span = bench.last_pop - bench.first_pop + 1;
   std::printf("    %d lanes tied, %s format: %d steps in %llu cycles\n", kLanes,
               fmt == kFmtBlock ? "block" : "row", steps, static_cast<unsigned long long>(span));
@@ -1194,9 +1194,7 @@ bool run_tied(uint64_t seed, bool fmt) {
 // every unit of time serves a lane. The decoder must pop its entries in exactly the model's
 // records that hold entries, one per cycle, and most of them hold two steps.
 bool run_blocks(uint64_t seed) {
-  Bench bench(seed);
-  bench.reset(4);
-  bench.set_fmt(kFmtBlock);
+  Bench bench(seed, kFmtBlock);
   std::vector<uint16_t> entries;
   for (int l = 0; l < kLanes; ++l) entries.push_back(static_cast<uint16_t>(1 + l % kBlock));
   for (int r = 0; r < 24 * kLanes; ++r) {
@@ -1205,7 +1203,7 @@ bool run_blocks(uint64_t seed) {
   }
   Tile tile = tile_of(kFmtBlock, entries);
   bench.queue_tile(tile);
-  bool ok = bench.run_until_drained(20000) && bench.failures() == 0;
+  bool ok = bench.passes(20000);
   std::vector<int> popping;
   for (int l = 0; l < kLanes; ++l) popping.insert(popping.end(), tile.stream_rec[l].begin(), tile.stream_rec[l].end());
   std::sort(popping.begin(), popping.end());
@@ -1221,9 +1219,7 @@ bool run_blocks(uint64_t seed) {
 // Hold one lane's jobs or the order port until the decoder halts, check that every segment
 // settled by a record up to the halted one has been sent, then release and drain
 bool run_held(uint64_t seed, bool fmt, const std::vector<Tile>& tiles, int lane, bool order) {
-  Bench bench(seed);
-  bench.reset(4);
-  bench.set_fmt(fmt);
+  Bench bench(seed, fmt);
   bench.hold_lane = lane;
   bench.hold_order = order;
   for (const Tile& tile : tiles) bench.queue_tile(tile);
@@ -1231,7 +1227,7 @@ bool run_held(uint64_t seed, bool fmt, const std::vector<Tile>& tiles, int lane,
   bench.run_until_quiet(600, 100000);
   bench.check_halt();
   bench.release();
-  return bench.run_until_drained(100000) && bench.failures() == 0;
+  return bench.passes(100000);
 }
 
 // The lanes holding full blocks of row A wait for their next entries at time 8. The row ends
@@ -1272,9 +1268,7 @@ bool run_close_order(uint64_t seed) {
 // Stop the input after random records and check that nothing settled waits for more input
 bool run_starved(uint64_t seed, bool fmt) {
   std::mt19937_64 rng(seed * 15485863 + 5);
-  Bench bench(seed);
-  bench.reset(4);
-  bench.set_fmt(fmt);
+  Bench bench(seed, fmt);
   std::vector<bool> gated;
   std::vector<bool> paired;
   for (int t = 0; t < 3; ++t) {
@@ -1295,7 +1289,7 @@ bool run_starved(uint64_t seed, bool fmt) {
     bench.check_settled();
   }
   bench.release();
-  return bench.run_until_drained(100000) && bench.failures() == 0;
+  return bench.passes(100000);
 }
 
 // Random tiles with one lane or the order port held
@@ -1322,14 +1316,12 @@ enum class Fault {
 
 // Length errors are reported before the bad entry's job
 bool run_fault(uint64_t seed, Fault fault) {
-  Bench bench(seed);
-  std::mt19937_64 rng(seed);
-  bench.reset(4);
   bool fmt = (fault == Fault::kBlockLength || fault == Fault::kContAfterShort ||
               fault == Fault::kContAtStart)
                  ? kFmtBlock
                  : kFmtRow;
-  bench.set_fmt(fmt);
+  Bench bench(seed, fmt);
+  std::mt19937_64 rng(seed);
   bench.starve_percent = 10;
   // A good tile ahead of the bad one
   std::vector<int> rows;
@@ -1447,7 +1439,7 @@ bool run_fault(uint64_t seed, Fault fault) {
   bench.bad_index_ = -1;
   // The decoder must run again after the abort
   bench.queue_tile(make_tile(rng, fmt, rows, 64, 30, true));
-  return bench.run_until_drained(20000) && bench.failures() == 0;
+  return bench.passes(20000);
 }
 
 // Abort with the model cleared, wait for idle and release the abort
@@ -1467,10 +1459,8 @@ void abort_to_idle(Bench& bench) {
 
 // Abort in mid-traffic, then a clean job
 bool run_abort(uint64_t seed, bool fmt) {
-  Bench bench(seed);
+  Bench bench(seed, fmt);
   std::mt19937_64 rng(seed);
-  bench.reset(4);
-  bench.set_fmt(fmt);
   bench.starve_percent = 20;
   bench.job_stall_percent = 20;
   bench.order_stall_percent = 20;
@@ -1480,7 +1470,7 @@ bool run_abort(uint64_t seed, bool fmt) {
   bench.queue_tile(make_random_tile(rng, fmt, true));
   bench.step();
   if (bench.pending()) bench.fail("tile not taken in the first cycle after abort");
-  return bench.run_until_drained(50000) && bench.failures() == 0;
+  return bench.passes(50000);
 }
 
 // Abort while lanes hold a row that spans them, then the same tile again
@@ -1488,10 +1478,8 @@ bool run_abort(uint64_t seed, bool fmt) {
 // lane's last row is still row 0. In the rerun the lanes above lane 0 start with a
 // continuation of row 0, which must open a new segment.
 bool run_abort_span(uint64_t seed) {
-  Bench bench(seed);
+  Bench bench(seed, kFmtBlock);
   std::mt19937_64 rng(seed);
-  bench.reset(4);
-  bench.set_fmt(kFmtBlock);
   std::vector<int> rows = {256, 12, 5, 20, 9, 30, 3, 16};
   Tile tile = make_tile(rng, kFmtBlock, rows, 256, 0, true);
   bench.job_stall_percent = 95;
@@ -1500,15 +1488,13 @@ bool run_abort_span(uint64_t seed) {
   abort_to_idle(bench);
   bench.job_stall_percent = 0;
   bench.queue_tile(tile);
-  return bench.run_until_drained(20000) && bench.failures() == 0;
+  return bench.passes(20000);
 }
 
 // Reset in mid-traffic, and a tile offered in the first cycle after reset
 bool run_reset(uint64_t seed, bool fmt) {
-  Bench bench(seed);
+  Bench bench(seed, fmt);
   std::mt19937_64 rng(seed);
-  bench.reset(4);
-  bench.set_fmt(fmt);
   bench.starve_percent = 10;
   for (int t = 0; t < 3; ++t) bench.queue_tile(make_random_tile(rng, fmt, true));
   for (int i = 0; i < 120; ++i) bench.step();
