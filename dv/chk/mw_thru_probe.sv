@@ -2,6 +2,56 @@
 
 `include "mw_defs.vh"
 
+package mw_thru_pkg;
+
+  localparam longint NONE = -1;
+
+  // x loads of one job: the request, the first and last bank write and the end of each load
+  class load_record #(
+      int TILES = 128
+  );
+    longint req        [TILES];
+    longint write_first[TILES];
+    longint write_last [TILES];
+    longint done       [TILES];
+    int     loads;
+    int     loads_done;
+
+    function void clear();
+      for (int t = 0; t < TILES; t++) begin
+        req[t]         = NONE;
+        write_first[t] = NONE;
+        write_last[t]  = NONE;
+        done[t]        = NONE;
+      end
+      loads      = 0;
+      loads_done = 0;
+    endfunction
+
+    function bit running();
+      return loads_done < loads;
+    endfunction
+
+    // Record one cycle
+    // A bank write belongs to the oldest load that has not finished.
+    function void record(longint now, bit fire, bit bank_write, bit finished);
+      if (running() && loads_done < TILES && bank_write) begin
+        if (write_first[loads_done] == NONE) write_first[loads_done] = now;
+        write_last[loads_done] = now;
+      end
+      if (finished) begin
+        if (loads_done < TILES) done[loads_done] = now;
+        loads_done++;
+      end
+      if (fire) begin
+        if (loads < TILES) req[loads] = now;
+        loads++;
+      end
+    endfunction
+  endclass
+
+endpackage
+
 module mw_thru_probe #(
     parameter int LANES = 16,
     parameter int BANKS = 16,
@@ -53,10 +103,6 @@ module mw_thru_probe #(
 
   localparam longint NONE = -1;
 
-  longint          req       [TILES];
-  longint          write_first[TILES];
-  longint          write_last[TILES];
-  longint          done      [TILES];
   longint          dtile     [TILES];
   longint          end_first [TILES];
   longint          end_last  [TILES];
@@ -64,14 +110,13 @@ module mw_thru_probe #(
   longint          nnz_first;
   longint          nnz_last;
   longint          job_cycle;
-  int              loads;
-  int              loads_done;
   int              dtiles;
   int              lane_count[LANES];
   longint          now;
   longint          x_loading;
   longint          x_other;
   longint          dec_cycles[4];
+  mw_thru_pkg::load_record #(TILES) xloads = new;
 
   // Combiner records: halt causes, contexts in use, row residency and segment delay
   localparam int COMB_CAUSES = 6;
@@ -162,10 +207,6 @@ module mw_thru_probe #(
   // mw_en_probe.
   task automatic clear();
     for (int t = 0; t < TILES; t++) begin
-      req[t]         = NONE;
-      write_first[t] = NONE;
-      write_last[t]  = NONE;
-      done[t]        = NONE;
       dtile[t]       = NONE;
       end_first[t]   = NONE;
       end_last[t]    = NONE;
@@ -174,8 +215,7 @@ module mw_thru_probe #(
     for (int l = 0; l < LANES; l++) lane_count[l] = 0;
     nnz_first  = NONE;
     nnz_last   = NONE;
-    loads      = 0;
-    loads_done = 0;
+    xloads.clear();
     dtiles     = 0;
     x_loading  = 0;
     x_other    = 0;
@@ -204,20 +244,12 @@ module mw_thru_probe #(
       end
 
       // Loads and their bank writes
-      if (loads_done < loads && loads_done < TILES && bank_write != 0) begin
-        if (write_first[loads_done] == NONE) write_first[loads_done] = now;
-        write_last[loads_done] = now;
-      end
-      if (xload_done) loads_done++;
-      if (xload_fire) begin
-        if (loads < TILES) req[loads] = now;
-        loads++;
-      end
+      xloads.record(now, xload_fire, bank_write != 0, xload_done);
 
       // Split the x stalls by whether a load runs
       for (int l = 0; l < LANES; l++) begin
         if (lane_busy[l] && lane_class[l*`MW_LCYC_W+:`MW_LCYC_W] == `MW_LCYC_X) begin
-          if (loads_done < loads) x_loading++;
+          if (xloads.running()) x_loading++;
           else x_other++;
         end
       end
@@ -343,14 +375,13 @@ module mw_thru_probe #(
           lane_count[l] = tile + 1;
         end
       end
-      if (xload_done && loads_done - 1 < TILES) done[loads_done-1] = now;
     end
   end
 
   final begin
     $display(
         "THRU_PROBE job start=%0d nnz_first=%0d nnz_last=%0d loads=%0d dtiles=%0d x_loading=%0d x_other=%0d path=%m",
-        job_cycle, nnz_first, nnz_last, loads, dtiles, x_loading, x_other);
+        job_cycle, nnz_first, nnz_last, xloads.loads, dtiles, x_loading, x_other);
     $display("THRU_PROBE decoder active=%0d out_stall=%0d order_stall=%0d window_wait=%0d",
              dec_cycles[0], dec_cycles[1], dec_cycles[2], dec_cycles[3]);
     $display(
@@ -386,11 +417,11 @@ module mw_thru_probe #(
           comb_tile_distance[t], comb_tile_row_low[t], comb_tile_row_high[t], comb_tile_wide[t],
           comb_tile_wide_row[t]);
     end
-    for (int t = 0; t < TILES && (t < loads || t < dtiles); t++) begin
+    for (int t = 0; t < TILES && (t < xloads.loads || t < dtiles); t++) begin
       $display(
           "THRU_PROBE tile=%0d req=%0d write_first=%0d write_last=%0d done=%0d dtile=%0d end_first=%0d end_last=%0d lane_wait=%0d",
-          t, req[t], write_first[t], write_last[t], done[t], dtile[t], end_first[t], end_last[t],
-          lane_wait[t]);
+          t, xloads.req[t], xloads.write_first[t], xloads.write_last[t], xloads.done[t], dtile[t],
+          end_first[t], end_last[t], lane_wait[t]);
     end
   end
 
@@ -469,11 +500,7 @@ module mw_thru_xload_probe #(
   localparam longint NONE = -1;
 
   longint offer      [TILES];
-  longint req        [TILES];
   longint base       [TILES];
-  longint write_first[TILES];
-  longint write_last [TILES];
-  longint done       [TILES];
   longint overlap    [TILES];
   longint open_cycle [WINDOWS];
   longint beats      [WINDOWS];
@@ -482,20 +509,15 @@ module mw_thru_xload_probe #(
   longint job_cycle;
   longint last_beat;
   longint now;
-  int     loads;
-  int     loads_done;
   int     windows;
+  mw_thru_pkg::load_record #(TILES) xloads = new;
 
   // Clear the record at the start of every job
   task automatic clear();
     for (int t = 0; t < TILES; t++) begin
-      offer[t]       = NONE;
-      req[t]         = NONE;
-      base[t]        = NONE;
-      write_first[t] = NONE;
-      write_last[t]  = NONE;
-      done[t]        = NONE;
-      overlap[t]     = 0;
+      offer[t]   = NONE;
+      base[t]    = NONE;
+      overlap[t] = 0;
     end
     for (int w = 0; w < WINDOWS; w++) begin
       open_cycle[w] = NONE;
@@ -503,10 +525,9 @@ module mw_thru_xload_probe #(
       x_beats[w]    = 0;
       for (int p = 0; p < RD_PORTS; p++) port_beats[w][p] = 0;
     end
-    loads      = 0;
-    loads_done = 0;
-    windows    = 0;
-    last_beat  = NONE;
+    xloads.clear();
+    windows   = 0;
+    last_beat = NONE;
   endtask
 
   initial begin
@@ -546,33 +567,26 @@ module mw_thru_xload_probe #(
       end
 
       // Count cycles with two loads outstanding against the later one
-      if (loads - loads_done == 2 && loads - 1 < TILES) overlap[loads-1]++;
-      if (loads_done < loads && loads_done < TILES && bank_write != 0) begin
-        if (write_first[loads_done] == NONE) write_first[loads_done] = now;
-        write_last[loads_done] = now;
+      if (xloads.loads - xloads.loads_done == 2 && xloads.loads - 1 < TILES)
+        overlap[xloads.loads-1]++;
+
+      // Note the offer and base of the next load, then record the cycle
+      if (xloads.loads < TILES) begin
+        if (xload_valid && offer[xloads.loads] == NONE) offer[xloads.loads] = now;
+        if (xload_fire) base[xloads.loads] = longint'(xload_base);
       end
-      if (xload_done) begin
-        if (loads_done < TILES) done[loads_done] = now;
-        loads_done++;
-      end
-      if (xload_valid && loads < TILES && offer[loads] == NONE) offer[loads] = now;
-      if (xload_fire) begin
-        if (loads < TILES) begin
-          req[loads]  = now;
-          base[loads] = longint'(xload_base);
-        end
-        loads++;
-      end
+      xloads.record(now, xload_fire, bank_write != 0, xload_done);
     end
   end
 
   final begin
     $display("THRU_XLOAD job start=%0d loads=%0d windows=%0d ports=%0d last_beat=%0d path=%m",
-             job_cycle, loads, windows, RD_PORTS, last_beat);
-    for (int t = 0; t < TILES && t < loads; t++) begin
+             job_cycle, xloads.loads, windows, RD_PORTS, last_beat);
+    for (int t = 0; t < TILES && t < xloads.loads; t++) begin
       $display(
           "THRU_XLOAD load=%0d base=%0d offer=%0d req=%0d write_first=%0d write_last=%0d done=%0d overlap=%0d",
-          t, base[t], offer[t], req[t], write_first[t], write_last[t], done[t], overlap[t]);
+          t, base[t], offer[t], xloads.req[t], xloads.write_first[t], xloads.write_last[t],
+          xloads.done[t], overlap[t]);
     end
     for (int w = 0; w < windows; w++) begin
       longint busiest;
