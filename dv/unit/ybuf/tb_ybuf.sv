@@ -53,23 +53,6 @@ module tb_ybuf;
     for (int lane = 0; lane < LANES; lane++) send_update(lane, 0, 0.0, 1'b1);
   endtask
 
-  task automatic send_mark(int lane, int row, int upto, bit final_mark);
-    @(negedge clk);
-    rmark_valid = 1'b1;
-    rmark_set = '0;
-    rmark_set[lane] = 1'b1;
-    rmark_row[lane*RW+:RW] = RW'(row);
-    rmark_upto = RW'(upto);
-    rmark_final = final_mark;
-    #1;
-    while (!rmark_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1 rmark_valid = 1'b0;
-  endtask
-
   task automatic wait_issued(int limit);
     int cycles = 0;
     while (!ytile_issued && cycles < limit) begin

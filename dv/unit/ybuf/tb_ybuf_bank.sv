@@ -81,23 +81,6 @@ module tb_ybuf_bank;
     upd_tile_end = '0;
   endtask
 
-  task automatic send_mark(int row, int upto, bit final_mark);
-    @(negedge clk);
-    rmark_valid = 1'b1;
-    rmark_set = '0;
-    rmark_set[0] = 1'b1;
-    rmark_row[RW-1:0] = RW'(row);
-    rmark_upto = RW'(upto);
-    rmark_final = final_mark;
-    #1;
-    while (!rmark_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1 rmark_valid = 1'b0;
-  endtask
-
   // Every update of the tile goes to one bank, in turn over ports 0 and 1
   // Rows BANK, BANK + 16, ... arrive on port 0 and rows BANK + 8, BANK + 24, ... on port 1.
   task automatic one_bank_tile(int addr);
@@ -111,7 +94,7 @@ module tb_ybuf_bank;
     join
     end_column();
     $display("tb_ybuf_bank: first column tile written");
-    for (int row = BANK; row < ROWS; row += Y_BANKS) send_mark(row, row + 1, row == ROWS - 1);
+    for (int row = BANK; row < ROWS; row += Y_BANKS) send_mark(0, row, row + 1, row == ROWS - 1);
     measure = 1'b1;
     fork
       stream(0, BANK, 2 * Y_BANKS, per_port, 0.25);

@@ -170,6 +170,24 @@
     #1 ytile_valid = 1'b0;
   endtask
 
+  // Offer one row mark from one lane
+  task automatic send_mark(int lane, int row, int upto, bit final_mark);
+    @(negedge clk);
+    rmark_valid = 1'b1;
+    rmark_set = '0;
+    rmark_set[lane] = 1'b1;
+    rmark_row[lane*RW+:RW] = RW'(row);
+    rmark_upto = RW'(upto);
+    rmark_final = final_mark;
+    #1;
+    while (!rmark_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1 rmark_valid = 1'b0;
+  endtask
+
   // Report the verdict and stop
   task automatic finish_bench(string name);
     $display("%s: finished at cycle %0d", name, cycle);
