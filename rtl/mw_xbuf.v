@@ -63,6 +63,10 @@ module mw_xbuf #(
   localparam SLICE_SPAN = TILE_ENTRIES / X_SLICES;
   localparam HALF = TILE_ENTRIES / 2;
   localparam XW = `MW_XADDR_W;
+  localparam BEAT_W = `MW_AXI_DATA_W;
+  localparam B32_W = 32;
+  localparam ARRANGED_W = BEAT_ENTRIES * `MW_FP_W;
+  localparam B64_ENTRIES = BEAT_W / `MW_FP_W;
 
   integer p;
   integer q;
@@ -98,6 +102,9 @@ module mw_xbuf #(
   reg  [           X_BANKS-1:0] beat_mask        [0:RD_PORTS-1];
   reg  [     X_BANKS*ROW_W-1:0] beat_row         [0:RD_PORTS-1];
   reg  [  X_BANKS*`MW_FP_W-1:0] beat_value       [0:RD_PORTS-1];
+  reg  [            BEAT_W-1:0] beat_turned;
+  reg  [        ARRANGED_W-1:0] beat_word;
+  reg  [                   2:0] turn;
   reg  [           X_BANKS-1:0] higher_mask      [0:RD_PORTS-1];
   reg  [          RD_PORTS-1:0] beat_held;
   reg  [          RD_PORTS-1:0] beat_accept;
@@ -183,14 +190,39 @@ module mw_xbuf #(
             {{(ROW_W - 1) {1'b0}}, (i[BANK_W-1:0] < beat_start[p][BANK_W-1:0])};
         beat_hit[p][i] = inject_bank[i] && beat_mask[p][i] &&
             (beat_row[p][i*ROW_W+:ROW_W] == inject_entry_reg[ENTRY_W-1:BANK_W]);
+      end
+
+      // Turn the beat so that bank i finds its word at position i mod 8
+      // A binary64 word spans two 32-bit positions, so its turn is twice the
+      // start entry.
+      if (job_prec == `MW_PREC_B32) begin
+        turn = beat_start[p][2:0];
+      end else begin
+        turn = {beat_start[p][1:0], 1'b0};
+      end
+      beat_turned = s_xld_data[p*BEAT_W+:BEAT_W];
+      if (turn[0]) begin
+        beat_turned = {beat_turned[0+:BEAT_W-B32_W], beat_turned[BEAT_W-B32_W+:B32_W]};
+      end
+      if (turn[1]) begin
+        beat_turned = {beat_turned[0+:BEAT_W-2*B32_W], beat_turned[BEAT_W-2*B32_W+:2*B32_W]};
+      end
+      if (turn[2]) begin
+        beat_turned = {beat_turned[0+:BEAT_W-4*B32_W], beat_turned[BEAT_W-4*B32_W+:4*B32_W]};
+      end
+
+      // Arrange the turned beat into words of the job precision
+      for (i = 0; i < BEAT_ENTRIES; i = i + 1) begin
         if (job_prec == `MW_PREC_B32) begin
-          beat_value[p][i*`MW_FP_W+:`MW_FP_W] = {
-            32'h0, s_xld_data[p*`MW_AXI_DATA_W+offset[2:0]*32+:32]
-          };
+          beat_word[i*`MW_FP_W+:`MW_FP_W] = {32'h0, beat_turned[i*B32_W+:B32_W]};
         end else begin
-          beat_value[p][i*`MW_FP_W+:`MW_FP_W] =
-              s_xld_data[p*`MW_AXI_DATA_W+offset[1:0]*`MW_FP_W+:`MW_FP_W];
+          beat_word[i*`MW_FP_W+:`MW_FP_W] = beat_turned[(i%B64_ENTRIES)*`MW_FP_W+:`MW_FP_W];
         end
+      end
+
+      // Give each bank its word
+      for (i = 0; i < X_BANKS; i = i + 1) begin
+        beat_value[p][i*`MW_FP_W+:`MW_FP_W] = beat_word[(i%BEAT_ENTRIES)*`MW_FP_W+:`MW_FP_W];
       end
     end
   end
