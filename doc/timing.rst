@@ -313,6 +313,13 @@ timed inside ``mw_ybuf`` in its run on 37a4229.
      - 0
      - 943.4
      - 229.1
+   * - ``mw_xbuf`` (593a145), load beats turned once per port
+     - 364,882
+     - 384
+     - 0
+     - 0
+     - 912.2
+     - 234.9
    * - ``mw_ybuf`` (37a4229)
      - 314,947
      - 207
@@ -496,6 +503,24 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``s_xld_ready[6]``
      - 15
      - 262.0
+   * - ``mw_xbuf`` (593a145)
+     - clk
+     - ``g_replica[1].u_replica/g_lane[6].u_lane/queue_count_reg[2]``
+     - ``g_replica[1].u_replica/g_lane[7].u_lane/queue_addr_reg[1][11]``
+     - 29
+     - 912.2
+   * - ``mw_xbuf`` (593a145)
+     - input
+     - ``abort``
+     - ``g_replica[1].u_replica/g_lane[7].u_lane/queue_addr_reg[1][11]``
+     - 30
+     - 234.9
+   * - ``mw_xbuf`` (593a145)
+     - output
+     - ``s_xld_entry[1]``
+     - ``s_xld_ready[7]``
+     - 16
+     - 266.8
    * - ``mw_ybuf`` (37a4229)
      - clk
      - ``u_wb/u_desc_fifo`` count
@@ -967,24 +992,76 @@ hold 16,384 bits in flops, but each is written twice per cycle by its own lane,
 so they cannot share one RAM wrapper.
 
 The x load path is being changed, and these runs did not change the x buffer.
-The following changes would reduce it:
 
-* In ``mw_xbuf`` every pair of load port and bank selects the bank's word from
-  the beat twice, as four 64-bit words for binary64 and as eight 32-bit words
-  for binary32, and then picks one by the precision. That is about 480
-  two-input multiplexers per pair and 61,000 over the 128 pairs. If each port
-  first arranges its beat into eight low halves and four high halves in the
-  job precision, every pair needs an eight-way choice of 32 bits and a
-  four-way choice of 32 bits, about 320 multiplexers, and the arrangement
-  costs 384 per port. By that count the selection shrinks by about a quarter,
-  which would be of the order of 8,000 cells. This estimate was not
-  synthesized.
-* Both replicas receive the same load words, and each keeps its own two-entry
-  load FIFO of 90 bits per bank (5,760 flops in all) because the replicas
-  write their banks in different cycles. One FIFO per bank with a read
-  pointer per replica, which frees an entry when both replicas have written
-  it, would save 2,880 of those flops and the same write rate. Its encoder
-  still has to follow each replica's head, so the 32 encoders stay.
+The load beat mapping in ``mw_xbuf`` itself was then cut. Before the cut,
+every pair of load port and bank chose the bank's word from the beat twice,
+as one of four 64-bit words for binary64 and one of eight 32-bit words for
+binary32, and then picked one by the precision. Now every port turns its beat
+once by its start entry, in steps of one 32-bit position for binary32 and of
+two for binary64, and arranges the turned beat into eight words of the job
+precision. Bank ``i`` takes word ``i`` mod 8 of every port, so a pair needs
+no choice of its own. On commit 593a145 ``make synth UNIT=mw_xbuf`` gives
+364,882 cells and 384 macros, 6,462 cells fewer than on 37a4229, and every
+path meets 2,500 ps. The target took 1 hour 28 minutes on a machine with a
+load average near 20. The table gives the cells by instance from the flow's
+``synth_stat`` report of that run, summed over the instances of each kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instances
+     - Count
+     - Cells on 37a4229
+     - Cells on 593a145
+     - Flops on 593a145
+   * - Lane queues and reorder buffers (``u_replica/g_lane[*].u_lane``)
+     - 16
+     - 205,335
+     - 206,609
+     - 21,456
+   * - Replica logic (``u_replica`` itself)
+     - 2
+     - 123,731 with the decoders and RAM wrappers
+     - 108,950
+     - 14,496
+   * - SECDED decoders (``g_bank[*].u_dec``)
+     - 32
+     -  
+     - 13,504
+     - 0
+   * - Bank RAM wrappers with their ``fakeram7_256x32`` macros
+     - 128
+     -  
+     - 768
+     - 0
+   * - Load beat mapping and load state (``mw_xbuf`` itself)
+     - 1
+     - 42,278
+     - 35,051
+     - 155
+   * - Total
+     -  
+     - 371,344
+     - 364,882
+     - 36,107
+
+``mw_xbuf`` itself lost 7,227 cells, close to the 8,000 that a count of
+multiplexers had estimated for a narrower choice per pair. The lanes and
+replicas, whose RTL did not change, differ by 765 cells between the two runs.
+The register slack is 912.2 ps (943.4 ps on 37a4229), on a path inside the lane
+queues from ``g_replica[1].u_replica/g_lane[6].u_lane/queue_count_reg[2]`` to
+``g_replica[1].u_replica/g_lane[7].u_lane/queue_addr_reg[1][11]``, which the
+cut does not touch. The input slack is 234.9 ps (229.1 ps) from ``abort`` to
+the same register, and the output slack 266.8 ps (262.0 ps) from
+``s_xld_entry[1]`` to ``s_xld_ready[7]``.
+
+One more change would reduce the x buffer, and it is not made here. Both
+replicas receive the same load words, and each keeps its own two-entry load
+FIFO of 90 bits per bank (5,760 flops in all) because the replicas write
+their banks in different cycles. One FIFO per bank with a read pointer per
+replica, which frees an entry when both replicas have written it, would save
+2,880 of those flops at the same write rate. Its encoder still has to follow
+each replica's head, so the 32 encoders stay.
 
 Area of the y buffer
 --------------------

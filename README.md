@@ -140,7 +140,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Mutants | `make mutants`, `dv/mutants/run.sh` | 77 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 12 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 17 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). M62, M73 and M78 joined CI after runs of `dv/mutants/run.sh` on the RTL of commit 37a4229, where a bound checker killed each (M62 in `test-top-small`, M73 and M78 in `test-top-large`), and have not yet run in `make mutants`. On that RTL every other CI row still applies with `dv/mutants/apply.py` and elaborates with slang in both builds. Six more are proved equivalent for every build that elaborates their line and three for the small build's parameters only, and two are waived (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | Met on commit 651117b: 526,712 cells, 355 macros, WNS 0; register 793.9 ps, input 404.0 ps, output 329.6 ps; clock gating checks of the 22 unit gates 891.9 ps or more; fetch credit 796.1 ps; structure heads 840.4 ps (see `doc/timing.rst`) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"` | Met on commit 37a4229: 923,582 cells, 208 macros, WNS 0; register 355.1 ps (`u_seq/state_reg[2]` to a lane queue address of `u_xbuf`, 30 cells), input and output 492.0 ps (`s_apb_paddr[7]` to `s_apb_prdata[11]`); clock gating checks of the 10 unit gates 735.8 ps (the fetch's gate) to 1,415.9 ps, none unconstrained; fetch credit 587.5 ps and structure pop 722.3 ps; `u_ybuf` 160,563 cells (`u_wb` 140,635), `u_xbuf` 78,405, `u_comb` 62,062 (see Small build, whole, in the timing guide) |
-| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_xbuf` with its waiting load (371,344 cells, 384 macros, register 943.4 ps, input 229.1 ps, output 262.0 ps; 16 lanes 205,335, the two replicas without their lanes 123,731, `mw_xbuf` itself 42,278), `mw_ybuf` (314,947 cells, 207 macros, register 783.1 ps, input 30.1 ps from `job_beta[0]` to `u_wb/group_addr_reg[46]`, output 207.2 ps; before the turn of its update slots, and see the known issue on its port path for the run after it), `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_wr_mgr` (10,507 cells, register 1,654.4 ps, port 698.3 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). Met on earlier RTL: `mw_fetch` before 651117b. `mw_ecc_enc` and `mw_ecc_dec` fail, because the SDC stops on a unit without a flop (see the known issues and Results in the timing guide) |
+| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 593a145, WNS 0, `gating none`: `mw_xbuf` with its load beats turned once per port (364,882 cells, 384 macros, register 912.2 ps, input 234.9 ps, output 266.8 ps; 16 lanes 206,609, the two replicas without their lanes 123,222, `mw_xbuf` itself 35,051; on commit 37a4229, before the turn, 371,344 cells and `mw_xbuf` itself 42,278). Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_ybuf` (314,947 cells, 207 macros, register 783.1 ps, input 30.1 ps from `job_beta[0]` to `u_wb/group_addr_reg[46]`, output 207.2 ps; before the turn of its update slots, and see the known issue on its port path for the run after it), `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_wr_mgr` (10,507 cells, register 1,654.4 ps, port 698.3 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). Met on earlier RTL: `mw_fetch` before 651117b. `mw_ecc_enc` and `mw_ecc_dec` fail, because the SDC stops on a unit without a flop (see the known issues and Results in the timing guide) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
 | Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd and again, with the same figures and the power grid check, on commit a9d1c6a: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC); every instance on the VDD and VSS grids (see `doc/timing.rst`) |
 | Multiplier and y buffer bank layout | `make pnr UNIT=mw_fp_mul`, `make pnr UNIT=mw_ybuf_bank` | Not finished, so no routed figures (see the known issues) |
@@ -160,7 +160,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | y buffer port path | `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` on commit b6d474b, which adds the turn of the update slots, misses the clock: 63,941 cells, 207 macros, register slack 827.4 ps, but the path from `s_upd_valid[0]` to `s_upd_ready[11]` through the update selection has -94.6 ps (TNS -317.9 ps). The same run on commit 37a4229 met (63,808 cells, register slack 845.0 ps), with its tightest port path, from `s_upd_tile_end[1]` to `s_upd_ready[1]` through the same selection, at 42.5 ps, and the whole unit on 37a4229 met with 30.1 ps of input slack. The turn does not change the selection from the port valids to the readies, so the two runs differ in how synthesis built that selection, which has too little margin in either. The fix is to take the update ports' readies from registers, and it is not made here |
 | Units not timed on this release's RTL | `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` fail on commit 37a4229 before timing, because the SDC stops with an error on a unit that has no flop to reference its port delays to, and both SECDED units are combinational; their last figures come from runs before their y word width was added, and the y buffer's decoders and encoders are timed inside `mw_ybuf`. `mw_fetch` with its stream hold was not synthesized since its last run (384,612 cells before 651117b). The large build's top level with black boxes was last timed on commit 651117b, so the paths between its units are not confirmed on this RTL, and it has never been synthesized whole |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 923,582 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, and the large build's has 526,712 cells with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
-| Unit area | `mw_xbuf` 371,344 cells on commit 37a4229 (16 lanes 205,335, the two replicas without their lanes 123,731, the load beat mapping 42,278), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and the two x buffer cuts in `doc/timing.rst` are not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
+| Unit area | `mw_xbuf` 364,882 cells on commit 593a145 (16 lanes 206,609, the two replicas without their lanes 123,222, the load beat mapping 35,051, against 371,344 and 42,278 on commit 37a4229), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and of the two x buffer cuts in `doc/timing.rst` the shared load FIFO is not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only; the large-build run of M38 did not finish in the time given, M47's was not run, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` (run on commit 2fb4f1e) proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), again not with eqy or mcy, because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
