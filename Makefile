@@ -22,7 +22,7 @@ RTL_FORMAT := $(sort $(wildcard rtl/*.v rtl/*.vh))
 UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-comb test-decode test-fetch test-xbuf test-ybuf test-pwr test-cnt test-report
 TOP_TESTS  := test-top-large test-top-small regress-ci-large regress-ci-small
 
-.PHONY: all lint lint-format elab test unit-tests top-tests throughput synth pnr gate mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-format elab test unit-tests top-tests throughput synth pnr gate gate-rtl mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -112,9 +112,14 @@ pnr:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) pnr
 
 # Simulate a laid-out adder or multiplier from unknown state against SoftFloat
-# (make gate UNIT=mw_fp_mul, after make pnr UNIT=mw_fp_mul)
+# (make gate UNIT=mw_fp_mul, after make pnr UNIT=mw_fp_mul), or run one job on the
+# synthesized small build (make gate UNIT=mw_spmv_top BUILD_KIND=small, after make synth)
 gate:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) gate
+
+# Run the top-level gate bench on the small build's RTL in Icarus
+gate-rtl:
+	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) gate-rtl
 
 clean:
 	rm -rf $(BUILD)

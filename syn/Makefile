@@ -85,19 +85,31 @@ pnr:
 pnr-report:
 	$(PYTHON) pnr_report.py $(PNR_WORK) $(UNIT)
 
-# Gate-level simulation of a routed floating-point unit with Icarus
+# Gate-level simulation with Icarus, of a routed floating-point unit or of the
+# small build's synthesized top level
 GATE_WORK    := $(BUILD)/gate-$(BUILD_KIND)-$(UNIT)
+ifeq ($(UNIT),mw_spmv_top)
+GATE_NETLIST := $(RESULTS)/1_2_yosys.v
+else
 GATE_NETLIST := $(PNR_WORK)/results/asap7/$(UNIT)/base/6_final.v
+endif
 GATE_COUNT   ?= 100
 GATE_OP      := $(patsubst mw_fp_%,%,$(UNIT))
 GATE_SEED    := $(firstword $(shell cat ../dv/tests/cases/fp_seeds.txt))
 GATE_LATENCY  = $(shell sed -n 's/^`define MW_FP_$(shell echo $(GATE_OP) | tr a-z A-Z)_LAT //p' ../rtl/mw_defs.vh)
 STDCELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MODELS  := $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
+GATE_CASE    := small_gate_top
+RAM_MODELS   := $(sort $(wildcard ../dv/models/*.v))
+RTL_DEFINES  := $(shell sed -n 's/^+define+/-D/p' ../rtl/mw_small.f)
+
+.PHONY: gate-fp gate-top gate-rtl gate-case
+
+gate: $(if $(filter mw_spmv_top,$(UNIT)),gate-top,gate-fp)
 
 # The routed netlist starts from unknown flops, so reset alone must make
 # out_valid known. The target fails unless the bench prints its pass line.
-gate:
+gate-fp:
 	@case "$(UNIT)" in mw_fp_add|mw_fp_mul) ;; \
 	  *) echo "gate: FAIL, $(UNIT) has no gate-level bench"; exit 1 ;; esac
 	@test -f $(GATE_NETLIST) || \
@@ -113,3 +125,36 @@ gate:
 	vvp -n $(GATE_WORK)/tb_fp_gate.vvp +vectors=$(GATE_WORK)/vectors.txt +seed=$(GATE_SEED) \
 	  | tee $(GATE_WORK)/gate.log
 	@grep -qx 'gate: PASS' $(GATE_WORK)/gate.log || { echo "gate: FAIL"; exit 1; }
+
+# Pack the top-level case and take its y from the reference model
+gate-case:
+	$(MAKE) -C .. BUILD=$(BUILD) $(BUILD)/cases/$(GATE_CASE).model.ok
+	$(PYTHON) ../dv/gate/gate_case.py $(BUILD)/cases/$(GATE_CASE) --out $(BUILD)/gate-case
+
+# Run one job on the synthesized small build from unknown flops (make synth
+# UNIT=mw_spmv_top BUILD_KIND=small first)
+# Icarus needs about 9 GB of memory to build the bench on the whole netlist.
+gate-top: gate-case
+	@test "$(BUILD_KIND)" = small || \
+	  { echo "gate: FAIL, only the small build's top level has a gate-level bench"; exit 1; }
+	@test -f $(GATE_NETLIST) || \
+	  { echo "gate: FAIL, missing $(GATE_NETLIST), run make synth UNIT=$(UNIT) BUILD_KIND=small first"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@echo "gate: $(UNIT), small build, netlist $(GATE_NETLIST), case $(GATE_CASE)"
+	iverilog -g2005 -s tb_gate_top -o $(GATE_WORK)/tb_gate_top.vvp ../dv/gate/tb_gate_top.v \
+	  $(GATE_NETLIST) $(GATE_MODELS) $(RAM_MODELS) \
+	  > $(GATE_WORK)/build.log 2>&1 || { tail -40 $(GATE_WORK)/build.log; echo "gate: FAIL (build)"; exit 1; }
+	vvp -n $(GATE_WORK)/tb_gate_top.vvp +case=$(BUILD)/gate-case $(GATE_ARGS) | tee $(GATE_WORK)/gate.log
+	@grep -qx 'gate-top: PASS' $(GATE_WORK)/gate.log || { echo "gate: FAIL"; exit 1; }
+
+# Run the same bench on the small build's RTL
+gate-rtl: gate-case
+	@mkdir -p $(BUILD)/gate-rtl-small
+	@echo "gate: mw_spmv_top, small build, RTL, case $(GATE_CASE)"
+	cd .. && iverilog -g2005 -s tb_gate_top -o $(BUILD)/gate-rtl-small/tb_gate_top.vvp $(RTL_DEFINES) \
+	  -f rtl/mw_rtl.f $(patsubst ../%,%,$(RAM_MODELS)) dv/gate/tb_gate_top.v \
+	  > $(BUILD)/gate-rtl-small/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/gate-rtl-small/build.log; echo "gate: FAIL (build)"; exit 1; }
+	vvp -n $(BUILD)/gate-rtl-small/tb_gate_top.vvp +case=$(BUILD)/gate-case $(GATE_ARGS) \
+	  | tee $(BUILD)/gate-rtl-small/gate.log
+	@grep -qx 'gate-top: PASS' $(BUILD)/gate-rtl-small/gate.log || { echo "gate: FAIL"; exit 1; }

@@ -217,6 +217,10 @@ def main():
     # Check that every known issue still names a test of some build
     known = load_known(args.known)
     every_label = {run.label for build in ("large", "small") for run in plan("known", build, definitions, [], args.seed)}
+
+    # Accept the gate-level bench's runs, which its own make targets start
+    every_label |= {f"{target} {name}" for name, definition in definitions.items()
+                    if "gate" in definition.get("tags", []) for target in ("gate-rtl", "gate-top")}
     stale = sorted(set(known) - every_label)
     for label in stale:
         print(f"[top] FAIL: {args.known.name} lists {label}, which is no test of any build")
