@@ -269,6 +269,7 @@ module tb_gate_top;
   integer                       index;
   integer                       slot;
   integer                       byte_index;
+  integer                       missing;
   reg     [         ADDR_W-1:0] byte_addr;
   reg     [         ADDR_W-1:0] burst_addr;
   reg     [               31:0] read_value;
@@ -403,7 +404,7 @@ module tb_gate_top;
   task note_error;
     begin
       errors = errors + 1;
-      if (errors >= ERROR_LIMIT) begin
+      if (errors == ERROR_LIMIT) begin
         $display("gate-top: FAIL, %0d errors, stopping at cycle %0d", errors, cycle);
         $finish;
       end
@@ -779,17 +780,18 @@ module tb_gate_top;
   // Compare y and the record with the model
   task check_results;
     begin
-      for (index = 0; index < rows; index = index + 1) begin
+      for (index = 0; index < rows && errors < ERROR_LIMIT; index = index + 1) begin
         got_word = 64'd0;
+        missing  = 0;
         for (byte_index = element_bytes - 1; byte_index >= 0; byte_index = byte_index - 1) begin
-          if (!y_written[index*element_bytes+byte_index]) begin
-            $display("gate-top: error, byte %0d of y row %0d never written", byte_index, index);
-            note_error;
-          end
+          if (!y_written[index*element_bytes+byte_index]) missing = missing + 1;
           got_word = {got_word[55:0], y_got[index*element_bytes+byte_index]};
         end
         want_word = y_expect[index];
-        if (got_word !== want_word) begin
+        if (missing != 0) begin
+          $display("gate-top: error, %0d bytes of y row %0d never written", missing, index);
+          note_error;
+        end else if (got_word !== want_word) begin
           $display("gate-top: error, y row %0d is %h, the model gives %h", index, got_word,
                    want_word);
           note_error;
