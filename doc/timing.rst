@@ -1520,6 +1520,120 @@ instead, with its ``GATE_NETLIST`` set, on the netlists that OpenROAD's
 which hold the clock tree and the hold buffers but not the cells that the
 later steps may add. Both passed with 0 errors.
 
+The small build's top level is simulated from its synthesized netlist with
+the same cell models and the macro models of ``dv/models``::
+
+    make gate UNIT=mw_spmv_top BUILD_KIND=small
+
+The target reads ``results/asap7/mw_spmv_top/base/1_2_yosys.v`` from the work
+folder of ``make synth UNIT=mw_spmv_top BUILD_KIND=small``, or the netlist
+that you name in ``GATE_NETLIST``, and runs the bench
+``dv/gate/tb_gate_top.v`` in zero delay. The bench holds ``rst_n`` low for
+eight cycles, as the top-level testbench does, because the interface
+specification names no minimum. ``test_en`` is low, ``qreq_n`` high and every
+other input idle, and the flops start unknown. In the first cycle after reset
+the bench requires the 17 control output bits below to be known and prints
+each one that is not. It also requires that none of ``pready``, ``arvalid``,
+``rready``, ``awvalid``, ``wvalid`` and ``bready`` is high in the last reset
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Bits
+   * - ``s_apb_pready``, ``s_apb_pslverr``
+     - 2
+   * - ``m_axi_rd_arvalid``, ``m_axi_rd_arlock``, ``m_axi_rd_rready``
+     - 2 each
+   * - ``m_axi_wr_awvalid``, ``m_axi_wr_awlock``, ``m_axi_wr_wvalid``,
+       ``m_axi_wr_wlast``, ``m_axi_wr_bready``
+     - 1 each
+   * - ``irq``, ``qaccept_n``, ``qdeny``, ``qactive``
+     - 1 each
+
+The bench then runs the case ``small_gate_top`` (one 16 by 16 binary64 job
+with 43 nonzeros in one tile, α 1.5 and β 0.5). ``dv/gate/gate_case.py``
+turns the packed image into ``$readmemh`` files and takes the expected y and
+product count from the reference model's dump of ``make model-check``. The
+bench reads ``ID`` and ``BUILD``, writes both rings, ``IRQ_ENABLE`` and
+``CTRL.ENABLE`` and rings the doorbell as the interface specification
+describes. Its read subordinate serves each port in order from the image
+after 24 cycles, and its write subordinate stores every byte and answers each
+burst after 8 cycles. After the interrupt it reads ``IRQ_STATUS``,
+``STATUS``, ``DRING_CONS``, ``CRING_WR``, ``CNT_JOBS`` and ``CNT_NNZ_LO``,
+and compares every y word, the record's tag, status, unit, detail and
+nonzero count with the model. The record's cycle count must be known and
+nonzero. Every burst must follow the burst rules, every written byte must lie
+in the y rows or the completion slot and be written once, and the control
+outputs must stay known. The run fails on any of these, and the cycle
+watchdog stops it at cycle 3,000. The Verilator testbench, with a read
+latency of 200 cycles, has the record of this case by cycle 1,182. The last
+line is ``gate-top: PASS`` or a line that begins ``gate-top: FAIL``.
+``GATE_ARGS=+reset_only`` stops after the reset check, and
+``GATE_ARGS=+verbose`` lists every burst. The work folder is
+``$(BUILD)/gate-small-mw_spmv_top``.
+
+``make gate-rtl`` runs the same bench and case on the RTL of
+``rtl/mw_small.f`` in Icarus. It takes about 35 seconds, so it is short
+enough for CI. Icarus cannot read the bound checkers of ``dv/chk`` (it stops
+on their concurrent assertions), so they are left out of both runs. The
+large build is not simulated at gate level.
+
+Neither run passes. ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` was run
+with ``GATE_NETLIST`` set to the netlist of ``make synth UNIT=mw_spmv_top
+BUILD_KIND=small`` on commit 37a4229 (923,582 cells, whose RTL differs from
+this release only in ``mw_ybuf_upd.v`` and ``mw_ybuf_flags.v``). Its bench was
+that of commit 845bf8e before three changes that do not touch a check: the
+output flushing, the Verible formatting and the shorter error list of
+commit aa0c74f. ``make gate-rtl`` was run on commit aa0c74f.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Netlist of 37a4229
+     - RTL of this release
+   * - Control outputs after 8 reset cycles
+     - 16 of 17 bits known, ``m_axi_wr_wlast`` unknown
+     - The same
+   * - APB setup, ``ID`` and ``BUILD``
+     - Correct, no ``pslverr``, doorbell at cycle 40
+     - The same
+   * - First read burst
+     - None by cycle 3,000
+     - Descriptor at cycle 44, then the lane and tile tables
+   * - Outcome
+     - Watchdog at cycle 3,000 with no read burst
+     - At cycle 117 port 1 reads 8 beats at address 0 and port 0 reads 8
+       beats at 0x10080, across a 256-byte boundary, then the watchdog at
+       cycle 3,000 with no write
+
+A waveform of the RTL run and a probe of the unit ports, both taken by hand
+outside the target, show where the RTL run goes wrong. The request valids
+of the value streams of port 0 and of all three streams of both lanes of
+port 1 are unknown from cycle 116, the cycle after the sequencer's first fetch credit,
+whose data is unknown once its valid falls. Four of the ten unit clock
+enables and the fetch's ``idle`` are unknown before the doorbell. The
+Verilator testbench, which starts every flop from a random value, passes the
+same case.
+
+The bench itself was also built by hand with Verilator 5.052 (``--binary
+--timing --x-initial unique``) on the RTL of this release and run with
+``+verilator+rand+reset+2`` and seeds 1 to 10. With ``--x-assign fast``, the
+default with which the Verilator testbench is built, all 10 seeds pass, and y
+and the record match the model. With ``--x-assign
+unique``, which gives every value that the RTL or a macro model assigns as
+unknown (such as a macro's read data after a write) a random value, seeds 1,
+2, 4, 5 and 9 end with a record of status 0x06 (``ECC_ERROR``) and detail
+0x10005 or 0x10006, an uncorrectable y word in row 5 or 6, and the other five
+pass. So the y buffer appears to use a value that the models leave
+undefined, which the Verilator testbench cannot see.
+
+Building the netlist bench took 3 minutes and 9.1 GB of memory, and loading
+it and simulating reset took 2.5 minutes and 3.3 GB. The whole run took 11
+minutes, about 6 cycles a second once loaded, with the engine idle.
+
 Throughput
 ----------
 

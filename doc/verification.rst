@@ -179,7 +179,8 @@ Case definitions
 A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
 name is unique across the files. A case gives ``build``, ``seed``, optional
 ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
-``resume``, ``block``, ``sleep``, ``sleep_write``, ``power``, ``counters``), an optional ``reset_reads`` (the read bursts a
+``resume``, ``block``, ``sleep``, ``sleep_write``, ``power``, ``counters``,
+``gate``), an optional ``reset_reads`` (the read bursts a
 ``reset`` or ``reset_idle`` run waits for before it asserts ``rst_n``, 4 by
 default) and a
 list of ``jobs``. The seed of job ``i`` is
@@ -477,6 +478,11 @@ to the design review.
    * - ``small_row_one_tile``
      - One tile, rows of 0 to 12 nonzeros
      - Accuracy
+     -
+   * - ``small_gate_top``
+     - One 16 by 16 binary64 job with 43 nonzeros in one tile, α 1.5 and
+       β 0.5, small enough for the gate-level bench (tag ``gate``)
+     - Sign-off
      -
    * - ``tiles``
      - M = 1,000 by N = 777 over several row and column tiles with a narrow
@@ -1172,6 +1178,17 @@ so a rebuild after a small RTL change recompiles only the generated files
 that changed. The large testbench is still the longest build, so you should
 build it once and reuse the folder.
 
+Gate-level bench
+~~~~~~~~~~~~~~~~
+
+``dv/gate/tb_gate_top.v`` is a Verilog-2005 bench for Icarus that runs one job
+of a case tagged ``gate`` on the small build, from unknown flops, with its own
+AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
+``make gate UNIT=mw_spmv_top BUILD_KIND=small`` on the synthesized netlist.
+Its checks and results are under Gate-level simulation in the timing guide.
+Neither target is part of CI. Both fail on this release, and the failures
+are listed under the known issues.
+
 Known issues
 ~~~~~~~~~~~~
 
@@ -1187,6 +1204,10 @@ The CI suite skips a listed test and prints it with its reason as ``KNOWN
 runs every throughput case, and its report prints a missed target that is
 listed as ``MISS (known issue)``. The runner
 fails if a line has no reason or names a test that exists in neither build.
+The gate-level bench's runs are listed as ``gate-rtl <case>`` and ``gate-top
+<case>`` for the cases tagged ``gate``. The runner accepts them, but
+``make test-known`` does not run them, because only ``make gate-rtl`` and
+``make gate`` can.
 
 ``make test-known`` runs exactly the listed tests. A listed test that fails is
 expected. One that passes is printed as ``UNEXPECTED PASS <test>`` at the end
