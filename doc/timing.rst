@@ -1614,9 +1614,10 @@ outside the target, show where the RTL run goes wrong. The request valids
 of the value streams of port 0 and of all three streams of both lanes of
 port 1 are unknown from cycle 116, the cycle after the sequencer's first fetch credit,
 whose data is unknown once its valid falls. Four of the ten unit clock
-enables and the fetch's ``idle`` are unknown before the doorbell. The
-Verilator testbench, which starts every flop from a random value, passes the
-same case.
+enables and the fetch's ``idle`` are unknown before the doorbell. The bench
+built by hand with 64 and with 300 reset cycles gives the same result on the
+RTL, ``m_axi_wr_wlast`` included. The Verilator testbench, which starts every
+flop from a random value, passes the same case.
 
 The bench itself was also built by hand with Verilator 5.052 (``--binary
 --timing --x-initial unique``) on the RTL of this release and run with
