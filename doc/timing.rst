@@ -1583,10 +1583,9 @@ large build is not simulated at gate level.
 Neither run passes. ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` was run
 with ``GATE_NETLIST`` set to the netlist of ``make synth UNIT=mw_spmv_top
 BUILD_KIND=small`` on commit 37a4229 (923,582 cells, whose RTL differs from
-this release only in ``mw_ybuf_upd.v`` and ``mw_ybuf_flags.v``). Its bench was
-that of commit 845bf8e before three changes that do not touch a check: the
-output flushing, the Verible formatting and the shorter error list of
-commit aa0c74f. ``make gate-rtl`` was run on commit aa0c74f.
+this release only in ``mw_ybuf_upd.v`` and ``mw_ybuf_flags.v``), on commit
+4595db8. ``make gate-rtl`` was run on commit aa0c74f, whose bench and RTL are
+those of 4595db8.
 
 .. list-table::
    :header-rows: 1
@@ -1631,9 +1630,10 @@ unknown (such as a macro's read data after a write) a random value, seeds 1,
 pass. So the y buffer appears to use a value that the models leave
 undefined, which the Verilator testbench cannot see.
 
-Building the netlist bench took 3 minutes and 9.1 GB of memory, and loading
-it and simulating reset took 2.5 minutes and 3.3 GB. The whole run took 11
-minutes, about 6 cycles a second once loaded, with the engine idle.
+Building the netlist bench took 2.5 minutes and 9.1 GB of memory. Loading it
+took 2 minutes and 3.3 GB, and the 3,000 cycles took 4.7 minutes, about 10
+cycles a second with the engine idle. The whole target took 9 minutes 38
+seconds.
 
 Throughput
 ----------
