@@ -229,6 +229,7 @@ module tb_gate_top;
   reg                           bready_seen;
   reg                           irq_seen;
   reg     [  CONTROL_COUNT-1:0] control_seen;
+  reg     [  CONTROL_COUNT-1:0] unknown_seen;
 
   // Bench state
   integer                       cycle;
@@ -372,7 +373,8 @@ module tb_gate_top;
     input [8*40-1:0] when;
     begin
       for (index = CONTROL_COUNT - 1; index >= 0; index = index - 1) begin
-        if (control_seen[index] !== 1'b0 && control_seen[index] !== 1'b1) begin
+        if (control_seen[index] !== 1'b0 && control_seen[index] !== 1'b1 && !unknown_seen[index]) begin
+          unknown_seen[index] = 1'b1;
           if (control_bit(index) < 0)
             $display(
                 "gate-top: %0s, %0s is %b at cycle %0d",
@@ -498,6 +500,7 @@ module tb_gate_top;
     record_bytes   = 0;
     running        = 1'b0;
     reset_unknown  = 1'b0;
+    unknown_seen   = {CONTROL_COUNT{1'b0}};
     finished       = 1'b0;
     aw_head        = 0;
     aw_tail        = 0;
@@ -555,7 +558,7 @@ module tb_gate_top;
   // Keep every control output known after reset
   always @(posedge clk) begin
     if (running && ^control_seen === 1'bx) begin
-      if (unknown_cycles == 0) report_unknown("during the job");
+      report_unknown("during the job");
       unknown_cycles = unknown_cycles + 1;
     end
   end
