@@ -1584,8 +1584,7 @@ Neither run passes. ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` was run
 with ``GATE_NETLIST`` set to the netlist of ``make synth UNIT=mw_spmv_top
 BUILD_KIND=small`` on commit 37a4229 (923,582 cells, whose RTL differs from
 this release only in ``mw_ybuf_upd.v`` and ``mw_ybuf_flags.v``), on commit
-4595db8. ``make gate-rtl`` was run on commit aa0c74f, whose bench and RTL are
-those of 4595db8.
+df1c445. ``make gate-rtl`` was run on the same commit.
 
 .. list-table::
    :header-rows: 1
@@ -1599,11 +1598,14 @@ those of 4595db8.
    * - APB setup, ``ID`` and ``BUILD``
      - Correct, no ``pslverr``, doorbell at cycle 40
      - The same
+   * - Control outputs in the job
+     - ``m_axi_rd_arvalid[0]`` unknown from cycle 42
+     - Known, ``m_axi_wr_wlast`` aside
    * - First read burst
      - None by cycle 3,000
      - Descriptor at cycle 44, then the lane and tile tables
    * - Outcome
-     - Watchdog at cycle 3,000 with no read burst
+     - Watchdog at cycle 3,000 with no read burst taken
      - At cycle 117 port 1 reads 8 beats at address 0 and port 0 reads 8
        beats at 0x10080, across a 256-byte boundary, then the watchdog at
        cycle 3,000 with no write
@@ -1617,6 +1619,12 @@ enables and the fetch's ``idle`` are unknown before the doorbell. The bench
 built by hand with 64 and with 300 reset cycles gives the same result on the
 RTL, ``m_axi_wr_wlast`` included. The Verilator testbench, which starts every
 flop from a random value, passes the same case.
+
+The same probe, built by hand with the netlist, shows that the fetch's
+``idle`` and the read managers' idle report are unknown after reset, and so
+is one of the ten unit clock enables. When the command processor presents
+the descriptor request at cycle 42, the fetch's ready is unknown, and from
+then on the request valid and ``m_axi_rd_arvalid[0]`` are unknown.
 
 The bench itself was also built by hand with Verilator 5.052 (``--binary
 --timing --x-initial unique``) on the RTL of this release and run with
