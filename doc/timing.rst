@@ -1640,7 +1640,7 @@ undefined, which the Verilator testbench cannot see.
 
 Building the netlist bench took 2.5 minutes and 9.1 GB of memory. Loading it
 took 2 minutes and 3.3 GB, and the 3,000 cycles took 4.7 minutes, about 10
-cycles a second with the engine idle. The whole target took 9 minutes 38
+cycles a second with the engine idle. The whole target took 9 minutes 32
 seconds.
 
 Throughput
