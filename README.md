@@ -102,7 +102,7 @@ C++ compile goes through it. Other targets:
 | `make throughput` | The throughput measurement of both builds and formats with its cycle account; fails when a target is missed, and prints a miss that is listed as a known issue as such |
 | `make power` | The throughput runs of both builds and formats with the power figures from the enable probes; fails when a power target is missed |
 | `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI, each on a copy of the tree that slang must elaborate in both builds before its test runs |
-| `make formal` | SymbiYosys proofs of the SECDED code, `mw_fifo`, the combiner's free list, the Q-channel of `mw_pwr` and the AXI channels of the read and write managers (see `doc/verification.rst`); fails on any proof that fails, errors, times out or has no verdict, except the listed known ones |
+| `make formal` | SymbiYosys proofs of the SECDED code, `mw_fifo`, the combiner's free list, the Q-channel of `mw_pwr` and the AXI channels of the read and write managers (see the test plan); fails on any proof that fails, errors, times out or has no verdict, except the listed known ones |
 | `make coverage` | Line and branch coverage of `rtl/` merged over the unit tests and both top-level CI suites, and the functional bins of the testbench; fails when a file is below 90% or a bin is missed, unless `dv/cov/waivers.txt` lists it as known |
 | `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing, with the clock gating checks; `BUILD_KIND=small` builds the small parameters, `UNIT=mw_spmv_top` the whole top level and `BLACKBOXES` leaves modules out; fails on a missing summary line or negative slack |
 | `make pnr UNIT=mw_fp_add` | OpenROAD flow layout of one unit through routing and finishing at both corners, then `syn/pnr_report.py`; fails on a missing report, a DRC violation, negative slack or an instance off the power grid |
@@ -137,7 +137,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | On commit b6d474b: large row 0.000% (42 of 9,077,555), large block 0.002% (154 of 9,342,932), small row 0.000% (14 of 9,093,286), small block 0.003% (262 of 9,325,760) (target below 3%), met |
 | Last enable after engine idle, throughput runs | `dv/tb/power_report.py` over the `make throughput` runs | 3 cycles in all four runs on commit b6d474b (target at most 32), met |
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
-| Line and branch coverage of `rtl/` | `make coverage` (its parts run one by one, then its report; see Coverage results in `doc/verification.rst`) | On commit e96bc79 (the RTL of 37a4229): 55 of the 56 files with points at or above 90% of both (target 90% in every file); 767 of 768 line points (99.9%) and 1,504 of 1,510 branch points (99.6%). Below 100%: `mw_cmd_dsc.v` branches 91.7%, `mw_cmd_regs.v` branches 98.2%, `mw_decode_entry.v` branches 96.4%, `mw_fp_lzc.v` branches 75.0%, `mw_seq.v` lines 96.7% and branches 96.4%; every other file 100% of both. `mw_fp_lzc.v` is listed as known. Runs: the nine unit tests of `cov-units`, the whole small CI suite (183 tests) and the whole large CI suite (129 tests) |
+| Line and branch coverage of `rtl/` | `make coverage` (its parts run one by one, then its report; see Coverage results in the test plan) | On commit e96bc79 (the RTL of 37a4229): 55 of the 56 files with points at or above 90% of both (target 90% in every file); 767 of 768 line points (99.9%) and 1,504 of 1,510 branch points (99.6%). Below 100%: `mw_cmd_dsc.v` branches 91.7%, `mw_cmd_regs.v` branches 98.2%, `mw_decode_entry.v` branches 96.4%, `mw_fp_lzc.v` branches 75.0%, `mw_seq.v` lines 96.7% and branches 96.4%; every other file 100% of both. `mw_fp_lzc.v` is listed as known. Runs: the nine unit tests of `cov-units`, the whole small CI suite (183 tests) and the whole large CI suite (129 tests) |
 | Functional bins | `make coverage` (the same runs) | On the same commit: 111 of 119 hit, the other 8 listed as known because they cannot be hit by design |
 | Mutants | `make mutants`, `dv/mutants/run.sh` | 77 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 12 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 17 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). M62, M73 and M78 joined CI after runs of `dv/mutants/run.sh` on the RTL of commit 37a4229, where a bound checker killed each (M62 in `test-top-small`, M73 and M78 in `test-top-large`), and have not yet run in `make mutants`. On that RTL every other CI row still applies with `dv/mutants/apply.py` and elaborates with slang in both builds. On commit a51a3d7, with the y buffer's port skids, M6, M50 and M77 (all on `mw_ybuf_upd.v`) still apply, and `dv/mutants/run.sh` killed M50 and M77 in `test-ybuf`; M6 was not run there. Six more are proved equivalent for every build that elaborates their line and three for the small build's parameters only, and two are waived (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"`, then `make -C syn sta` on its netlist with `THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.*head*/D"` and `BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"` | Met on the RTL of commit 182533b, timed with the scripts of commit e0943e0: 547,183 cells, 355 macros, WNS 0; register 783.0 ps (`u_seq.state_reg[2]` to a fetch credit register, 31 cells), input and output 448.5 ps (`s_apb_paddr[6]` to `s_apb_pslverr`); clock gating checks of the 22 unit gates 896.4 ps (the fetch's gate) to 1,857.5 ps (the decoder's), none unconstrained; fetch credit 783.0 ps; structure stream heads 820.5 ps; decoder to fetch 899.2 ps, fetch to decoder 823.1 ps, worst path between flops of the fetch 820.5 ps. The first command fails after timing because the flattened netlist has no pin or net by those `THROUGH` names. No cell count of `u_fetch` alone (see Top level in the timing guide) |
@@ -162,7 +162,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 |---|---|
 | y buffer port path | `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` on commit b6d474b, which adds the turn of the update slots, missed the clock by 94.6 ps (TNS -317.9 ps) on the path from `s_upd_valid[0]` to `s_upd_ready[11]` through the update selection. Each update port now ends in a two-entry skid whose ready is a register, and the same target meets on commit a51a3d7: 75,385 cells, 207 macros, WNS 0, register 845.8 ps, input 236.0 ps (`job_prec` to `u_wb.yreq_addr_reg[33]`), output 735.1 ps (`abort` to `s_ytile_ready`), and 768.4 ps into `s_upd_ready` (see Results in the timing guide). The whole unit (`make synth UNIT=mw_ybuf`, about 1.5 hours) has not been run with the turn or the skids, so its figures above are still those of 37a4229 |
 | Units not timed on this release's RTL | `mw_fetch` with its stream hold was not synthesized on its own since its last run (384,612 cells before 651117b). Its paths were timed inside the large build's top level with black boxes on the RTL of 182533b, which gives no cell count or port slack of its own and leaves its ports to the x buffer and the lanes untimed. The large build's top level has never been synthesized whole |
-| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 923,582 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, and the large build's has 526,712 cells with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
+| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 923,582 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, and the large build's has 547,183 cells on commit 182533b with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` 364,882 cells on commit 593a145 (16 lanes 206,609, the two replicas without their lanes 123,222, the load beat mapping 35,051, against 371,344 and 42,278 on commit 37a4229), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and of the two x buffer cuts in `doc/timing.rst` the shared load FIFO is not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in `doc/timing.rst` |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
