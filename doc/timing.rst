@@ -1688,33 +1688,82 @@ repair, 0 DRC violations, the same slack and power at both corners, 6,766
 cells and 44.8% utilization. Every instance is on the ``VDD`` and ``VSS``
 grids.
 
-``make pnr UNIT=mw_fp_mul`` was started on commit 37a4229 and had not finished
-when these results were recorded, so the multiplier has no layout figures.
-Placement, clock tree synthesis and global routing completed. Hold repair
+``make pnr UNIT=mw_fp_mul`` on commit 182533b routed with no DRC violation
+and no negative slack at either corner, so the target passes. Hold repair
 after clock tree synthesis found 639 endpoints within the 10 ps margin and
-inserted 868 buffers, the repair after global routing inserted 11 more, and
-neither found a setup violation. The run
-was in the first iteration of detailed routing, which an earlier run of the
-multiplier had also reached (1,946 violations at 60% of that iteration,
-which later iterations normally remove) before it was stopped.
+inserted 868 buffers, and the repair after global routing inserted 11 more.
+Detailed routing left 5,343, 626, 401 and 3 violations after its first four
+iterations and none after the fifth. It took 1 hour 57 minutes of the
+2 hours 32 minutes of the run, on three cores of a machine with a load
+average between 8 and 27.
 
-``make pnr UNIT=mw_ybuf_bank`` (large build) was run twice. The first run,
-with the macros placed by the flow, stopped in clock tree synthesis with two
-clock buffers that detailed placement could not legalize (see Layout). The
-second run, on commit a9d1c6a with ``syn/pnr_macros.tcl``, placed the 24
-macros in three rows of eight columns and completed placement, clock tree
-synthesis and global routing. After global routing the flow's estimate gave
-834.5 ps of setup slack and 10.1 ps of hold slack, worst over both corners,
-and no negative slack. Hold repair inserted 763 buffers after clock tree
-synthesis and 23 after global routing. The design then had 10,152 cells
-(most of them tap cells of the 3,188 rows) and 24 macros in a core of
-28,796 um² at 31.1% utilization. ``check_power_grid``, run by hand on the
-globally routed database, found every shape and every supply pin of
-``VDD`` and ``VSS`` connected, those of the macros included. Detailed
-routing reached 20% of its first iteration with no violation. Its memory had
-grown to 4.5 GB while another job on the machine took 15 GB and less than
-300 MB was left, so the routing was stopped. The bank has no routed figures,
-and it is listed under the known issues in the README.
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Worst setup slack (ps)
+     - 546.3
+     - 1,504.1
+   * - Worst hold slack (ps)
+     - 42.9
+     - 6.9
+   * - Total negative slack, setup and hold (ps)
+     - 0, 0
+     - 0, 0
+   * - Power (mW)
+     - 8.0
+     - 13.1
+
+The routed multiplier has 27,555 cells and no macro, in a core of 8,055 um²
+with 3,304 um² of cells (41.0% utilization). Every instance is on the
+``VDD`` and ``VSS`` grids. ``make gate UNIT=mw_fp_mul`` ran its routed
+netlist in Icarus from unknown flops: ``out_valid`` was known and low after
+4 reset cycles, and 848 of 848 SoftFloat vectors matched at 6 cycles.
+
+``make pnr UNIT=mw_ybuf_bank`` (large build) has been run four times. The
+first run, with the macros placed by the flow, stopped in clock tree
+synthesis with two clock buffers that detailed placement could not legalize
+(see Layout). The second, on commit a9d1c6a with ``syn/pnr_macros.tcl``,
+placed the 24 macros in three rows of eight columns and was stopped at 20% of
+the first detailed routing iteration when the machine ran out of memory.
+
+The third run, on commit 182533b with the same settings, routed every net
+with no DRC violation (648, 48, 28, 11, 11 and 0 violations after the six
+iterations) but missed hold at the fast corner, so the target fails. Hold
+repair found 557 endpoints within the 10 ps margin after clock tree synthesis
+and inserted 763 buffers, and 40 after global routing, with 23 more buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Worst setup slack (ps)
+     - 924.4
+     - 1,501.2
+   * - Worst hold slack (ps)
+     - 53.7
+     - -4.8
+   * - Total negative slack, setup and hold (ps)
+     - 0, 0
+     - 0, -17.3
+   * - Power (mW)
+     - 30.5
+     - 31.5
+
+The five failing paths run from the row address ports (``row[10]``,
+``row[5]``, ``row[1]`` and others) through the bank select and its
+``AND2x4`` to the ``ce_in`` pin of a ``fakeram7_256x32`` macro, the worst at
+-4.8 ps. Hold repair had left them above the 10 ps margin, and detailed
+routing moved them by about 15 ps. The design has 10,152 cells and 24 macros
+in a core of 28,796 um² at 31.1% utilization, and every instance is on the
+``VDD`` and ``VSS`` grids. A fourth run raises ``HOLD_SLACK_MARGIN`` to 30 ps
+for the units with macros (``syn/config.mk``) and had not finished when
+these results were recorded, so the bank's best figures are those above, and
+it is listed under the known issues in the README.
 
 No x buffer replica has been laid out.
 
