@@ -175,12 +175,24 @@ module mw_seq #(
   wire [          TW-1:0] dtile_count;
   wire [    LANES*TW-1:0] lane_tile_count;
 
-  // Take a job
+  // Take the job mode
+  // Reset the id, precision and format because every unit decodes them in its
+  // control logic, even while idle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      id_reg   <= {`MW_JOB_ID_W{1'b0}};
+      prec_reg <= `MW_PREC_B64;
+      fmt_reg  <= `MW_FMT_ROW;
+    end else if (job_fire) begin
+      id_reg   <= s_job_id;
+      prec_reg <= s_job_prec;
+      fmt_reg  <= s_job_fmt;
+    end
+  end
+
+  // Take the job operands
   always @(posedge clk) begin
     if (job_fire) begin
-      id_reg     <= s_job_id;
-      prec_reg   <= s_job_prec;
-      fmt_reg    <= s_job_fmt;
       alpha_reg  <= s_job_alpha;
       beta_reg   <= s_job_beta;
       m_reg      <= s_job_m;

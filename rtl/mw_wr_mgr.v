@@ -193,11 +193,14 @@ module mw_wr_mgr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
       w_beat_q  <= 3'd0;
       rec_aw_q  <= 1'b0;
     end else begin
-      if (w_load) w_valid_q <= 1'b1;
-      else if (m_axi_wr_wready) w_valid_q <= 1'b0;
+      if (w_load) begin
+        w_valid_q <= 1'b1;
+        w_last_q  <= rec_w_take || beat_last;
+      end else if (m_axi_wr_wready) w_valid_q <= 1'b0;
       if (wbd_take) w_beat_q <= beat_last ? 3'd0 : w_beat_q + 3'd1;
       if (rec_take) rec_aw_q <= 1'b1;
       else if (rec_w_take) rec_aw_q <= 1'b0;
@@ -208,7 +211,6 @@ module mw_wr_mgr #(
     if (w_load) begin
       w_data_q <= rec_w_take ? s_rec_data : s_wbd_data;
       w_strb_q <= rec_w_take ? {32{1'b1}} : s_wbd_strb;
-      w_last_q <= rec_w_take || beat_last;
     end
   end
 

@@ -298,27 +298,31 @@ module mw_ybuf_store #(
         end
       end
 
+      assign cmd_load[b]  = next_en;
+      assign port_load[b] = next_we && !sweep_reg;
+
+      // Reset the port select because the sweep after reset writes through it
+      // before any sum does. An unknown select would write an undefined word,
+      // and with one port its upper value has no word at all.
       always @(posedge clk) begin
         if (!rst_n) begin
-          cmd_en_reg  <= 1'b0;
-          cmd_we_reg  <= 1'b0;
-          cmd_all_reg <= 1'b0;
+          cmd_en_reg   <= 1'b0;
+          cmd_we_reg   <= 1'b0;
+          cmd_all_reg  <= 1'b0;
+          cmd_port_reg <= {PORT_W{1'b0}};
         end else begin
           cmd_en_reg  <= next_en;
           cmd_we_reg  <= next_we;
           cmd_all_reg <= sweep_reg;
+          if (port_load[b]) begin
+            cmd_port_reg <= next_port;
+          end
         end
       end
-
-      assign cmd_load[b]  = next_en;
-      assign port_load[b] = next_we && !sweep_reg;
 
       always @(posedge clk) begin
         if (cmd_load[b]) begin
           cmd_row_reg <= next_row;
-        end
-        if (port_load[b]) begin
-          cmd_port_reg <= next_port;
         end
       end
 
