@@ -1818,7 +1818,7 @@ enough for CI. Icarus cannot read the bound checkers of ``dv/chk`` (it stops
 on their concurrent assertions), so they are left out of both runs. The
 large build is not simulated at gate level.
 
-Neither run passes. ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` was run
+Neither run passed on commit df1c445. ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` was run
 with ``GATE_NETLIST`` set to the netlist of ``make synth UNIT=mw_spmv_top
 BUILD_KIND=small`` on commit 37a4229 (923,582 cells, whose RTL differs from
 this release only in ``mw_ybuf_upd.v`` and ``mw_ybuf_flags.v``), on commit
@@ -1875,6 +1875,12 @@ unknown (such as a macro's read data after a write) a random value, seeds 1,
 0x10005 or 0x10006, an uncorrectable y word in row 5 or 6, and the other five
 pass. So the y buffer appears to use a value that the models leave
 undefined, which the Verilator testbench cannot see.
+
+On commit af5c871 ``make gate-rtl`` passes, and the Verilator build of the
+bench passes all 10 seeds with ``--x-assign unique``. The sources of the
+unknown values and the changes are under Gate-level simulation in the
+verification guide. That RTL has not been synthesized, so the netlist run
+above has not been repeated.
 
 Building the netlist bench took 2.5 minutes and 9.1 GB of memory. Loading it
 took 2 minutes and 3.3 GB, and the 3,000 cycles took 4.7 minutes, about 10

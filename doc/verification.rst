@@ -1188,8 +1188,90 @@ of a case tagged ``gate`` on the small build, from unknown flops, with its own
 AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
 ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` on the synthesized netlist.
 Its checks and results are under Gate-level simulation in the timing guide.
-Neither target is part of CI. Both fail on this release, and the failures
-are listed under the known issues.
+Neither target is part of CI. ``make gate-rtl`` passes on commit af5c871.
+The netlist run has not been repeated on that RTL and is listed under the
+known issues.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+Every control register of the small build is reset, and the unit clock
+enables are high while ``rst_n`` is low, so every unit sees the reset edge.
+Registers that only carry data keep no reset. Such a register can still
+reach a control output in Icarus, which treats an unknown condition as
+unknown (or takes the ``else`` arm of an ``if``), even where every value the
+flop can power up with gives the same result. A register of this kind is
+reset where it feeds control logic in many units, because that is simpler
+than proving each path safe.
+
+The bench found the unknown values below on the RTL. Each was traced with a
+waveform of the first 1,100 cycles, taken outside the make target. A real
+fault is one that silicon could show for some power-up value or RAM content.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unknown value
+     - Source
+     - Class
+     - Change
+   * - ``m_axi_wr_wlast`` after reset
+     - ``w_last_q`` in ``mw_wr_mgr`` had no reset
+     - Pessimism, because a subordinate reads WLAST only with WVALID, which
+       is reset
+     - ``w_last_q`` is reset with ``w_valid_q``, because the bench requires
+       every control output to be known after reset
+   * - The value stream request valids from the first cycle after reset,
+       the fetch's ``idle`` (the read idle of the power manager), the clock
+       enables of the four lanes, and the read bursts at address 0 and
+       across a 256-byte boundary at cycle 117
+     - ``prec_reg`` in ``mw_seq`` had no reset. It sets the elements per
+       beat of each stream, and the burst size is the credit shifted by it.
+       Icarus makes the shift of a zero credit unknown, and the request
+       valid then takes an unknown issue
+     - Pessimism, because the credit and the last flag are reset, so the
+       burst size is zero for either precision, and the job loads
+       ``prec_reg`` before the first credit
+     - ``id_reg``, ``prec_reg`` and ``fmt_reg`` are reset (job id 0,
+       binary64, row-interleaved)
+   * - y rows 5, 6 and 9 of the job (the empty rows) were unknown, and
+       Verilator with ``--x-assign unique`` ended 5 of 10 seeds with
+       ``ECC_ERROR`` on row 5 or 6
+     - The tag sweep after reset writes ``word_reg[cmd_port_reg]`` into
+       every bank row, and ``cmd_port_reg`` in ``mw_ybuf_store`` had no reset
+       and is loaded only by a sum write. With one update port in the small
+       build, the value 1 selects no word, so the sweep wrote an undefined
+       word and the writeback of an empty row read it back
+     - Real fault. The word written is whatever synthesis makes of an
+       out-of-range select, and the first job after power-up can fail its
+       ECC check
+     - ``cmd_port_reg`` is reset to port 0
+
+The x buffer's ``s_xld_ready`` of a port with no beat is still unknown in
+the cycles where another port offers a beat, because it is computed from the
+idle port's entry and count. Every user ANDs it with the port's valid (the
+fetch's staging FIFO and the x buffer's merge), so it is pessimism and left
+as it is. It does not reach an output.
+
+The results below were measured on commit af5c871.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make gate-rtl``
+     - Passes. All 17 control output bits are known after 8 reset cycles,
+       the doorbell is at cycle 40, the interrupt at cycle 382, and the 16
+       y rows and the record match the model at cycle 400
+   * - ``make lint``, ``make elab``, ``make test-ybuf``
+     - Pass
+   * - The bench built by hand with Verilator 5.052 (``--binary --timing
+       --x-initial unique --x-assign unique``), run with
+       ``+verilator+rand+reset+2`` and seeds 1 to 10
+     - All 10 seeds pass. With only ``mw_ybuf_store.v`` taken back to its
+       unreset port select, seeds 1, 2, 4, 5 and 9 end with ``STATUS``
+       0x602 (``ECC_ERROR``) and the other five pass
 
 Known issues
 ~~~~~~~~~~~~

@@ -145,7 +145,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 593a145, WNS 0, `gating none`: `mw_xbuf` with its load beats turned once per port (364,882 cells, 384 macros, register 912.2 ps, input 234.9 ps, output 266.8 ps; 16 lanes 206,609, the two replicas without their lanes 123,222, `mw_xbuf` itself 35,051; on commit 37a4229, before the turn, 371,344 cells and `mw_xbuf` itself 42,278). Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_ybuf` (314,947 cells, 207 macros, register 783.1 ps, input 30.1 ps from `job_beta[0]` to `u_wb/group_addr_reg[46]`, output 207.2 ps; before the turn of its update slots and its port skids, and see the known issue on its port path for the runs after them), `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_wr_mgr` (10,507 cells, register 1,654.4 ps, port 698.3 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). Met on earlier RTL: `mw_fetch` before 651117b, and on the RTL of 182533b its flops and macros inside the top-level run with black boxes (row above). Met on commit bc0ec56 with `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` (x word, `DATA_W` 64) and the same with `PARAMS="DATA_W 72"` (y word), timed against a virtual clock because they have no clock port: `mw_ecc_enc` 138 and 156 cells, port 704.8 and 704.0 ps; `mw_ecc_dec` 431 and 485 cells, port 338.7 and 345.2 ps (see Results in the timing guide) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
 | Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd and again, with the same figures and the power grid check, on commit a9d1c6a: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC); every instance on the VDD and VSS grids (see `doc/timing.rst`) |
-| Small build's top level from X in Icarus | `make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set to the netlist of `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, run on commit df1c445 | Fails (see the known issues): after 8 reset cycles 16 of the 17 control output bits are known and `m_axi_wr_wlast` is not; the APB setup completes, but `m_axi_rd_arvalid[0]` is unknown from cycle 42 and no read burst is taken before the watchdog at cycle 3,000. Building took 2.5 minutes and 9.1 GB, the run 7 minutes and 3.3 GB (about 10 cycles a second). `make gate-rtl` on the same commit, the RTL of this release, fails as well. The large build is not simulated at gate level |
+| Small build's top level from X in Icarus | `make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set to the netlist of `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, run on commit df1c445 | Fails (see the known issues): after 8 reset cycles 16 of the 17 control output bits are known and `m_axi_wr_wlast` is not; the APB setup completes, but `m_axi_rd_arvalid[0]` is unknown from cycle 42 and no read burst is taken before the watchdog at cycle 3,000. Building took 2.5 minutes and 9.1 GB, the run 7 minutes and 3.3 GB (about 10 cycles a second). `make gate-rtl` failed on the same commit and passes on commit af5c871, whose RTL has not been synthesized (see Gate-level simulation in the verification guide). The large build is not simulated at gate level |
 | Multiplier and y buffer bank layout | `make pnr UNIT=mw_fp_mul`, `make pnr UNIT=mw_ybuf_bank` | Not finished, so no routed figures (see the known issues) |
 | Routed adder from X in Icarus | `make gate UNIT=mw_fp_add` | Passed on commit a9d1c6a: `out_valid` low after 4 reset cycles with every input unknown, 848 of 848 SoftFloat vectors matched at 6 cycles. The multiplier's routed netlist does not exist yet; its netlist after global routing passed the same bench with `GATE_NETLIST` set, as did the adder's |
 
@@ -175,4 +175,4 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_fp_lzc.v` branches 75%, because its all-zero arm is never taken. The adder and the multiplier append ones below the value they count, so they cannot present zero, and the row accumulator's pool presents zero only with all 24 entries in use, which no test reaches (a probe of the pool count over the accumulator bench's profiles, run outside any make target, found at most 16) |
 | Layout | Only `mw_fp_add` is laid out, and it meets the target. `make pnr UNIT=mw_fp_mul` (commit 37a4229) had completed placement, clock tree synthesis and global routing with no setup violation (868 hold buffers) and was in the first iteration of detailed routing when these results were recorded. `make pnr UNIT=mw_ybuf_bank` failed once in clock tree synthesis with the flow's macro placement (two clock buffers could not be legalized between the halos); the second run (commit a9d1c6a), with the macros placed by `syn/pnr_macros.tcl`, completed global routing with 834.5 ps of setup and 10.1 ps of hold slack in the flow's estimate, 24 macros and a power grid that reaches every macro, and was stopped at 20% of the first detailed routing iteration because the machine ran out of memory. No x buffer replica has been laid out, and the small build's bank needs 1,024 rows, which `syn/config.mk` does not set |
-| Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. Neither holds. On the small build's netlist of commit 37a4229 (`make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set, on commit df1c445) `m_axi_wr_wlast` is unknown after reset, and after the doorbell at cycle 40 `m_axi_rd_arvalid[0]` is unknown from cycle 42, when the descriptor request meets an unknown ready from the stream fetch, so no read burst is taken before the watchdog at cycle 3,000. `make gate-rtl` runs the same bench on the RTL in Icarus and fails too: `m_axi_wr_wlast` is unknown after reset, and at cycle 117 read port 1 issues a burst at address 0 and port 0 a burst across a 256-byte boundary, after the stream request valids become unknown. The Verilator testbench passes the same case (`small_gate_top`). The bench built by hand with Verilator and `--x-assign unique` ends 5 of 10 seeds with `ECC_ERROR` on y row 5 or 6, and passes all 10 with `--x-assign fast` (see Gate-level simulation in the timing guide). Icarus cannot read the bound checkers, so neither Icarus run has them. The large build is not simulated at gate level. Both runs are listed in `dv/tests/known_issues.txt` |
+| Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. Neither holds. On the small build's netlist of commit 37a4229 (`make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set, on commit df1c445) `m_axi_wr_wlast` is unknown after reset, and after the doorbell at cycle 40 `m_axi_rd_arvalid[0]` is unknown from cycle 42, when the descriptor request meets an unknown ready from the stream fetch, so no read burst is taken before the watchdog at cycle 3,000. On commit af5c871 the job mode, the W last flag and the y bank port select are reset, and `make gate-rtl` passes on that RTL, as does the bench built by hand with Verilator and `--x-assign unique` for 10 of 10 seeds (see Gate-level simulation in the verification guide). That RTL has not been synthesized or simulated at gate level. Icarus cannot read the bound checkers, so neither Icarus run has them. The large build is not simulated at gate level. The netlist run is listed in `dv/tests/known_issues.txt` |
