@@ -1195,14 +1195,13 @@ known issues.
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every control register of the small build is reset, and the unit clock
-enables are high while ``rst_n`` is low, so every unit sees the reset edge.
-Registers that only carry data keep no reset. Such a register can still
-reach a control output in Icarus, which treats an unknown condition as
-unknown (or takes the ``else`` arm of an ``if``), even where every value the
-flop can power up with gives the same result. A register of this kind is
-reset where it feeds control logic in many units, because that is simpler
-than proving each path safe.
+Control state is reset, and registers that only carry data keep no reset.
+The unit clock enables are high while ``rst_n`` is low, so every unit sees
+the reset edge. A data register can still reach a control output in Icarus,
+which keeps an unknown condition unknown (or takes the ``else`` arm of an
+``if``), even where every value the flop can power up with gives the same
+result. A register of this kind is reset where it feeds control logic in
+many units, because that is simpler than proving each path safe.
 
 The bench found the unknown values below on the RTL. Each was traced with a
 waveform of the first 1,100 cycles, taken outside the make target. A real
@@ -1245,7 +1244,8 @@ fault is one that silicon could show for some power-up value or RAM content.
      - Real fault. The word written is whatever synthesis makes of an
        out-of-range select, and the first job after power-up can fail its
        ECC check
-     - ``cmd_port_reg`` is reset to port 0
+     - ``cmd_port_reg`` is reset to port 0. In the large build both port
+       words hold zero during a sweep, so only the small build was affected
 
 The x buffer's ``s_xld_ready`` of a port with no beat is still unknown in
 the cycles where another port offers a beat, because it is computed from the
@@ -1266,6 +1266,12 @@ The results below were measured on commit af5c871.
        y rows and the record match the model at cycle 400
    * - ``make lint``, ``make elab``, ``make test-ybuf``
      - Pass
+   * - ``make test-top-small TB_JOBS=3``
+     - 187 passed, 0 failed, in 7.5 minutes
+   * - ``dv/mutants/run.sh`` on the rows next to the changed lines
+     - M7 and M17 (``mw_wr_mgr.v``) still apply and are killed by
+       ``test-top-small``, and M41, M46 and M80 (``mw_ybuf_store.v``) by
+       ``test-ybuf``
    * - The bench built by hand with Verilator 5.052 (``--binary --timing
        --x-initial unique --x-assign unique``), run with
        ``+verilator+rand+reset+2`` and seeds 1 to 10
