@@ -1253,7 +1253,9 @@ idle port's entry and count. Every user ANDs it with the port's valid (the
 fetch's staging FIFO and the x buffer's merge), so it is pessimism and left
 as it is. It does not reach an output.
 
-The results below were measured on commit af5c871.
+The results below were measured on commit af5c871, except the top-level
+suite and the mutant runs, which were run on commit 9fc5cf6. That commit
+changes only documents.
 
 .. list-table::
    :header-rows: 1
