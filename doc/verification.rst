@@ -1254,8 +1254,9 @@ fetch's staging FIFO and the x buffer's merge), so it is pessimism and left
 as it is. It does not reach an output.
 
 The results below were measured on commit af5c871, except the top-level
-suite and the mutant runs, which were run on commit 9fc5cf6. That commit
-changes only documents.
+suites and the mutant runs, which were run on commits 9fc5cf6 (small build
+and mutants) and 2236bd4 (large build). Those commits change only
+documents.
 
 .. list-table::
    :header-rows: 1
@@ -1270,6 +1271,9 @@ changes only documents.
      - Pass
    * - ``make test-top-small TB_JOBS=3``
      - 187 passed, 0 failed, in 7.5 minutes
+   * - ``make test-top-large TB_JOBS=3``
+     - 129 passed, 0 failed, and ``large_regress_362`` skipped as a known
+       issue, in 12.3 minutes
    * - ``dv/mutants/run.sh`` on the rows next to the changed lines
      - M7 and M17 (``mw_wr_mgr.v``) still apply and are killed by
        ``test-top-small``, and M41, M46 and M80 (``mw_ybuf_store.v``) by
