@@ -1254,9 +1254,8 @@ fetch's staging FIFO and the x buffer's merge), so it is pessimism and left
 as it is. It does not reach an output.
 
 The results below were measured on commit af5c871, except the top-level
-suites and the mutant runs, which were run on commits 9fc5cf6 (small build
-and mutants) and 2236bd4 (large build). Those commits change only
-documents.
+suites and the mutant runs, which were run on commit 9fc5cf6. That commit
+changes only documents.
 
 .. list-table::
    :header-rows: 1
