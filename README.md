@@ -162,7 +162,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Issue | Reason |
 |---|---|
 | y buffer port path | `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` on commit b6d474b, which adds the turn of the update slots, missed the clock by 94.6 ps (TNS -317.9 ps) on the path from `s_upd_valid[0]` to `s_upd_ready[11]` through the update selection. Each update port now ends in a two-entry skid whose ready is a register, and the same target meets on commit a51a3d7: 75,385 cells, 207 macros, WNS 0, register 845.8 ps, input 236.0 ps (`job_prec` to `u_wb.yreq_addr_reg[33]`), output 735.1 ps (`abort` to `s_ytile_ready`), and 768.4 ps into `s_upd_ready` (see Results in the timing guide). The whole unit (`make synth UNIT=mw_ybuf`, about 1.5 hours) has not been run with the turn or the skids, so its figures above are still those of 37a4229 |
-| Units not timed on this release's RTL | `mw_fetch` with its stream hold was not synthesized on its own since its last run (384,612 cells before 651117b). Its paths were timed inside the large build's top level with black boxes on the RTL of 182533b, which gives no cell count or port slack of its own and leaves its ports to the x buffer and the lanes untimed. The large build's top level has never been synthesized whole |
+| Units not timed on this release's RTL | `mw_fetch` with its stream hold was not synthesized on its own since its last run (384,612 cells before 651117b). Its paths were timed inside the large build's top level with black boxes on the RTL of 182533b, which gives no cell count or port slack of its own and leaves its ports to the x buffer and the lanes untimed. The large build's top level has never been synthesized whole. The whole small build and the whole `mw_ybuf` were last synthesized on commit 37a4229, so the y buffer's port skids, the x load beat turn and the resets of the job mode, the W last flag and the y bank port select (commit af5c871) are timed only in the runs named above: the skids in `mw_ybuf` with black boxes, the beat turn in `mw_xbuf`, and the resets in none |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 923,582 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, and the large build's has 547,183 cells on commit 182533b with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` 364,882 cells on commit 593a145 (16 lanes 206,609, the two replicas without their lanes 123,222, the load beat mapping 35,051, against 371,344 and 42,278 on commit 37a4229), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and of the two x buffer cuts in the timing guide the shared load FIFO is not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in the timing guide |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
