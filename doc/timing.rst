@@ -1758,12 +1758,38 @@ The five failing paths run from the row address ports (``row[10]``,
 ``row[5]``, ``row[1]`` and others) through the bank select and its
 ``AND2x4`` to the ``ce_in`` pin of a ``fakeram7_256x32`` macro, the worst at
 -4.8 ps. Hold repair had left them above the 10 ps margin, and detailed
-routing moved them by about 15 ps. The design has 10,152 cells and 24 macros
-in a core of 28,796 um² at 31.1% utilization, and every instance is on the
-``VDD`` and ``VSS`` grids. A fourth run raises ``HOLD_SLACK_MARGIN`` to 30 ps
-for the units with macros (``syn/config.mk``) and had not finished when
-these results were recorded, so the bank's best figures are those above, and
-it is listed under the known issues in the README.
+routing moved them by about 15 ps.
+
+The fourth run, on commit 43647c5, repairs hold to 30 ps above zero in the
+units with macros (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and it
+routed with no DRC violation and no negative slack at either corner, so
+``make pnr UNIT=mw_ybuf_bank`` passes. Hold repair found 692 endpoints within
+the margin after clock tree synthesis and inserted 1,119 buffers, and 4 after
+global routing, with 5 more. Detailed routing left 617, 43, 22, 11, 11 and 0
+violations after its six iterations and took 1 hour 28 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Worst setup slack (ps)
+     - 899.0
+     - 1,466.5
+   * - Worst hold slack (ps)
+     - 94.1
+     - 14.0
+   * - Total negative slack, setup and hold (ps)
+     - 0, 0
+     - 0, 0
+   * - Power (mW)
+     - 30.6
+     - 31.6
+
+The routed bank has 10,491 cells and 24 macros in a core of 28,796 um² with
+8,989 um² of cells (31.2% utilization), and every instance is on the
+``VDD`` and ``VSS`` grids.
 
 No x buffer replica has been laid out.
 

@@ -147,7 +147,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd and again, with the same figures and the power grid check, on commit a9d1c6a: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC); every instance on the VDD and VSS grids (see Layout results in the timing guide) |
 | Small build's top level from X in Icarus | `make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set to the netlist of `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, run on commit df1c445 | Fails (see the known issues): after 8 reset cycles 16 of the 17 control output bits are known and `m_axi_wr_wlast` is not; the APB setup completes, but `m_axi_rd_arvalid[0]` is unknown from cycle 42 and no read burst is taken before the watchdog at cycle 3,000. Building took 2.5 minutes and 9.1 GB, the run 7 minutes and 3.3 GB (about 10 cycles a second). `make gate-rtl` failed on the same commit and passes on commit af5c871, whose RTL has not been synthesized (see Gate-level simulation in the verification guide). The large build is not simulated at gate level |
 | Multiplier layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_mul` | Met on commit 182533b: routed with 0 DRC violations; setup 546.3 ps (WC) and 1,504.1 ps (BC), hold 42.9 ps (WC) and 6.9 ps (BC), TNS 0; 27,555 cells, no macro, core 8,055 um² at 41.0% utilization; 8.0 mW (WC) and 13.1 mW (BC); every instance on the VDD and VSS grids (see Layout results in the timing guide) |
-| y buffer bank layout, large build | `make pnr UNIT=mw_ybuf_bank` | Missed on commit 182533b by 4.8 ps of hold at the fast corner (TNS -17.3 ps, five port-to-macro enable paths): routed with 0 DRC violations; setup 924.4 ps (WC) and 1,501.2 ps (BC), hold 53.7 ps (WC); 10,152 cells and 24 macros, core 28,796 um² at 31.1% utilization; 30.5 mW (WC) and 31.5 mW (BC); every instance on the VDD and VSS grids (see the known issues) |
+| y buffer bank layout, large build, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_ybuf_bank` | Met on commit 43647c5, with hold repaired to a 30 ps margin in units with macros: routed with 0 DRC violations; setup 899.0 ps (WC) and 1,466.5 ps (BC), hold 94.1 ps (WC) and 14.0 ps (BC), TNS 0; 10,491 cells and 24 macros, core 28,796 um² at 31.2% utilization; 30.6 mW (WC) and 31.6 mW (BC); every instance on the VDD and VSS grids. The run before it, on commit 182533b with a 10 ps margin, missed hold at the fast corner by 4.8 ps (see Layout results in the timing guide) |
 | Routed adder and multiplier from X in Icarus | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | Passed, the adder on commit a9d1c6a and the multiplier on commit 182533b: `out_valid` low after 4 reset cycles with every input unknown, 848 of 848 SoftFloat vectors matched at 6 cycles |
 
 ## Known issues
@@ -175,5 +175,5 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile at `-O1` on a shared machine (85 minutes at `-O2` before), so CI runs the plain suites and the coverage figures come from a separate run |
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_fp_lzc.v` branches 75%, because its all-zero arm is never taken. The adder and the multiplier append ones below the value they count, so they cannot present zero, and the row accumulator's pool presents zero only with all 24 entries in use, which no test reaches (a probe of the pool count over the accumulator bench's profiles, run outside any make target, found at most 16) |
-| Layout | `mw_fp_add` (commit a9d1c6a) and `mw_fp_mul` (commit 182533b) are laid out and meet the target at both corners. `make pnr UNIT=mw_ybuf_bank` (large build) was run four times: the first failed in clock tree synthesis with the flow's macro placement, the second (with `syn/pnr_macros.tcl`) was stopped in detailed routing when the machine ran out of memory, and the third, on commit 182533b, routed with 0 DRC violations and met setup at both corners but missed hold at the fast corner by 4.8 ps (TNS -17.3 ps) on five paths from the row address ports to a macro's `ce_in`, which detailed routing had moved by about 15 ps after hold repair to a 10 ps margin. The fourth run, with the hold margin of units with macros raised to 30 ps in `syn/config.mk`, had not finished when this was recorded. No x buffer replica and no lane with its row accumulator has been laid out, and the small build's bank needs 1,024 rows, which `syn/config.mk` does not set |
+| Layout | `mw_fp_add` (commit a9d1c6a), `mw_fp_mul` (commit 182533b) and the large build's y buffer bank `mw_ybuf_bank` (commit 43647c5, its fourth run) are laid out and meet the target at both corners. No x buffer replica and no lane with its row accumulator has been laid out, and the small build's bank needs 1,024 rows, which `syn/config.mk` does not set |
 | Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. Neither holds. On the small build's netlist of commit 37a4229 (`make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set, on commit df1c445) `m_axi_wr_wlast` is unknown after reset, and after the doorbell at cycle 40 `m_axi_rd_arvalid[0]` is unknown from cycle 42, when the descriptor request meets an unknown ready from the stream fetch, so no read burst is taken before the watchdog at cycle 3,000. On commit af5c871 the job mode, the W last flag and the y bank port select are reset, and `make gate-rtl` passes on that RTL, as does the bench built by hand with Verilator and `--x-assign unique` for 10 of 10 seeds (see Gate-level simulation in the verification guide). That RTL has not been synthesized or simulated at gate level. Icarus cannot read the bound checkers, so neither Icarus run has them. The large build is not simulated at gate level. The netlist run is listed in `dv/tests/known_issues.txt` |
