@@ -168,7 +168,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only. For the large build's parameters, `dv/mutants/equiv.sh --passes` under `ulimit -v 7000000` (7 GB) and `timeout 3600` did not finish. M47 (commit 182533b) ran out of memory in both of its Yosys runs within 23 minutes, with 4,246 of 300,784 pairs proved, and M38 (commit 6eab107) reached the one-hour limit with 43,625 pairs left after the merge, of which 30 were proved. An earlier large-build run of M38 did not finish either, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` (run on commit 2fb4f1e) proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), again not with eqy or mcy, because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
-| CI takes longer than its half-hour aim | `.ci/run` passed in 49 minutes 9 seconds (with the installs) in a clean clone of commit 03d2ae5 with an empty HOME and an empty compiler cache on 8 cores, with the 200-seed regression of both builds and a layout running beside it (load average 15 to 23). Lint, elab, every unit test, both top-level suites (small 184 passed and 2 runs KNOWN, large 129 passed), the CI regression seeds, the model checks (one case KNOWN), the 10 proofs and all 77 CI mutants passed. The CI run that landed commit 37a4229 took 1,795 seconds on an 8-core machine. Limited to two cores (`taskset` on two cores, so that `nproc` and the make jobs were 2), `.ci/run` in a clean clone of commit 37a4229 with an empty HOME and compiler cache passed in 126 minutes 42 seconds, over the 120-minute limit of a two-core machine, while the other six cores ran other work at a load average of 20 to 45. It used 222 minutes of CPU time, so on two idle cores it would still take close to the limit. An earlier two-core attempt, on commit 8e743d2, was stopped after 94 minutes |
+| CI takes longer than its half-hour aim | `.ci/run` passed in 49 minutes 9 seconds (with the installs) in a clean clone of commit 03d2ae5 with an empty HOME and an empty compiler cache on 8 cores, with the 200-seed regression of both builds and a layout running beside it (load average 15 to 23). Lint, elab, every unit test, both top-level suites (small 184 passed and 2 runs KNOWN, large 129 passed), the CI regression seeds, the model checks (one case KNOWN), the 10 proofs and all 77 CI mutants passed. The CI run that landed commit 37a4229 took 1,795 seconds on an 8-core machine. Limited to two cores (`taskset` on two cores, so that `nproc` and the make jobs were 2), `.ci/run` in a clean clone of commit 37a4229 with an empty HOME and compiler cache passed in 126 minutes 42 seconds, over the 120-minute limit of a two-core machine, while the other six cores ran other work at a load average of 20 to 45. It used 222 minutes of CPU time, so on two idle cores it would still take close to the limit. An earlier two-core attempt, on commit 8e743d2, was stopped after 94 minutes. On commit 87f40ea, a clean-clone run beside two layouts and a second CI run (load average up to 36) took 3,524 seconds and failed only because mutant M64's copy did not build its harness and finish `test-top-small` within the 2,400-second limit, which counts as no kill; every test, proof and the other 76 mutants passed or were killed. `dv/mutants/run.sh` now deletes a killed mutant's copy and keeps its log, because an earlier CI run filled the disk with the copies |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Result check bound on underflowing products | Seed 362 of the large build's random regression (`large_regress_362` in `dv/tests/cases/regress_large.json`) fails the result check in row 38 of job 1, a binary32 row with one subnormal product and α of 2.5. The engine's y equals the model's bit for bit, and both equal the product rounded and then scaled by α and rounded again. The check allows half a subnormal step per operation but does not scale the products' share by the magnitude of α, so the row is 2.42e-45 from the exact value against a bound of 2.10e-45. `make model-check` prints the case as KNOWN while it stays listed. Widening the bound is a change of a check threshold and is not made here |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
