@@ -58,7 +58,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  -p 'read_verilog -lib $(MODELS); read_slang --top mw_spmv_top -f rtl/mw_$*.f; script syn/elab.ys'
 
 # Start the top-level harness builds first because they take longest
-test: top-tests unit-tests model-check
+test: top-tests unit-tests model-check gate-rtl
 
 unit-tests: $(UNIT_TESTS)
 
@@ -119,8 +119,10 @@ pnr:
 gate:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) UNIT=$(UNIT) BUILD_KIND=$(BUILD_KIND) gate
 
-# Run the top-level gate bench on the small build's RTL in Icarus
-gate-rtl:
+# Run the top-level gate bench on the small build's RTL in Icarus. Its case is
+# checked here first, so that the nested make finds it built and never writes
+# the same files as a parallel model-check.
+gate-rtl: $(BUILD)/cases/small_gate_top.model.ok
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD)) gate-rtl
 
 clean:

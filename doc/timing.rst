@@ -1888,8 +1888,8 @@ line is ``gate-top: PASS`` or a line that begins ``gate-top: FAIL``.
 ``$(BUILD)/gate-small-mw_spmv_top``.
 
 ``make gate-rtl`` runs the same bench and case on the RTL of
-``rtl/mw_small.f`` in Icarus. It takes about 35 seconds, so it is short
-enough for CI. Icarus cannot read the bound checkers of ``dv/chk`` (it stops
+``rtl/mw_small.f`` in Icarus. It takes about 35 seconds and is part of
+``make test``, so CI runs it. Icarus cannot read the bound checkers of ``dv/chk`` (it stops
 on their concurrent assertions), so they are left out of both runs. The
 large build is not simulated at gate level.
 

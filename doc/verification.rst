@@ -1188,9 +1188,9 @@ of a case tagged ``gate`` on the small build, from unknown flops, with its own
 AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
 ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` on the synthesized netlist.
 Its checks and results are under Gate-level simulation in the timing guide.
-Neither target is part of CI. ``make gate-rtl`` passes on commit af5c871.
-The netlist run has not been repeated on that RTL and is listed under the
-known issues.
+``make test``, and so CI, runs ``make gate-rtl``, which passes since commit
+af5c871. The netlist run needs a synthesized netlist, so it is not part of
+CI.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

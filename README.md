@@ -96,7 +96,7 @@ C++ compile goes through it. Other targets:
 |---|---|
 | `make lint` | Checks that every file of `rtl/` equals the output of `verible-verilog-format`, then runs Verilator `-Wall` and slang on each build; waivers in `dv/lint/waivers.vlt` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven and multiply driven nets |
-| `make test` | Unit tests, reference model checks, top-level tests and seeds 1 to 4 of the random regression on both builds |
+| `make test` | Unit tests, reference model checks, top-level tests, seeds 1 to 4 of the random regression on both builds and `make gate-rtl` |
 | `make regress SEEDS=200` | The random regression, seeds 1 to `SEEDS` on each build, with the passed and failed count per build |
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
 | `make throughput` | The throughput measurement of both builds and formats with its cycle account; fails when a target is missed, and prints a miss that is listed as a known issue as such |
