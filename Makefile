@@ -64,38 +64,60 @@ unit-tests: $(UNIT_TESTS)
 
 top-tests: $(TOP_TESTS)
 
-# Run the mutants whose units have joined CI, the top-level ones first because they take longest
-MUTANT_ROWS := $(shell awk -F'\t' '/^M/ && $$8 == "yes" {print $$1 ":" $$7}' dv/mutants/mutants.tsv 2>/dev/null)
+# Mutant rows as id:test:check
+MUTANT_ROWS := $(shell awk -F'\t' '/^M/ {print $$1 ":" $$7 ":" $$8}' dv/mutants/mutants.tsv 2>/dev/null)
 mutant_id = $(word 1,$(subst :, ,$(1)))
 mutant_test = $(word 2,$(subst :, ,$(1)))
-MUTANTS_TOP := $(foreach row,$(MUTANT_ROWS),$(if $(filter test-top-%,$(call mutant_test,$(row))),$(call mutant_id,$(row))))
-MUTANTS_CI := $(MUTANTS_TOP) $(filter-out $(MUTANTS_TOP),$(foreach row,$(MUTANT_ROWS),$(call mutant_id,$(row))))
+mutant_check = $(word 3,$(subst :, ,$(1)))
+mutant_ids = $(foreach row,$(MUTANT_ROWS),$(if $(filter $(1),$(call mutant_check,$(row))),$(call mutant_id,$(row))))
 
-mutants: $(addprefix mutant-,$(MUTANTS_CI))
-	@echo "mutants: $(words $(MUTANTS_CI)) run, all killed"
+# Sort the rows into those that run a top-level test, those that run a proof and the rest
+MUTANTS_ALL := $(foreach row,$(MUTANT_ROWS),$(call mutant_id,$(row)))
+MUTANTS_RUN := $(call mutant_ids,test waived)
+MUTANTS_TOP := $(foreach row,$(MUTANT_ROWS),$(if $(and $(filter test-top-%,$(call mutant_test,$(row))),$(filter $(call mutant_id,$(row)),$(MUTANTS_RUN))),$(call mutant_id,$(row))))
+MUTANTS_PROOF := $(call mutant_ids,proof)
 
-# A mutant runs once its test has passed on the RTL, or for a top-level test once the
+# Run every row, or only the rows named in MUTANT_ONLY (make mutants MUTANT_ONLY="M5 M35")
+MUTANT_ONLY ?=
+MUTANTS_SELECTED := $(if $(strip $(MUTANT_ONLY)),$(strip $(MUTANT_ONLY)),$(MUTANTS_ALL))
+MUTANTS_ORDER := $(filter $(MUTANTS_SELECTED),$(MUTANTS_TOP) $(MUTANTS_PROOF)) \
+  $(filter-out $(MUTANTS_TOP) $(MUTANTS_PROOF),$(MUTANTS_SELECTED))
+
+# Count the outcomes that the rows wrote, so that a row's failure still lets the count print
+mutants: MUTANT_KEEP_GOING := 1
+mutants: $(addprefix mutant-,$(MUTANTS_ORDER))
+	@BUILD=$(BUILD) dv/mutants/count.sh $(MUTANTS_SELECTED)
+
+# A test row runs once its test has passed on the RTL, or for a top-level test once the
 # harness is built and the cases are packed, so that its copy finds the unchanged
 # objects in ccache and shares the case images.
-$(foreach row,$(MUTANT_ROWS),$(eval mutant-$(call mutant_id,$(row)): \
-  $(if $(filter test-top-%,$(call mutant_test,$(row))),tb-$(patsubst test-top-%,%,$(call mutant_test,$(row))) cases,$(call mutant_test,$(row)))))
+$(foreach row,$(MUTANT_ROWS),$(if $(filter $(call mutant_id,$(row)),$(MUTANTS_RUN)),$(eval mutant-$(call mutant_id,$(row)): \
+  $(if $(filter test-top-%,$(call mutant_test,$(row))),tb-$(patsubst test-top-%,%,$(call mutant_test,$(row))) cases,$(call mutant_test,$(row))))))
 
-# When the same make also runs the tests, the other mutants wait for both harnesses as well.
+# When the same make also runs the tests, the other rows wait for both harnesses as well.
 # Make walks all of its goals before it comes back to a target that has become ready, so
-# mutants started while the harnesses build would hold back the top-level suites, the
-# longest jobs, until every mutant had a job slot.
+# rows started while the harnesses build would hold back the top-level suites, the
+# longest jobs, until every row had a job slot.
 ifneq ($(filter test,$(MAKECMDGOALS)),)
-$(addprefix mutant-,$(filter-out $(MUTANTS_TOP),$(MUTANTS_CI))): | $(BUILD)/tb-large/Vmw_spmv_top $(BUILD)/tb-small/Vmw_spmv_top
+$(addprefix mutant-,$(filter-out $(MUTANTS_TOP),$(MUTANTS_ALL))): | $(BUILD)/tb-large/Vmw_spmv_top $(BUILD)/tb-small/Vmw_spmv_top
 endif
 
-$(addprefix mutant-,$(MUTANTS_CI)): mutant-%:
-	@MUTANT_CASES=$(abspath $(MW_CASE_OUT)) dv/mutants/run.sh $*
+# Chain the proof rows in two lines, because a proof can take several GB
+# Each row waits for the row two places before it, so at most two proofs run at once.
+MUTANT_PROOF_CHAIN := $(filter $(MUTANTS_SELECTED),$(MUTANTS_PROOF))
+ifneq ($(filter mutants,$(MAKECMDGOALS)),)
+$(foreach n,$(shell seq 3 $(words $(MUTANT_PROOF_CHAIN))),$(eval \
+  mutant-$(word $(n),$(MUTANT_PROOF_CHAIN)): | mutant-$(word $(shell expr $(n) - 2),$(MUTANT_PROOF_CHAIN))))
+endif
 
-.PHONY: $(addprefix mutant-,$(MUTANTS_CI))
+$(addprefix mutant-,$(MUTANTS_ALL)): mutant-%:
+	@BUILD=$(BUILD) MUTANT_CASES=$(abspath $(MW_CASE_OUT)) dv/mutants/run.sh $*$(if $(MUTANT_KEEP_GOING), || true)
 
-# Any other row runs on its own
+.PHONY: $(addprefix mutant-,$(MUTANTS_ALL))
+
+# A name that is not in the table fails in run.sh
 mutant-%:
-	@dv/mutants/run.sh $*
+	@BUILD=$(BUILD) dv/mutants/run.sh $*$(if $(MUTANT_KEEP_GOING), || true)
 
 # Synthesize one unit or the top level and time it at the slow corner
 # (make synth UNIT=mw_fp_add, make synth UNIT=mw_spmv_top BUILD_KIND=small,

@@ -49,7 +49,7 @@ pick() {
 
 if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the product" >"$table"
-  printf 'id\tfile\tline\tclass\told\tnew\ttest\tin_ci\n' >>"$table"
+  printf 'id\tfile\tline\tclass\told\tnew\ttest\tcheck\n' >>"$table"
 fi
 next=$(($(grep '^M' "$table" | cut -f1 | tr -d M | sort -n | tail -1) + 1))
 
@@ -76,7 +76,7 @@ add_row() {
         rtl/mw_cmd_cnt.v) test=test-cnt ;;
         *) test=test-top-small ;;
       esac
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\tno\n' "M$next" "$file" "$line" "$class" \
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\ttest\n' "M$next" "$file" "$line" "$class" \
         "$(echo "$text" | sed -E 's/^\s+//')" "$(echo "${text/"$old"/"$new"}" | sed -E 's/^\s+//')" \
         "$test" >>"$table"
       next=$((next + 1))

@@ -1,14 +1,32 @@
 #!/usr/bin/env bash
-# Apply one mutant to a copy of the tree and run its catching test
+# Check one mutant row on a copy of the tree
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 id=$1
 build=${BUILD:-build}
 table=dv/mutants/mutants.tsv
+proofs=dv/mutants/proofs.tsv
+outcomes=$build/mutants/outcome
+mkdir -p "$outcomes"
+rm -f "$outcomes/$id"
+
+# Write the outcome that make mutants counts, then exit
+# Status 0 is a kill, a proof or a waived row, 1 a survivor or a failed proof, 2 an error.
+finish() {
+  local outcome=$1 status=$2 message=$3
+  printf '%s\t%s\n' "$outcome" "$message" >"$outcomes/$id"
+  echo "mutant $id: $message"
+  exit "$status"
+}
+
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-[ -n "$row" ] || { echo "mutant $id: not in the table"; exit 2; }
-IFS=$'\t' read -r _ file line _ old new test _ <<<"$row"
+[ -n "$row" ] || finish failed 2 "not in the table"
+IFS=$'\t' read -r _ file line _ old new test check <<<"$row"
+case "$check" in
+  test | proof | waived) ;;
+  *) finish failed 2 "check column holds '$check', not test, proof or waived" ;;
+esac
 
 # Copy the tracked tree and any uncommitted RTL
 work=$build/mutants/$id
@@ -17,19 +35,77 @@ mkdir -p "$work"
 git ls-files -co --exclude-standard | grep -v "^$build/" | tar -cf - -T - | tar -xf - -C "$work"
 
 # Apply the fault, following its line through later edits
-python3 dv/mutants/apply.py "$id" "$work" || exit 2
+placed=$(python3 dv/mutants/apply.py "$id" "$work") || finish failed 2 "does not apply"
+echo "$placed"
+placed_line=$(sed -E -n 's/.* line ([0-9]+) \(placed by .*/\1/p' <<<"$placed")
+
+# Tell from slang's syntax tree whether a build elaborates a line of a file
+elaborates() {
+  awk -v file="\"$2\"," -v line="$3" '
+    $1 == "\"source_file\":" { name = $2 }
+    $1 == "\"source_line\":" && name == file && $2 + 0 == line { found = 1; exit }
+    $1 == "\"source_file_start\":" { start_name = $2 }
+    $1 == "\"source_line_start\":" { start = $2 + 0 }
+    $1 == "\"source_line_end\":" && start_name == file && start <= line && line <= $2 + 0 { found = 1; exit }
+    END { exit !found }' "$1"
+}
 
 # Elaborate both builds of the copy with slang, as make lint and make elab do
 # Verilator drops an instance that a generate loop places past its end, so only
-# slang tells that such a copy does not build.
+# slang tells that such a copy does not build. A proof row also needs the list of
+# builds that elaborate its line, which is read from slang's syntax tree.
+elaborating=()
 for kind in large small; do
-  if ! (cd "$work" && ${SLANG:-slang} --quiet --top mw_spmv_top -f "rtl/mw_$kind.f" dv/models/*.v) \
+  tree=()
+  [ "$check" = proof ] && tree=(--ast-json "ast-$kind.json" --ast-json-source-info)
+  if ! (cd "$work" && ${SLANG:-slang} --quiet --top mw_spmv_top -f "rtl/mw_$kind.f" dv/models/*.v "${tree[@]}") \
     >"$work/slang-$kind.log" 2>&1; then
-    echo "mutant $id: build error (slang rejects the $kind build)"
     grep -m 3 'error' "$work/slang-$kind.log" | sed "s/^/mutant $id: /"
-    exit 2
+    finish failed 2 "build error (slang rejects the $kind build)"
+  fi
+  if [ "$check" = proof ]; then
+    elaborates "$work/ast-$kind.json" "$file" "$placed_line" && elaborating+=("$kind")
+    rm -f "$work/ast-$kind.json"
   fi
 done
+
+# Prove a proof row with every line that proofs.tsv holds for it
+if [ "$check" = proof ]; then
+  [ -n "$placed_line" ] || finish failed 2 "apply.py gave no line"
+  lines=$(awk -F'\t' -v id="$id" '$1 == id' "$proofs" 2>/dev/null)
+  [ -n "$lines" ] || finish failed 1 "marked proof, but $proofs has no line for it"
+  awk -F'\t' 'NF != 5 || $3 == "" || $4 == "" || $5 == "" { bad = 1 }
+    $2 != "small" && $2 != "large" { bad = 1 }
+    END { exit bad }' <<<"$lines" ||
+    finish failed 2 "a line of $proofs does not hold id, small or large, options, unit and parameters"
+  for kind in "${elaborating[@]}"; do
+    awk -F'\t' -v kind="$kind" '$2 == kind { found = 1 } END { exit !found }' <<<"$lines" ||
+      finish failed 1 "the $kind build elaborates line $placed_line of $file, but $proofs has no $kind line"
+  done
+  echo "mutant $id: line $placed_line of $file is elaborated by the builds: ${elaborating[*]:-none}"
+  find "$work" -mindepth 1 -maxdepth 1 ! -name 'slang-*.log' -exec rm -rf {} +
+
+  # Run the proofs in order, each held to the memory a CI proof may use
+  number=0
+  while IFS=$'\t' read -r _ kind options unit parameters; do
+    number=$((number + 1))
+    [ "$options" = - ] && options=""
+    [ "$parameters" = - ] && parameters=""
+    log=$work/proof-$number-$kind.log
+    echo "mutant $id: proof $number, $kind build: equiv.sh $options${options:+ }$id $unit $parameters"
+    SECONDS=0
+    # shellcheck disable=SC2086
+    (ulimit -v "${MUTANT_PROOF_MEMORY:-7000000}" &&
+      EQUIV_JOBS=${EQUIV_JOBS:-2} dv/mutants/equiv.sh $options "$id" "$unit" $parameters) >"$log" 2>&1
+    status=$?
+    cat "$log"
+    if [ $status -ne 0 ] || ! grep -q "equiv $id: proved equivalent" "$log"; then
+      finish failed 1 "not proved by proof $number ($kind build, $unit, $SECONDS s)"
+    fi
+    echo "mutant $id: proof $number proved in $SECONDS s"
+  done <<<"$lines"
+  finish proved 0 "proved equivalent by $number proof$([ $number -ne 1 ] && echo s)"
+fi
 
 # Share the packed case images when the caller names them
 cases=()
@@ -45,16 +121,14 @@ timeout 2400 make -C "$work" BUILD=build TB_COMPILE_JOBS=2 TB_JOBS=2 TB_RUN_FLAG
   "${cases[@]}" "$test" >"$log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
-  echo "mutant $id: time-out ($test, $SECONDS s)"
-  exit 2
+  finish failed 2 "time-out ($test, $SECONDS s)"
 elif grep -q "Exiting due to" "$log"; then
-  echo "mutant $id: build error ($test, $SECONDS s)"
-  exit 2
+  finish failed 2 "build error ($test, $SECONDS s)"
 elif [ $status -ne 0 ]; then
-  echo "mutant $id: killed by $test in $SECONDS s"
   # Keep only the log of a killed copy, since CI runs every row and each copy holds a harness
   find "$work" -mindepth 1 -maxdepth 1 ! -name run.log -exec rm -rf {} +
-  exit 0
+  finish killed 0 "killed by $test in $SECONDS s"
+elif [ "$check" = waived ]; then
+  finish waived 0 "survived $test, waived ($SECONDS s)"
 fi
-echo "mutant $id: survived $test ($SECONDS s)"
-exit 1
+finish failed 1 "survived $test ($SECONDS s)"
