@@ -26,7 +26,9 @@ for id in "$@"; do
       ;;
     *)
       failed=$((failed + 1))
-      echo "mutants: $id FAILED, $message"
+      known=""
+      grep -q "^mutant $id #" dv/tests/known_issues.txt && known=" (listed in dv/tests/known_issues.txt)"
+      echo "mutants: $id FAILED$known, $message"
       status=1
       ;;
   esac

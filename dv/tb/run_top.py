@@ -221,6 +221,11 @@ def main():
     # Accept the gate-level bench's runs, which its own make targets start
     every_label |= {f"{target} {name}" for name, definition in definitions.items()
                     if "gate" in definition.get("tags", []) for target in ("gate-rtl", "gate-top")}
+
+    # Accept the rows of the mutant table, which make mutants runs
+    mutants = ROOT / "dv" / "mutants" / "mutants.tsv"
+    every_label |= {"mutant " + line.split("\t")[0] for line in mutants.read_text().splitlines() if line.startswith("M")}
+
     stale = sorted(set(known) - every_label)
     for label in stale:
         print(f"[top] FAIL: {args.known.name} lists {label}, which is no test of any build")
