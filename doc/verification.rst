@@ -1315,14 +1315,33 @@ Mutants
 
 The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
 is a one-line fault with its file, line, class, old text, new text, catching
-test and whether it runs in CI. ``dv/mutants/draw.sh`` draws lines with
-``shuf`` from a fixed seed, half of them from lines that name control state
-(valid, ready, state, counts and similar) and half from the rest, and gives
-each line the first fault of a fixed list of operator swaps that applies. It
-picks the catching test from the file name. The table is committed before any
-of its new rows runs. Rows leave it only if they do not build or their line is
-gone, and later draws only add rows. A row that leaves is replaced by a draw
-of one line from its own class, for example
+test and check. The check says what must happen to the row in ``make
+mutants``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - The row passes when
+   * - ``test``
+     - Its catching test fails on the mutated copy
+   * - ``proof``
+     - Every line for the row in ``dv/mutants/proofs.tsv`` proves the copy
+       equivalent, and there is a line for every build that elaborates the
+       mutated line
+   * - ``waived``
+     - Always, with its reason in the table under Equivalent mutants. Its
+       test still runs, and a kill is counted as a kill. At most two rows of
+       the table may be waived
+
+``dv/mutants/draw.sh`` draws lines with ``shuf`` from a fixed seed, half of
+them from lines that name control state (valid, ready, state, counts and
+similar) and half from the rest, and gives each line the first fault of a
+fixed list of operator swaps that applies. It picks the catching test from the
+file name and marks the row ``test``. The table is committed before any of its
+new rows runs. Rows leave it only if they do not build or their line is gone,
+and later draws only add rows. A row that leaves is replaced by a draw of one
+line from its own class, for example
 ``dv/mutants/draw.sh 1 mweru-spmv 'rtl/mw_*.v' control``, and the new row gets
 the next free number.
 
@@ -1331,16 +1350,17 @@ the next free number.
 
    * - Rows
      - Lines drawn from
-   * - M1 to M30 (M2 left with its line, replaced by M55, and M28 left
-       because it does not build)
+   * - M1 to M30
      - Every ``rtl/mw_*.v``
    * - M31 to M54
      - The combiner, the decoder's order logic, the SECDED leaves and the x
        and y buffers
-   * - M56 to M69 (M65 left because it does not build)
+   * - M55
+     - Every ``rtl/mw_*.v``, control lines only, in place of M2
+   * - M56 to M69
      - The power manager, the unit clock gate wiring and the enable and
        counter logic
-   * - M70 to M89 (M81 and M87 left because they do not build)
+   * - M70 to M89
      - The lines last changed by the stream fetch's single head beat
        (97be8ff), the sequencer's tile entry store (3f47ad6, 4ef05de), the
        decoder split (740cdf0) and the RAM stack and bank sleep (b6db292)
@@ -1349,7 +1369,7 @@ the next free number.
        and M87 (``dv/mutants/draw.sh 4 mweru-spmv 'rtl/mw_*.v' datapath``)
 
 The fifth argument of ``draw.sh`` keeps only the lines that ``git blame``
-gives to the named commits. The last draw was::
+gives to the named commits. The draw of M70 to M89 was::
 
    dv/mutants/draw.sh 20 mweru-spmv 'rtl/mw_fetch_stage.v rtl/mw_fetch_stream.v
      rtl/mw_seq_store.v rtl/mw_seq_tbl.v rtl/mw_seq_tiles.v rtl/mw_decode.v
@@ -1357,49 +1377,144 @@ gives to the named commits. The last draw was::
      rtl/mw_xbuf*.v rtl/mw_ybuf*.v' both
      '97be8ff 3f47ad6 4ef05de 740cdf0 b6db292'
 
-Rows M73, M74, M78, M82 and M86 lie in the RAM branch of
-``mw_seq_store``, which only the large build elaborates, so their catching
-test is ``test-top-large`` instead of the script's ``test-top-small``.
+Redrawn, rewritten and returned rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row keeps its fault while the RTL changes around it. When its statement
+moves to another file or is edited, the row is rewritten onto the line that
+now does the same job, with the same operator change. When its catching test
+cannot reach the line, the row gets the test that can.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Change
+     - Commit
+   * - M2
+     - Left with its line, the fetch delivery counter, and was redrawn as M55
+     - 5880ad4
+   * - M28, M65, M81, M87
+     - Left because slang rejects their copies (see Running a mutant), and
+       were redrawn as M90 to M93
+     - 8e743d2
+   * - M4, M5, M8, M15, M20, M22, M24, M25, M27, M66
+     - Rewritten onto ``mw_racc_ctx.v``, ``mw_racc_pool.v`` and
+       ``mw_racc_rob.v`` when the row accumulator was split
+     - b8f4c44
+   * - M6, M50, M77
+     - Moved from ``mw_ybuf.v`` to ``mw_ybuf_upd.v`` with the y buffer's
+       update path
+     - eb6ff64
+   * - M41, M43
+     - Rewritten onto their edited statements in ``mw_ybuf_store.v`` and
+       ``mw_ybuf.v`` in the same y buffer split
+     - eb6ff64
+   * - M26
+     - Moved from ``mw_ram_1r1w.v`` to the RAM include ``mw_ram_macros.vh``
+     - c5259fe
+   * - M64
+     - Rewritten onto ``.test_en(test_en)`` when the clock gates' test enable
+       became the top-level port ``test_en``
+     - 4f5382a
+   * - M6
+     - Catching test changed from ``test-top-small`` to ``test-top-large``
+     - d4d2aa7
+   * - M58
+     - Catching test changed from ``test-pwr`` to ``test-top-small``
+     - 14657f2
+   * - M73, M74, M78, M81, M82, M86
+     - Catching test changed from ``test-top-small`` to ``test-top-large``,
+       because their lines lie in the RAM branch of ``mw_seq_store``, which
+       only the large build elaborates
+     - 5bc62dd
+
+The five rows that left came back under their original ids as extra rows at
+the end of the table, each with its original fault on the line that now does
+that job: M2 in the stream's delivery credit count, M28 in the x buffer's
+replica loop, M65 in the unit clock gate loop, and M81 and M87 in the tile
+entry store's reader loops. M55 and M90 to M93 stay in the table.
 
 Running a mutant
 ~~~~~~~~~~~~~~~~
 
 ``dv/mutants/run.sh <id>`` (or ``make mutant-<id>``) applies one row to a copy
-of the tree, elaborates both builds of the copy with slang and runs its
-catching test there. The fault goes on the recorded
-line while that line still holds the old text. After later edits the line is
-followed through the diff from the file as it stood when the row was
-committed, and only then by its text, which must be unique, so a row whose
-text occurs more than once in its file (M38) still lands on its own line. A
-failing test kills the mutant. A build error or a wall-clock time-out is no
-kill, while the harness's cycle watchdog is. A top-level suite run for a
-mutant stops at its first failure (``--fail-fast``), because one failure
-kills the mutant.
+of the tree under ``build/mutants/<id>``, elaborates both builds of the copy
+with slang and then checks the row as its check column says. The fault goes
+on the recorded line while that line still holds the old text. After later
+edits the line is followed through the diff from the file as it stood when
+the row was committed, and only then by its text, which must be unique, so a
+row whose text occurs more than once in its file (M38) still lands on its own
+line.
+
+A ``test`` or ``waived`` row runs its catching test in the copy. A failing
+test kills the mutant. A build error or a wall-clock time-out (2,400 seconds)
+is no kill, while the harness's cycle watchdog is. A top-level suite run for a
+mutant stops at its first failure (``--fail-fast``), because one failure kills
+the mutant. The copy of a killed row is deleted and its ``run.log`` kept.
+
+A ``proof`` row runs ``dv/mutants/equiv.sh`` once for each of its lines in
+``dv/mutants/proofs.tsv``, in order, and fails at the first that does not
+prove. Each line gives the build, the options of ``equiv.sh`` (a dash for
+none), the unit and its parameters (a dash for none), for example::
+
+   M74	large	--passes	mw_seq_store	LANES=16 DEPTH=4
+
+When the options begin with the name of another script of ``dv/mutants``,
+such as ``equiv_part.sh``, that script runs in place of ``equiv.sh`` with the
+rest of the options.
+
+Before the proofs, ``run.sh`` reads slang's syntax tree of each build
+(``--ast-json`` with source information) and fails the row if a build that
+elaborates the mutated line has no line. Each proof runs under ``ulimit -v
+7000000`` (``MUTANT_PROOF_MEMORY``) with two eqy jobs (``EQUIV_JOBS``).
 
 A row does not build when slang rejects its copy in either build. Such a
-copy fails ``make lint``, ``make elab``, synthesis and both equivalence
+copy fails ``make lint``, ``make elab``, synthesis and the equivalence
 methods, which all read the RTL with slang, so it is not a design that the
 flow can ship, even where Verilator's harness build accepts it. Verilator
 drops the instance that a generate loop places one past its end and leaves
 the out-of-range port selects undriven, so a test result on such a copy says
-nothing about the RTL. ``run.sh`` reports the slang errors and exits as for
-any other build error, and the row leaves the table. M28, M65, M81 and M87
-left this way: each runs a generate loop (the x buffer replicas, the unit
-clock gates, and twice the tile entry store readers) one past its end, and
-slang reports an index or range out of bounds in both builds (M28, M65),
-in the large build (M81) or in the small build (M87). M28 had been killed by
-``test-xbuf`` and in CI before this check was added.
+nothing about the RTL. ``run.sh`` reports the slang errors and fails the row.
 
-``make mutants`` runs the rows whose ``in_ci`` column is ``yes``, which are
-the killed rows of units whose own tests pass. CI runs them in the same make
-as the tests, each after its own catching test (or, for a top-level row, after
-the harness build and the packed cases), so that the copies find the objects
-of the unchanged RTL in ccache and a mutant never runs against a test that
-failed. In that make a unit-test row also waits for both top-level harnesses.
-Make comes back to a target that has become ready only after it has walked
-all of its goals, so unit-test mutants started during the harness builds
-would otherwise take the job slots ahead of the top-level suites, which are
-the longest jobs.
+Every run writes the row's outcome to ``build/mutants/outcome/<id>``, and
+``run.sh`` exits with 0 for a kill, a proof or a waived survivor, 1 for any
+other survivor, a missing proof line or a proof that fails, and 2 for a row
+that does not apply or build, a malformed proof line, a check column that is
+none of the three, or a time-out.
+
+Running the table
+~~~~~~~~~~~~~~~~~
+
+``make mutants`` runs every row of the table and then counts the outcome files
+of the rows it ran, in one line of the form::
+
+   mutants: <rows> rows, <killed> killed, <proved> proved, <waived> waived, <failed> failed
+
+It fails if a ``test`` row survives, a proof fails, a row does not apply or
+build, a check column holds anything else, a row wrote no outcome, or more
+than two rows of the table are waived. Each failure and each waived survivor
+is printed above the count. A row's own failure does not stop the others, so
+the count is always printed, except when a catching test fails on the RTL,
+because a row is never run against a test that failed. To run a few rows the
+same way, name them in ``MUTANT_ONLY``::
+
+   make mutants MUTANT_ONLY="M5 M35 M21"
+
+A row that fails after a real effort stays in the table and is listed in
+``dv/tests/known_issues.txt`` as ``mutant <id> # <reason>``. The count marks
+it as listed, and ``make mutants`` still fails on it.
+
+CI runs the rows in the same make as the tests. A ``test`` or ``waived`` row
+waits for its own catching test, or for a top-level row for the harness build
+and the packed cases, so that the copies find the objects of the unchanged RTL
+in ccache. In that make every other row, proofs included, also waits for both
+top-level harnesses. Make comes back to a target that has become ready only
+after it has walked all of its goals, so rows started during the harness
+builds would otherwise take the job slots ahead of the top-level suites, which
+are the longest jobs. The ``proof`` rows run in two chains, each row after the
+row two places before it, because one proof can take several GB. At most two
+proofs therefore run at once.
 
 Rows killed by a checker
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1436,24 +1551,27 @@ before the first job, built by hand outside the suite, failed between jobs.
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
 
-A survivor that no test can reach is checked with ``dv/mutants/equiv.sh
-[--passes | --miter] <id> <module> [PARAM=value ...]``. It reads an original and a
-mutated copy of the RTL with ``read_slang``, which flattens the module with
-every module below it, so that only the memory macro models are black boxes,
-and it compares the two under the parameters given. Without ``--passes`` eqy
-proves every partition. With ``--passes`` one Yosys run pairs every signal of
-the same name in both copies (``equiv_make``), merges logic that is identical
-in both (``equiv_struct``), proves each pair from its input cone
-(``equiv_simple``) and the remainder by induction (``equiv_induct``), and
-fails unless every pair is proved (``equiv_status -assert``). If the merge
-pairs two signals that differ inside the mutated logic, the run is repeated
-without it. Every output and every register of both copies is a pair, so the
-proof shows that the two copies, started in the same state, never differ. It
-takes minutes on a unit where eqy does not finish: eqy split ``mw_racc`` into
-8,165 partitions and had proved 141 of them after 20 minutes. A proof holds
-for the parameters it was run with. ``--shallow`` keeps the hierarchy
-(``read_slang --keep-hierarchy``) and boxes every module below the unit, which
-is sound only when the mutated line is in the unit's own file.
+A survivor that no test can reach is proved with ``dv/mutants/equiv.sh
+[--shallow] [--passes | --miter] <id> <module> [PARAM=value ...]``. It reads an
+original and a mutated copy of the RTL with ``read_slang``, which flattens the
+module with every module below it, so that only the memory macro models are
+black boxes, and it compares the two under the parameters given. Without
+``--passes`` or ``--miter`` eqy proves every partition. With ``--passes`` one
+Yosys run pairs every signal of the same name in both copies
+(``equiv_make``), merges logic that is identical in both (``equiv_struct``),
+proves each pair from its input cone (``equiv_simple``) and the remainder by
+induction (``equiv_induct``), and fails unless every pair is proved
+(``equiv_status -assert``). If the merge pairs two signals that differ inside
+the mutated logic, the run is repeated without it. Every output and every
+register of both copies is a pair, so the proof shows that the two copies,
+started in the same state, never differ. It takes minutes on a unit where eqy
+does not finish: eqy split ``mw_racc`` into 8,165 partitions and had proved
+141 of them after 20 minutes. A proof holds for the parameters it was run
+with. ``--shallow`` keeps the hierarchy (``read_slang --keep-hierarchy``) and
+boxes every module below the unit, which is sound only when the mutated line
+is in the unit's own file. Note that ``equiv_induct`` has no model of a boxed
+module, so a ``--shallow`` run stops on any pair that ``equiv_simple`` leaves.
+Such a run fails and proves nothing.
 
 Both eqy and ``--passes`` pair each register with the register of the same
 name in the other copy, so they cannot prove a fault in a reset value: that
@@ -1470,36 +1588,100 @@ registers that induction shows equal in both copies, and ``pdr`` finds an
 invariant for the rest. ``pdr`` alone had not finished after 40 minutes on
 ``mw_xbuf`` with the small build's parameters.
 
-The rows that no test kills are listed below. The two waivers are the limit.
+``dv/mutants/equiv_part.sh [--flatten <module>]... <id> <unit>
+[PARAM=value ...]`` builds the same miter on a unit that is too large to
+flatten whole. Only the named modules are flattened into the unit, and every
+other module below it is cut out like a macro. The script fails unless the
+mutated file holds only the unit or flattened modules, and unless the cut-out
+modules are identical in both copies.
+
+Every row that no test kills is marked ``proof`` and is listed below. No row
+is waived. The times are those of each proof line in ``make mutants
+MUTANT_ONLY="M13 M18 M21 M26 M27 M35 M38 M47 M48 M68 M74"`` on commit
+bcefb80, run two at a time on a shared machine, with ``equiv_part.sh`` of
+commit 33cc80c. That run proved nine rows, and it failed M38 and
+M48 at their missing large-build line, before any of their proofs ran.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Outcome
+     - Proof lines
+     - Why the fault changes nothing
+     - Time (small, large)
    * - M13
-     - Waived. It changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that.
+     - ``--miter`` on ``mw_cmd_dsc``, both builds
+     - The error flag is cleared in ``D_REQ``, the only way into ``D_DATA``
+       and ``D_CHECK``, and read only in ``D_CHECK``, so its reset value never
+       reaches an output. The same miter fails on M12 with a counterexample at
+       step 5
+     - 18 s, 15 s
+   * - M18
+     - ``--shallow --passes`` on ``mw_seq_walk``, both builds
+     - The wider zero fill makes a 112-bit concatenation, and the 48-bit
+       ``w_bytes`` keeps only its low bits, which are the same zeros,
+       ``job_w`` and ``3'b000``
+     - 7 s, 26 s
    * - M21
-     - Waived. It changes the address of a table client that is tied off on every port but port 0.
-   * - M18, M26
-     - Proved equivalent with eqy.
+     - ``equiv_part.sh --flatten mw_rd_mgr`` on ``mw_fetch``, both builds
+     - The address reaches only the grant multiplexer of the port's read
+       manager, which selects the table client only while its request valid
+       is set, and that valid is tied low on every port but port 0
+     - 73 s, 208 s
+   * - M26
+     - ``--passes`` on every width and depth of ``mw_ram_1r1w`` and
+       ``mw_ram_sp`` that a build uses, 9 in the small build and 10 in the
+       large
+     - The extra pass of the loop in ``mw_sel`` takes the default arms, which
+       equal those of the last macro kind, so its cost ties and the strict
+       comparison never picks it
+     - 57 s for all 19 lines
    * - M27
-     - Proved equivalent with eqy on the accumulator before it was split into
-       context, pool and reorder buffer modules, and again with ``--passes``
-       on ``mw_racc_ctx`` after the split. The wider zero fill is cut back to
-       the width of the slot flags.
+     - ``--shallow --passes`` on ``mw_racc_ctx``, both builds (one parameter
+       set)
+     - The wider zero fill is cut back to the width of the slot flags, which
+       again read ``8'b0000_0001``
+     - 15 s, 15 s
    * - M35
-     - Proved equivalent with eqy for the small build's parameters and with ``--passes`` for the large build's (``LANES=16 CONTEXTS=48 ORDER_DEPTH=2``). ``free_count >= 2`` and ``free_count > 2`` differ only at 2, where the else branch also gives two starts.
+     - ``--shallow --passes`` on ``mw_comb_order``, both builds
+     - ``free_count >= 2`` and ``free_count > 2`` differ only at 2, where the
+       else branch also gives two starts. The run with the merge stops on a
+       boxed module, and the run without it proves the row
+     - 6 s, 51 s
    * - M38
-     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4``), not for the large build's (``LANES=16``). A first large-build run did not finish: the run with the merge reached its one-hour limit, and the run without it, with 60,576 pairs, was stopped. ``dv/mutants/equiv.sh --passes M38 mw_comb LANES=16`` was then run on commit 6eab107 under ``ulimit -v 7000000`` (7 GB) and ``timeout 3600``, and it also reached the one-hour limit in the run with the merge, at about 1.4 GB resident. The merge took about 47 minutes and left 43,625 pairs unproven, and ``equiv_simple`` had tried 43 of them (30 proved, 12 left for ``equiv_induct``) when the run was stopped. In the netlist that slang and Yosys build for the small build, the extra loop pass, which reads a pick bit past the last adder, changes nothing.
+     - ``--passes`` on ``mw_comb`` for the small build (``LANES=4``) only
+     - In the small build's netlist the extra loop pass, which reads a pick
+       bit past the last adder, changes nothing. That proof was run on an
+       earlier commit and not again here. The large build has no line,
+       because ``--passes`` on ``mw_comb`` with ``LANES=16`` reached its
+       one-hour limit under 7 GB on commit 6eab107, so the row fails and is
+       listed as a known issue
+     - Not run
    * - M47
-     - Proved equivalent with ``--passes`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``), where the loop sets every bit of the default, not for the large build's (``LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``). ``dv/mutants/equiv.sh --passes M47 mw_xbuf LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``, run on commit 182533b under ``ulimit -v 7000000`` (7 GB) and ``timeout 3600``, ran out of memory in both of its Yosys runs and ended after 23 minutes. The run with the merge aborted after about 9 minutes, and its error output was overwritten by the second run. The run without the merge paired 300,784 signals and failed to allocate memory in ``equiv_simple`` after 14 minutes, at 5.9 GB resident, with 4,246 pairs proved and none refuted.
+     - ``--passes`` on ``mw_xbuf`` for the small build, ``--shallow
+       --passes`` for the large build
+     - The loop sets every bit of the default
+     - 118 s, 136 s
    * - M48
-     - Proved equivalent with ``--miter`` for the small build's parameters (``LANES=4 RD_PORTS=2 TILE_ENTRIES=4096``) on commit 2fb4f1e, in 7 minutes with at most 2.8 GB in one process. The register loads in the same edge as the injection mode, and a flip uses it only with an armed double injection, so its reset value never reaches an output. eqy and ``--passes`` pair the register by name and cannot show this. The same ``--miter`` run on M29, which ``test-xbuf`` kills, fails with a counterexample at step 1. The large build's run (``LANES=16 RD_PORTS=8 TILE_ENTRIES=16384``) was stopped while Yosys built its miter, at 15.2 GB of memory, so M48 is not proved for the large build.
+     - ``--miter`` on ``mw_xbuf`` for the small build only
+     - The register loads in the same edge as the injection mode, and a flip
+       uses it only with an armed double injection, so its reset value never
+       reaches an output. The small build's proof took 7 minutes and at most
+       2.8 GB on commit 2fb4f1e. The large build has no line, because its
+       ``--miter`` run was stopped at 15.2 GB while Yosys built the miter, so
+       the row fails and is listed as a known issue
+     - Not run
    * - M68
-     - Proved equivalent with ``--passes``, before and after the accumulator was split. ``mw_racc`` has the same parameters in both builds. In the netlist that slang and Yosys build, the extra loop pass, which writes past the last tag stage, changes nothing.
+     - ``--shallow --passes`` on ``mw_racc``, both builds (one parameter set)
+     - The extra loop pass writes past the end of each tag vector, and such a
+       write is dropped
+     - 2 s, 2 s
    * - M74
-     - Proved equivalent with ``--passes`` for the large build's parameters (``LANES=16 DEPTH=4``), the only build that elaborates its line. It changes only ``room``, which drives no logic and is read by the bound checker alone.
+     - ``--shallow --passes`` on ``mw_seq_store``, large build only
+     - Only the large build's store has the RAM branch that holds the line.
+       The line changes only ``room``, which drives no logic and is read by
+       the bound checkers alone
+     - 5 s (large)
 
 Formal proofs
 -------------

@@ -101,7 +101,7 @@ C++ compile goes through it. Other targets:
 | `make test-known` | The tests of `dv/tests/known_issues.txt` on both builds, reporting any that now pass; exits 0 |
 | `make throughput` | The throughput measurement of both builds and formats with its cycle account; fails when a target is missed, and prints a miss that is listed as a known issue as such |
 | `make power` | The throughput runs of both builds and formats with the power figures from the enable probes; fails when a power target is missed |
-| `make mutants` | The mutants of `dv/mutants/mutants.tsv` whose units have joined CI, each on a copy of the tree that slang must elaborate in both builds before its test runs |
+| `make mutants` | Every row of `dv/mutants/mutants.tsv` on its own copy of the tree, which slang must elaborate in both builds, checked as the row's check column says: its test must kill a `test` row, its lines of `dv/mutants/proofs.tsv` must prove a `proof` row, and a `waived` row runs its test and may survive. Prints the killed, proved, waived and failed counts and fails on any failed row or on more than two waived rows; `MUTANT_ONLY="M5 M35"` runs only the rows named |
 | `make formal` | SymbiYosys proofs of the SECDED code, `mw_fifo`, the combiner's free list, the Q-channel of `mw_pwr` and the AXI channels of the read and write managers (see the test plan); fails on any proof that fails, errors, times out or has no verdict, except the listed known ones |
 | `make coverage` | Line and branch coverage of `rtl/` merged over the unit tests and both top-level CI suites, and the functional bins of the testbench; fails when a file is below 90% or a bin is missed, unless `dv/cov/waivers.txt` lists it as known |
 | `make synth UNIT=mw_fp_add` | OpenROAD flow synthesis of one unit and slow-corner timing, with the clock gating checks; `BUILD_KIND=small` builds the small parameters, `UNIT=mw_spmv_top` the whole top level and `BLACKBOXES` leaves modules out; fails on a missing summary line or negative slack |
@@ -139,7 +139,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
 | Line and branch coverage of `rtl/` | `make coverage` (its parts run one by one, then its report; see Coverage results in the test plan) | On commit e96bc79 (the RTL of 37a4229): 55 of the 56 files with points at or above 90% of both (target 90% in every file); 767 of 768 line points (99.9%) and 1,504 of 1,510 branch points (99.6%). Below 100%: `mw_cmd_dsc.v` branches 91.7%, `mw_cmd_regs.v` branches 98.2%, `mw_decode_entry.v` branches 96.4%, `mw_fp_lzc.v` branches 75.0%, `mw_seq.v` lines 96.7% and branches 96.4%; every other file 100% of both. `mw_fp_lzc.v` is listed as known. Runs: the nine unit tests of `cov-units`, the whole small CI suite (183 tests) and the whole large CI suite (129 tests) |
 | Functional bins | `make coverage` (the same runs) | On the same commit: 111 of 119 hit, the other 8 listed as known because they cannot be hit by design |
-| Mutants | `make mutants`, `dv/mutants/run.sh` | 77 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 12 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 17 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). M62, M73 and M78 joined CI after runs of `dv/mutants/run.sh` on the RTL of commit 37a4229, where a bound checker killed each (M62 in `test-top-small`, M73 and M78 in `test-top-large`), and have not yet run in `make mutants`. On that RTL every other CI row still applies with `dv/mutants/apply.py` and elaborates with slang in both builds. On commit a51a3d7, with the y buffer's port skids, M6, M50 and M77 (all on `mw_ybuf_upd.v`) still apply, and `dv/mutants/run.sh` killed M50 and M77 in `test-ybuf`; M6 was not run there. Six more are proved equivalent for every build that elaborates their line and three for the small build's parameters only, and two are waived (see the known issues) |
+| Mutants | `make mutants` | The whole table has not yet run in `make mutants` since every row joined it, and CI runs it. On commit 970b7af, `make mutants MUTANT_ONLY="M5 M35 M21 M74 M26 M13"` printed `6 rows, 1 killed, 4 proved, 1 waived, 0 failed` in 4 minutes, with M21 still waived. On commit bcefb80, with `dv/mutants/equiv_part.sh` of commit 33cc80c, the eleven `proof` rows gave `11 rows, 0 killed, 9 proved, 0 waived, 2 failed` in 8 minutes, with M38 and M48 failed for their missing large-build line (see the known issues). On the same commit, a copy of the table with a check value of `maybe`, a `proof` row without lines and three waived rows failed each of those rows and the target. Every row of the table applies with `dv/mutants/apply.py` on commit 9490dca. The CI run of commit 14c1c5f killed all 77 rows that CI ran then, which are the rows now marked `test`, M62, M73 and M78 included. The outcome of each proved row is in the test plan's Mutants section |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"`, then `make -C syn sta` on its netlist with `THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.*head*/D"` and `BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"` | Met on the RTL of commit 182533b, timed with the scripts of commit e0943e0: 547,183 cells, 355 macros, WNS 0; register 783.0 ps (`u_seq.state_reg[2]` to a fetch credit register, 31 cells), input and output 448.5 ps (`s_apb_paddr[6]` to `s_apb_pslverr`); clock gating checks of the 22 unit gates 896.4 ps (the fetch's gate) to 1,857.5 ps (the decoder's), none unconstrained; fetch credit 783.0 ps; structure stream heads 820.5 ps; decoder to fetch 899.2 ps, fetch to decoder 823.1 ps, worst path between flops of the fetch 820.5 ps. The first command fails after timing because the flattened netlist has no pin or net by those `THROUGH` names. No cell count of `u_fetch` alone (see Top level in the timing guide) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"` | Met on commit 37a4229: 923,582 cells, 208 macros, WNS 0; register 355.1 ps (`u_seq/state_reg[2]` to a lane queue address of `u_xbuf`, 30 cells), input and output 492.0 ps (`s_apb_paddr[7]` to `s_apb_prdata[11]`); clock gating checks of the 10 unit gates 735.8 ps (the fetch's gate) to 1,415.9 ps, none unconstrained; fetch credit 587.5 ps and structure pop 722.3 ps; `u_ybuf` 160,563 cells (`u_wb` 140,635), `u_xbuf` 78,405, `u_comb` 62,062 (see Small build, whole, in the timing guide) |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 593a145, WNS 0, `gating none`: `mw_xbuf` with its load beats turned once per port (364,882 cells, 384 macros, register 912.2 ps, input 234.9 ps, output 266.8 ps; 16 lanes 206,609, the two replicas without their lanes 123,222, `mw_xbuf` itself 35,051; on commit 37a4229, before the turn, 371,344 cells and `mw_xbuf` itself 42,278). Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_ybuf` (314,947 cells, 207 macros, register 783.1 ps, input 30.1 ps from `job_beta[0]` to `u_wb/group_addr_reg[46]`, output 207.2 ps; before the turn of its update slots and its port skids, and see the known issue on its port path for the runs after them), `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_wr_mgr` (10,507 cells, register 1,654.4 ps, port 698.3 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). Met on earlier RTL: `mw_fetch` before 651117b, and on the RTL of 182533b its flops and macros inside the top-level run with black boxes (row above). Met on commit bc0ec56 with `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` (x word, `DATA_W` 64) and the same with `PARAMS="DATA_W 72"` (y word), timed against a virtual clock because they have no clock port: `mw_ecc_enc` 138 and 156 cells, port 704.8 and 704.0 ps; `mw_ecc_dec` 431 and 485 cells, port 338.7 and 345.2 ps (see Results in the timing guide) |
@@ -167,8 +167,8 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Unit area | `mw_xbuf` 364,882 cells on commit 593a145 (16 lanes 206,609, the two replicas without their lanes 123,222, the load beat mapping 35,051, against 371,344 and 42,278 on commit 37a4229), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and of the two x buffer cuts in the timing guide the shared load FIFO is not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in the timing guide |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
-| Mutants not killed by a test | Proved equivalent with `dv/mutants/equiv.sh`: M18 and M26 with eqy, M27 with eqy and again with `--passes` after the accumulator split, M35 with eqy for the small build's parameters and with `--passes` for the large build's, M68 with `--passes` before and after the split (`mw_racc` has one parameter set) and M74 with `--passes` for the large build's parameters, the only build that elaborates its line. M38 and M47 are proved with `--passes` and M48 with `--miter` for the small build's parameters only. For the large build's parameters, `dv/mutants/equiv.sh --passes` under `ulimit -v 7000000` (7 GB) and `timeout 3600` did not finish. M47 (commit 182533b) ran out of memory in both of its Yosys runs within 23 minutes, with 4,246 of 300,784 pairs proved, and M38 (commit 6eab107) reached the one-hour limit with 43,625 pairs left after the merge, of which 30 were proved. An earlier large-build run of M38 did not finish either, and M48's was stopped at 15.2 GB of memory while Yosys built its miter. `--passes` proves with Yosys's equiv passes, not with eqy or mcy as the requirements name, because eqy did not finish on these units. `--miter` (run on commit 2fb4f1e) proves with a SymbiYosys miter of the unit (ABC `lcorr` and `pdr`, both copies started from all registers at zero), again not with eqy or mcy, because M48 changes the reset value of an injection bit position, and eqy and the equiv passes pair that register, and the load FIFO words that carry it, by name. Two are waived: M13 changes the reset value of the descriptor read's error flag, which is cleared before every descriptor read and never read before that, and M21 changes the address of a table client that is tied off on every port but port 0. M28, M65, M81 and M87 ran a generate loop one past its end, which slang rejects, so they do not build and left the table; `dv/mutants/run.sh` now elaborates both builds of every copy with slang first. The test plan's Mutants section gives each row's outcome |
-| CI takes longer than its half-hour aim | `.ci/run` passed in 49 minutes 9 seconds (with the installs) in a clean clone of commit 03d2ae5 with an empty HOME and an empty compiler cache on 8 cores, with the 200-seed regression of both builds and a layout running beside it (load average 15 to 23). Lint, elab, every unit test, both top-level suites (small 184 passed and 2 runs KNOWN, large 129 passed), the CI regression seeds, the model checks (one case KNOWN), the 10 proofs and all 77 CI mutants passed. The CI run that landed commit 37a4229 took 1,795 seconds on an 8-core machine. Limited to two cores (`taskset` on two cores, so that `nproc` and the make jobs were 2), `.ci/run` in a clean clone of commit 37a4229 with an empty HOME and compiler cache passed in 126 minutes 42 seconds, over the 120-minute limit of a two-core machine, while the other six cores ran other work at a load average of 20 to 45. It used 222 minutes of CPU time, so on two idle cores it would still take close to the limit. An earlier two-core attempt, on commit 8e743d2, was stopped after 94 minutes. On commit 87f40ea, a clean-clone run beside two layouts and a second CI run (load average up to 36) took 3,524 seconds and failed only because mutant M64's copy did not build its harness and finish `test-top-small` within the 2,400-second limit, which counts as no kill; every test, proof and the other 76 mutants passed or were killed. `dv/mutants/run.sh` now deletes a killed mutant's copy and keeps its log, because an earlier CI run filled the disk with the copies |
+| Mutants not killed by a test | Every row that no test kills is marked `proof` and must be proved in `make mutants` by its lines of `dv/mutants/proofs.tsv`, one or more for every build that elaborates its line. M38 and M48 were proved for the small build's parameters only, on earlier commits, so `make mutants` fails on them and they are listed in `dv/tests/known_issues.txt`. For the large build's parameters, `dv/mutants/equiv.sh --passes` on M38 reached its one-hour limit under 7 GB on commit 6eab107, and M48's `--miter` run was stopped at 15.2 GB while Yosys built its miter. The proofs use Yosys's equiv passes and SymbiYosys miters, not eqy or mcy as the requirements name, because eqy did not finish on these units. No row is waived |
+| CI takes longer than its half-hour aim | `.ci/run` passed in 49 minutes 9 seconds (with the installs) in a clean clone of commit 03d2ae5 with an empty HOME and an empty compiler cache on 8 cores, with the 200-seed regression of both builds and a layout running beside it (load average 15 to 23). Lint, elab, every unit test, both top-level suites (small 184 passed and 2 runs KNOWN, large 129 passed), the CI regression seeds, the model checks (one case KNOWN), the 10 proofs and all 77 CI mutants passed. The CI run that landed commit 37a4229 took 1,795 seconds on an 8-core machine. Limited to two cores (`taskset` on two cores, so that `nproc` and the make jobs were 2), `.ci/run` in a clean clone of commit 37a4229 with an empty HOME and compiler cache passed in 126 minutes 42 seconds, over the 120-minute limit of a two-core machine, while the other six cores ran other work at a load average of 20 to 45. It used 222 minutes of CPU time, so on two idle cores it would still take close to the limit. An earlier two-core attempt, on commit 8e743d2, was stopped after 94 minutes. On commit 87f40ea, a clean-clone run beside two layouts and a second CI run (load average up to 36) took 3,524 seconds and failed only because mutant M64's copy did not build its harness and finish `test-top-small` within the 2,400-second limit, which counts as no kill; every test, proof and the other 76 mutants passed or were killed. `dv/mutants/run.sh` now deletes a killed mutant's copy and keeps its log, because an earlier CI run filled the disk with the copies. On commit 14c1c5f, with a warm compiler cache on a quiet machine, `.ci/run` passed in 1,377 seconds with 77 mutants. `make mutants` now also runs every proof line, two at a time, which took 8 minutes for the eleven `proof` rows on a shared machine (see Mutants above), and CI has not been timed with them |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Result check bound on underflowing products | Seed 362 of the large build's random regression (`large_regress_362` in `dv/tests/cases/regress_large.json`) fails the result check in row 38 of job 1, a binary32 row with one subnormal product and α of 2.5. The engine's y equals the model's bit for bit, and both equal the product rounded and then scaled by α and rounded again. The check allows half a subnormal step per operation but does not scale the products' share by the magnitude of α, so the row is 2.42e-45 from the exact value against a bound of 2.10e-45. `make model-check` prints the case as KNOWN while it stays listed. Widening the bound is a change of a check threshold and is not made here |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
