@@ -1470,12 +1470,13 @@ elaborates the mutated line has no line. Each proof runs under ``ulimit -v
 7000000`` (``MUTANT_PROOF_MEMORY``) with two eqy jobs (``EQUIV_JOBS``).
 
 A row does not build when slang rejects its copy in either build. Such a
-copy fails ``make lint``, ``make elab``, synthesis and the equivalence
-methods, which all read the RTL with slang, so it is not a design that the
-flow can ship, even where Verilator's harness build accepts it. Verilator
-drops the instance that a generate loop places one past its end and leaves
-the out-of-range port selects undriven, so a test result on such a copy says
-nothing about the RTL. ``run.sh`` reports the slang errors and fails the row.
+copy fails ``make lint``, ``make elab`` and synthesis, which read the RTL with
+slang, so it is not a design that the flow can ship, even where Verilator's
+harness build accepts it. Verilator does not give such a copy the language's
+meaning either. With M28 applied it lets the replica that the loop places past
+its end drive in-range bits (it warns ``MULTIDRIVEN``) instead of dropping the
+out-of-range writes, so a test result on such a copy says nothing about the
+RTL. ``run.sh`` reports the slang errors and fails the row.
 
 Every run writes the row's outcome to ``build/mutants/outcome/<id>``, and
 ``run.sh`` exits with 0 for a kill, a proof or a waived survivor, 1 for any
