@@ -10,13 +10,19 @@ cd "$(dirname "$0")/../.."
 # of eqy's runs per partition, which take hours on the larger units. With
 # --miter nothing inside the unit is paired by name, for a fault in a register
 # that both other methods would pair with a partner of another reset value.
+# With --out-of-range slang reports a constant select out of range as a
+# warning, for a generate loop that runs past its end, whose extra pass the
+# language defines: its writes out of range are dropped and its reads give x.
 shallow=0
 passes=0
 miter=0
-while [ "${1:-}" = --shallow ] || [ "${1:-}" = --passes ] || [ "${1:-}" = --miter ]; do
+out_of_range=0
+while [ "${1:-}" = --shallow ] || [ "${1:-}" = --passes ] || [ "${1:-}" = --miter ] ||
+  [ "${1:-}" = --out-of-range ]; do
   [ "$1" = --shallow ] && shallow=1
   [ "$1" = --passes ] && passes=1
   [ "$1" = --miter ] && miter=1
+  [ "$1" = --out-of-range ] && out_of_range=1
   shift
 done
 id=$1
@@ -48,6 +54,7 @@ files=$(grep '^rtl/' rtl/mw_rtl.f | tr '\n' ' ')
 models=$(ls dv/models/*.v | tr '\n' ' ')
 overrides=""
 for p in "${params[@]}"; do overrides="$overrides -G $p"; done
+[ $out_of_range -eq 1 ] && overrides="$overrides -Wno-error=range-oob -Wno-error=index-oob"
 
 # Build a miter of the two copies and prove that their outputs never differ
 # Every macro is cut out: its inputs become outputs that must agree and its
