@@ -131,7 +131,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Reference model against SciPy and exact sums | `make model-check` | 228 of 229 cases pass on commit 6eab107, and `large_regress_362` is printed as KNOWN (see the known issues) |
 | Top level, small build | `make test-top-small` | 186 passed, 0 failed, at `TB_JOBS=3` on commit 6eab107 (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included, and the cases for the paired replay, many rows in the combiner and two x loads in flight) |
 | Top level, large build | `make test-top-large` | 129 passed, 0 failed (the same tests where the large build has them), at `TB_JOBS=3` on commit 6eab107. On commit a51a3d7, with the y buffer's port skids, `make test-top-large TB_JOBS=3` gave 129 passed, 0 failed, and `large_regress_362` reported as KNOWN |
-| Random regression, 200 seeds per build | `make regress SEEDS=200` | On commit b6d2a73, whose RTL is this release's (with the turn of the y buffer's update slots), at `TB_JOBS=3`: small 200 passed, 0 failed (9.0 minutes); large 200 passed, 0 failed (23.0 minutes); the slowest job used 22.3% (small) and 18.2% (large) of its completion bound. On commit 37a4229, before the turn: the same counts (14.9 and 28.1 minutes on a machine with a load average of 18 to 32). Seeds 201 to 400 through the same runner, two at a time on 37a4229: small 200 passed; large 199 passed and seed 362 failed the result check (see the known issues) |
+| Random regression, 200 seeds per build | `make regress SEEDS=200` | On commit 9490dca, whose RTL is this release's (with the y buffer's port skids, the x load beat turn and the resets of the job mode, the W last flag and the y bank port select), at `TB_JOBS=2` on a shared machine (load average 6 to 15): large 200 passed, 0 failed (18.9 minutes); small 200 passed, 0 failed (6.3 minutes); the slowest job used 18.5% (large) and 22.5% (small) of its completion bound. On commit b6d2a73, with the turn of the y buffer's update slots and before the skids, at `TB_JOBS=3`: the same counts (small 9.0 and large 23.0 minutes, slowest job 22.3% and 18.2% of its bound). On commit 37a4229, before the turn: the same counts (14.9 and 28.1 minutes on a machine with a load average of 18 to 32). Seeds 201 to 400 through the same runner, two at a time on 37a4229: small 200 passed; large 199 passed and seed 362 failed the result check (see the known issues) |
 | Row-interleaved throughput | `make throughput` | Met on commit a51a3d7, with the y buffer's port skids: small 96.49% (51,818 cycles) and large 88.45% (14,131 cycles) of peak (target 85%); before the skids, small 96.49% (51,816 cycles) and large 88.46% (14,130 cycles) |
 | Block-interleaved throughput | `make throughput` | Met on commit a51a3d7, with the y buffer's port skids: small 84.99% (58,826 cycles) and large 81.27% (15,380 cycles) of peak (target 80%). Met on commit b6d474b: small 84.99% (58,825 cycles) and large 81.30% (15,374 cycles); the large build's y buffer update slots take turns on a shared bank, which took 398 cycles off the large run; the cycle account of both builds is under Throughput in the timing guide |
 | Datapath enable-cycles with no valid operand, throughput runs | `dv/tb/power_report.py` (the report of `make power`) over the `make throughput` runs | On commit b6d474b: large row 0.000% (42 of 9,077,555), large block 0.002% (154 of 9,342,932), small row 0.000% (14 of 9,093,286), small block 0.003% (262 of 9,325,760) (target below 3%), met |
