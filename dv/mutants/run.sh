@@ -54,11 +54,18 @@ elaborates() {
 # Verilator drops an instance that a generate loop places past its end, so only
 # slang tells that such a copy does not build. A proof row also needs the list of
 # builds that elaborate its line, which is read from slang's syntax tree.
+# A proof row whose proofs read the copy with out-of-range selects as warnings is
+# elaborated the same way, because its loop runs one pass past its end.
 elaborating=()
+relax=()
+if [ "$check" = proof ] &&
+  awk -F'\t' -v id="$id" '$1 == id && $3 ~ /--out-of-range/ { found = 1 } END { exit !found }' "$proofs"; then
+  relax=(-Wno-error=range-oob -Wno-error=index-oob)
+fi
 for kind in large small; do
   tree=()
   [ "$check" = proof ] && tree=(--ast-json "ast-$kind.json" --ast-json-source-info)
-  if ! (cd "$work" && ${SLANG:-slang} --quiet --top mw_spmv_top -f "rtl/mw_$kind.f" dv/models/*.v "${tree[@]}") \
+  if ! (cd "$work" && ${SLANG:-slang} --quiet --top mw_spmv_top -f "rtl/mw_$kind.f" dv/models/*.v "${relax[@]}" "${tree[@]}") \
     >"$work/slang-$kind.log" 2>&1; then
     grep -m 3 'error' "$work/slang-$kind.log" | sed "s/^/mutant $id: /"
     finish failed 2 "build error (slang rejects the $kind build)"
