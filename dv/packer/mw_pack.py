@@ -213,10 +213,18 @@ def double_step_events(entries, lanes, events):
 
 # Planted structure errors
 
-def plant_entries(entries, plant, width, tile_width, fmt, value_dtype):
+NONZERO_PLANTS = ("column_range", "length_over_width", "continuation_row_format", "continuation_first")
+
+
+def plant_entries(entries, plant, tile, width, tile_width, fmt, value_dtype):
     kind = plant["kind"]
     entries = list(entries)
     with_values = [position for position, entry in enumerate(entries) if entry[1] is not None and len(entry[1])]
+
+    # Refuse a nonzero plant in a tile without nonzeros
+    if kind in NONZERO_PLANTS and not with_values:
+        raise ValueError(f"plant {kind} needs a nonzero in tile {tile}, which has none")
+
     if kind == "column_range":
         position = with_values[len(with_values) // 2]
         word, indices, values = entries[position]
@@ -292,20 +300,21 @@ def plant_continuation_pair(entries, lanes):
 
 # Memory image
 
+# Raise layout faults as RuntimeError, because the regression draws again after a ValueError
 class Image:
     def __init__(self):
         self.regions = []
 
     def put(self, address, data, label):
         if address % BEAT:
-            raise ValueError(f"{label} at 0x{address:x} is not 32-byte aligned")
+            raise RuntimeError(f"{label} at 0x{address:x} is not 32-byte aligned")
         self.regions.append((address, bytes(data), label))
 
     def check_overlap(self):
         ordered = sorted(self.regions)
         for (first, data, label), (second, _, other) in zip(ordered, ordered[1:]):
             if first + len(data) > second:
-                raise ValueError(f"{label} overlaps {other}")
+                raise RuntimeError(f"{label} overlaps {other}")
 
     def write(self, path):
         self.check_overlap()
@@ -422,7 +431,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
             if tile == plant_tile and plant["kind"] == "continuation_pair":
                 entries, expect_unit = plant_continuation_pair(entries, lanes)
             elif tile == plant_tile and plant["kind"] != "tile_nnz":
-                entries = plant_entries(entries, plant, width, w, fmt, dtype)
+                entries = plant_entries(entries, plant, tile, width, w, fmt, dtype)
             dealt = deal(entries, lanes)
             double_step_events(entries, lanes, events)
             readers = {}

@@ -232,7 +232,7 @@ def pack_seed(build, seed, out_dir):
             for note in notes:
                 print(f"[regress] {name}: {note}", flush=True)
             return definition, notes
-        except (ValueError, IndexError) as error:
+        except ValueError as error:
             print(f"[regress] {name}: redrawing after the packer refused the draw ({error})", flush=True)
             definition, notes = draw_case(build, seed * 1000 + attempt + 1)
             definition["seed"] = seed
