@@ -999,9 +999,9 @@ previous job failed may belong to a fetch that the halt discarded, so that
 job may also end with ``OK``. A draw that the packer refuses, for example
 a column range plant in a tile without nonzeros, is drawn again from a
 derived seed, and the log says so. A refusal is a ``ValueError`` of the
-packer, and any other error of the packer fails the seed. ``TIMEOUT`` is not drawn, because the
-cycle in which a job stops making progress depends on the latency draws;
-the ``delay`` runs of the CI suite cover it.
+packer, and any other error of the packer fails the seed. ``TIMEOUT`` is
+not drawn, because the cycle in which a job stops making progress depends
+on the latency draws; the ``delay`` runs of the CI suite cover it.
 
 Checks
 ~~~~~~
