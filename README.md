@@ -128,7 +128,7 @@ Verilator 5.052 with assertions on and random initial state.
 | y buffer update slots on one bank, large build | `make test-ybuf` | Pass on commits b6d474b and a51a3d7 (with the port skids); 2,048 rows with every update on bank 7 from ports 0 and 1, longest wait in a slot 12 cycles (limit 32), before and after an abort, every row exact; the RTL before the slot turn gives 506 cycles and fails. The bench now holds each port's tile end until that port takes it, because the skids no longer take the tile ends of all ports in one cycle |
 | Power manager, 20,000 random cycles | `make test-pwr` | Pass |
 | Counters, both builds' parameters | `make test-cnt` | Pass |
-| Reference model against SciPy and exact sums | `make model-check` | 228 of 229 cases pass on commit 6eab107, and `large_regress_362` is printed as KNOWN (see the known issues) |
+| Reference model against SciPy and exact sums | `make model-check` | 229 of 230 cases pass on commit 84f84a4, and `large_regress_362` is printed as KNOWN (see the known issues) |
 | Top level, small build | `make test-top-small` | 186 passed, 0 failed, at `TB_JOBS=3` on commit 6eab107 (every block-format, SECDED with the y tag flips, write-error, bank sleep, idle Q-channel and reset, counter and coverage test included, and the cases for the paired replay, many rows in the combiner and two x loads in flight) |
 | Top level, large build | `make test-top-large` | 129 passed, 0 failed (the same tests where the large build has them), at `TB_JOBS=3` on commit 6eab107. On commit a51a3d7, with the y buffer's port skids, `make test-top-large TB_JOBS=3` gave 129 passed, 0 failed, and `large_regress_362` reported as KNOWN |
 | Random regression, 200 seeds per build | `make regress SEEDS=200` | On commit 9490dca, whose RTL is this release's (with the y buffer's port skids, the x load beat turn and the resets of the job mode, the W last flag and the y bank port select), at `TB_JOBS=2` on a shared machine (load average 6 to 15): large 200 passed, 0 failed (18.9 minutes); small 200 passed, 0 failed (6.3 minutes); the slowest job used 18.5% (large) and 22.5% (small) of its completion bound. On commit b6d2a73, with the turn of the y buffer's update slots and before the skids, at `TB_JOBS=3`: the same counts (small 9.0 and large 23.0 minutes, slowest job 22.3% and 18.2% of its bound). On commit 37a4229, before the turn: the same counts (14.9 and 28.1 minutes on a machine with a load average of 18 to 32). Seeds 201 to 400 through the same runner, two at a time on 37a4229: small 200 passed; large 199 passed and seed 362 failed the result check (see the known issues) |
