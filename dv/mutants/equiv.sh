@@ -10,13 +10,22 @@ cd "$(dirname "$0")/../.."
 # of eqy's runs per partition, which take hours on the larger units. With
 # --miter nothing inside the unit is paired by name, for a fault in a register
 # that both other methods would pair with a partner of another reset value.
+# --open, with --shallow --miter, names modules below the unit that are read
+# whole instead of boxed (--open mw_xbuf_replica,mw_fifo).
 shallow=0
 passes=0
 miter=0
-while [ "${1:-}" = --shallow ] || [ "${1:-}" = --passes ] || [ "${1:-}" = --miter ]; do
+open=""
+while [ "${1:-}" = --shallow ] || [ "${1:-}" = --passes ] || [ "${1:-}" = --miter ] ||
+  [ "${1:-}" = --open ]; do
   [ "$1" = --shallow ] && shallow=1
   [ "$1" = --passes ] && passes=1
   [ "$1" = --miter ] && miter=1
+  if [ "$1" = --open ]; then
+    open=${2:?--open needs a list of modules}
+    open=${open//,/ }
+    shift
+  fi
   shift
 done
 id=$1
@@ -30,6 +39,10 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 IFS=$'\t' read -r _ file line _ old new _ _ <<<"$row"
 if [ $shallow -eq 1 ] && ! grep -q "^module $unit\b" "$file"; then
   echo "equiv $id: --shallow needs $unit in $file"
+  exit 2
+fi
+if [ -n "$open" ] && { [ $shallow -eq 0 ] || [ $miter -eq 0 ]; }; then
+  echo "equiv $id: --open needs --shallow --miter"
   exit 2
 fi
 
@@ -53,18 +66,30 @@ for p in "${params[@]}"; do overrides="$overrides -G $p"; done
 # Every macro is cut out: its inputs become outputs that must agree and its
 # outputs become inputs that both copies share. Both copies start with every
 # register at zero, and x constants are read as zero in both.
+# With --shallow every module below the unit is cut out the same way, except
+# those named by --open, which are flattened into the unit. A module of a
+# boxed instance is named after its place in the hierarchy (mw_fifo$...).
 if [ $miter -eq 1 ]; then
+  boxes="$unit/t:fake*"
+  if [ $shallow -eq 1 ]; then
+    overrides="$overrides --keep-hierarchy"
+    boxes="$unit/t:* $unit/t:\$* %d"
+    boxed="=A:top %n"
+    for m in $open; do boxed="$boxed =$m %d =$m\$* %d"; done
+  fi
   {
     for side in gold gate; do
       for m in $models; do echo "read_verilog -lib $(realpath "$m")"; done
       echo "read_slang -I $work/$side/rtl $(for f in $files; do printf '%s ' "$work/$side/$f"; done) --top $unit $overrides"
       echo "hierarchy -top $unit"
+      for m in $open; do echo "select -assert-min 1 =$m =$m\$* %u"; done
+      [ $shallow -eq 1 ] && echo "blackbox $boxed"
       echo "prep -top $unit"
       echo "flatten"
       echo "memory_map"
       echo "opt_clean"
-      echo "expose -evert $unit/t:fake*"
-      echo "select -assert-none $unit/t:fake*"
+      echo "expose -evert $boxes"
+      echo "select -assert-none $boxes"
       echo "setundef -zero -init"
       echo "opt_clean"
       echo "rename $unit $side"
@@ -82,9 +107,12 @@ if [ $miter -eq 1 ]; then
 
   # Merge the registers that induction shows equal in both copies, then let PDR
   # find the invariant for the rest, which PDR alone had not found after 40 minutes
+  # Write a counterexample with the Yosys simulator, because yices broke off
+  # while replaying one on the large build's x buffer.
   {
     echo "[options]"
     echo "mode prove"
+    echo "vcd_sim on"
     echo
     echo "[engines]"
     echo "abc lcorr; pdr"
@@ -97,7 +125,7 @@ if [ $miter -eq 1 ]; then
     echo "$work/miter.il"
   } >"$work/miter.sby"
 
-  echo "equiv $id: SymbiYosys miter of $unit ${params[*]}, abc lcorr and pdr"
+  echo "equiv $id: SymbiYosys miter of $unit ${params[*]}, abc lcorr and pdr$([ $shallow -eq 1 ] && echo ', modules below it cut out')${open:+ but $open}"
   if ! (cd "$work" && TMPDIR=/tmp timeout 1800 yosys -q -l miter.log miter.ys >yosys.out 2>&1); then
     grep -h -E 'ERROR|error:' "$work/miter.log" "$work/yosys.out" | tail -3 | sed "s/^/equiv $id: /"
     echo "equiv $id: not proved (the miter did not build)"
