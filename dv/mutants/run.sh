@@ -99,23 +99,12 @@ if [ "$check" = proof ]; then
     [ "$options" = - ] && options=""
     [ "$parameters" = - ] && parameters=""
 
-    # Take a script of dv/mutants named first in the options in place of equiv.sh
-    script=equiv.sh
-    case "${options%% *}" in
-      *.sh)
-        script=${options%% *}
-        options=${options#"$script"}
-        options=${options# }
-        ;;
-    esac
-    [ -x "dv/mutants/$script" ] || finish failed 2 "proof $number names dv/mutants/$script, which is not there"
-
     log=$work/proof-$number-$kind.log
-    echo "mutant $id: proof $number, $kind build: $script${options:+ $options} $id $unit $parameters"
+    echo "mutant $id: proof $number, $kind build: equiv.sh${options:+ $options} $id $unit $parameters"
     SECONDS=0
     # shellcheck disable=SC2086
     (ulimit -v "${MUTANT_PROOF_MEMORY:-7000000}" &&
-      EQUIV_JOBS=${EQUIV_JOBS:-2} "dv/mutants/$script" $options "$id" "$unit" $parameters) >"$log" 2>&1
+      EQUIV_JOBS=${EQUIV_JOBS:-2} dv/mutants/equiv.sh $options "$id" "$unit" $parameters) >"$log" 2>&1
     status=$?
     cat "$log"
     if [ $status -ne 0 ] || ! grep -q "equiv $id: proved equivalent" "$log"; then
