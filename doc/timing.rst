@@ -205,10 +205,15 @@ default ``DATA_W`` of 64 (``make synth UNIT=<unit>``) and the y word with
 ``PARAMS="DATA_W 72"``. All four runs meet 2,500 ps. At 64 bits they give the
 same cells and slack as their earlier runs.
 
-``mw_fetch`` was not synthesized on its own again, and its rows come from
-RTL before commit 651117b. Its flops and macros were timed inside the large
-build's top level with black boxes on the RTL of commit 182533b, where every
-path among them meets 2,500 ps (see Top level).
+On commit 9490dca ``mw_ybuf`` and ``mw_fetch`` were synthesized whole and
+timed again with ``make synth UNIT=<unit>``, and their rows are marked with
+that commit. Both meet 2,500 ps. ``mw_ybuf`` now has the turn of its update
+slots, the skids of its update ports and the reset of the bank port select
+(``cmd_port_reg`` in ``mw_ybuf_store``). ``mw_fetch`` now has the stream hold
+for the first x load, and it has 13 cells fewer than its run before commit
+651117b. The rows of ``mw_fetch`` without a commit come from RTL before
+651117b. Its flops and macros were also timed inside the large build's top
+level with black boxes on the RTL of commit 182533b (see Top level).
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +260,13 @@ path among them meets 2,500 ps (see Top level).
      - 0
      - 1,200.8
      - 609.5
+   * - ``mw_fetch`` (9490dca)
+     - 384,599
+     - 349
+     - 0
+     - 0
+     - 1,249.5
+     - 462.8
    * - ``mw_rd_mgr`` (37a4229)
      - 10,268
      - 0
@@ -367,6 +379,13 @@ path among them meets 2,500 ps (see Top level).
      - 0
      - 783.1
      - 30.1
+   * - ``mw_ybuf`` (9490dca)
+     - 329,909
+     - 207
+     - 0
+     - 0
+     - 844.3
+     - 134.1
    * - ``mw_wr_mgr`` (37a4229)
      - 10,507
      - 0
@@ -473,6 +492,24 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``g_port[6].u_yold.room_reg[4]``
      - 23
      - 651.8
+   * - ``mw_fetch`` (9490dca)
+     - clk
+     - Unnamed flop in ``mw_fetch``
+     - ``g_port[0].u_xld/room_reg[7]``
+     - 24
+     - 1,249.5
+   * - ``mw_fetch`` (9490dca)
+     - input
+     - ``s_credit_valid``
+     - ``g_port[0].g_lane[0].u_idx/credit_reg[36]``
+     - 17
+     - 462.8
+   * - ``mw_fetch`` (9490dca)
+     - output
+     - ``job_prec``
+     - ``m_val_valid[14]``
+     - 8
+     - 614.4
    * - ``mw_rd_mgr`` (37a4229)
      - clk
      - ``last_grant_reg[3]``
@@ -593,6 +630,24 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``s_upd_ready[4]``
      - 18
      - 207.2
+   * - ``mw_ybuf`` (9490dca)
+     - clk
+     - ``u_flags/mark_row_reg[224]``
+     - ``u_flags/marked_row_reg[28]``
+     - 32
+     - 844.3
+   * - ``mw_ybuf`` (9490dca)
+     - input
+     - ``job_beta[8]``
+     - ``u_wb/group_addr_reg[47]``
+     - 33
+     - 134.1
+   * - ``mw_ybuf`` (9490dca)
+     - output
+     - ``abort``
+     - ``idle``
+     - 12
+     - 455.6
    * - ``mw_wr_mgr`` (37a4229)
      - clk
      - Unnamed flop in ``u_trk_fifo``
@@ -650,29 +705,123 @@ list's context numbers, which had 50.8 ps in the last run, is no longer its
 worst port path. ``mw_lane`` gives the same figures as in its last run. The change to ``mw_ram_1r1w`` since then moved the macro table into
 ``mw_ram_macros.vh`` without changing the choice.
 
-The tightest port path of the large build is that of ``mw_ybuf`` on commit
-37a4229, from ``job_beta[0]`` through 31 cells of the writeback into
-``u_wb/group_addr_reg[46]`` (30.1 ps). It ran from ``job_prec`` with 50.0 ps
-in the earlier full run, and from ``job_beta`` with 156.8 ps in the run
-before. At the top level both come from registers of ``mw_seq``
-(``beta_reg`` and ``prec_reg``) rather than through the 750 ps input
-budget. The next is that of ``mw_decode``, from the structure window through
-20 cells of window and pop logic to ``m_str_pop`` (45.0 ps with the paired
-replay). In ``mw_fetch`` the worst path through a stream's credit
-counter runs from ``s_credit_valid`` to
-``g_port[0].g_lane[0].u_val/credit_reg[34]`` with 831.0 ps, and 629.5 ps after
-the area change, where it ends at
+The tightest port path of the large build is that of ``mw_decode``, from the
+structure window through 20 cells of window and pop logic to ``m_str_pop``
+(45.0 ps with the paired replay). The next is that of ``mw_ybuf``, from
+``job_beta[8]`` through 33 cells of the writeback into
+``u_wb/group_addr_reg[47]`` (134.1 ps on commit 9490dca). The same path had
+30.1 ps on commit 37a4229, 156.8 ps in the full run before, and it ran from
+``job_prec`` with 50.0 ps in the run before that. At the top level
+``job_beta`` and ``job_prec`` come from registers of ``mw_seq``
+(``beta_reg`` and ``prec_reg``) rather than through the 750 ps input budget.
+
+In ``mw_fetch`` the worst path through a stream's credit counter runs from
+``s_credit_valid`` to ``g_port[0].g_lane[0].u_val/credit_reg[34]`` with
+831.0 ps, and 629.5 ps after the area change, where it ends at
 ``g_port[7].g_lane[0].u_idx/credit_reg[36]``. Both figures were read from the
 netlists of these runs with ``syn/sta.tcl`` and the pattern
-``*/credit_reg*/D`` in ``MW_THROUGH``, outside the target. The decoder and
+``*/credit_reg*/D`` in ``MW_THROUGH``, outside the target. On commit 9490dca
+it is the worst input path of the target, with 462.8 ps into
+``g_port[0].g_lane[0].u_idx/credit_reg[36]``. Its first cell, the AND of
+``s_credit_valid`` with the reset that forms the accepted credit, drives 183
+inputs without a buffer and takes 371.9 ps of the path. The decoder and
 credit paths are checked at the top level, where they join the logic of the
 neighbouring unit (see Top level).
+
+The ports of ``mw_fetch`` to the x buffer, the lanes and the decoder are
+left untimed by the top-level run with black boxes. They were read from the
+netlist of commit 9490dca with ``make -C syn sta UNIT=mw_fetch`` and the
+``THROUGH`` patterns below, each of which gives the worst path through the
+ports it names. Every one meets the clock. The data, entry and count outputs
+to the x buffer come straight from the flops of the load FIFOs, and the
+worst lane outputs start at ``job_prec``, which at the top level is a
+register of ``mw_seq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``THROUGH`` pattern
+     - Start point
+     - End point
+     - Depth
+     - Slack (ps)
+   * - ``m_xld_ready*``
+     - ``m_xld_ready[5]``
+     - ``g_port[5].u_xld/room_reg[7]``
+     - 11
+     - 1,224.8
+   * - ``m_xld_valid*``
+     - ``abort``
+     - ``m_xld_valid[5]``
+     - 1
+     - 930.3
+   * - ``m_xld_data*``
+     - ``g_port[0].u_xld/u_stage/m_data[0]``
+     - ``m_xld_data[0]``
+     - 0
+     - 1,600.7
+   * - ``m_xld_entry*``
+     - ``g_port[0].u_xld/u_stage/m_data[256]``
+     - ``m_xld_entry[0]``
+     - 0
+     - 1,600.7
+   * - ``m_xld_count*``
+     - ``g_port[0].u_xld/u_stage/m_data[271]``
+     - ``m_xld_count[0]``
+     - 0
+     - 1,600.7
+   * - ``m_val_ready*``
+     - ``m_val_ready[1]``
+     - ``g_port[0].g_lane[1].u_val/u_stage.room[6]``
+     - 15
+     - 1,042.9
+   * - ``m_val_valid*``
+     - ``job_prec``
+     - ``m_val_valid[14]``
+     - 8
+     - 614.4
+   * - ``m_val_data*``
+     - ``job_prec``
+     - ``m_val_data[105]``
+     - 6
+     - 660.0
+   * - ``m_idx_ready*``
+     - ``m_idx_ready[14]``
+     - ``g_port[7].g_lane[0].u_idx/u_stage.room[4]``
+     - 14
+     - 1,174.4
+   * - ``m_idx_valid*``
+     - ``g_port[7].g_lane[0].u_idx/credit_reg[19]``
+     - ``m_idx_valid[14]``
+     - 7
+     - 1,192.3
+   * - ``m_idx_data*``
+     - ``g_port[3].g_lane[1].u_idx/pos_reg[1]``
+     - ``m_idx_data[113]``
+     - 8
+     - 1,299.6
+   * - ``s_str_pop*``
+     - ``s_str_pop[45]``
+     - ``g_port[7].g_lane[1].u_str/u_stage/head0_reg[100]``
+     - 11
+     - 1,229.7
+   * - ``m_str_count*``
+     - ``g_port[7].g_lane[1].u_str/credit_reg[23]``
+     - ``m_str_count[45]``
+     - 12
+     - 973.4
+   * - ``m_str_data*``
+     - ``g_port[1].g_lane[0].u_str/pos_reg[0]``
+     - ``m_str_data[137]``
+     - 9
+     - 1,234.5
 
 Some endpoints are unconstrained in these runs, and all of them are expected:
 the first flop of the ``qreq_n`` synchronizer in ``mw_cmd``, and the flops and
 outputs that follow the reset alone: ``bready_q`` in ``mw_wr_mgr``,
-``run_reg`` in ``mw_xbuf`` and ``mw_ybuf``, and ``m_axi_rd_rready`` of every
-read port in ``mw_rd_mgr`` and ``mw_fetch``.
+``run_reg`` in ``mw_xbuf`` and ``mw_ybuf``, ``m_axi_rd_rready`` of every
+read port in ``mw_rd_mgr`` and ``mw_fetch``, and ``s_credit_ready`` and
+``s_lane_ready`` of ``mw_fetch``, which are the reset itself.
 
 Earlier runs found three failures, which were fixed in the RTL. ``mw_xbuf``
 failed by 9.8 ps on a path from ``abort`` through the load room and the chain
@@ -731,18 +880,72 @@ of the skids, and the worst path from ``u_upd.front_held_reg`` has
 1,295.9 ps of slack. The worst path from ``s_upd_valid`` ends in a skid
 register with 1,342.9 ps. The last two figures and the path into
 ``s_upd_ready`` were read from the netlist of this run with OpenSTA, outside
-the target. The whole unit (``make synth UNIT=mw_ybuf``) has not been
-synthesized with the skids.
+the target.
+
+The whole unit, with its adders and multipliers, was synthesized with ``make
+synth UNIT=mw_ybuf`` on commit 9490dca, which also resets the bank port
+select. The target took 36 minutes with a maximum resident size of 1.3 GB,
+and it meets 2,500 ps with the figures in the tables above. The paths of the
+update ports and of the bank port select were then read from its netlist
+with ``make -C syn sta UNIT=mw_ybuf`` and the ``THROUGH`` patterns below,
+and every one of them meets the clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``THROUGH`` pattern
+     - Start point
+     - End point
+     - Depth
+     - Slack (ps)
+   * - ``s_upd_ready*``
+     - ``abort``
+     - ``s_upd_ready[12]``
+     - 4
+     - 803.3
+   * - ``u_upd/*port_ready_reg*/D``
+     - ``abort``
+     - ``u_upd/port_ready_reg[10]``
+     - 7
+     - 1,443.5
+   * - ``s_upd_valid*``
+     - ``s_upd_valid[0]``
+     - ``u_upd/front_data_reg[63]``
+     - 8
+     - 1,328.2
+   * - ``u_upd/*front_held_reg*/Q``
+     - ``u_upd/front_held_reg[6]``
+     - ``u_upd/take_row[169]``
+     - 16
+     - 1,604.0
+   * - ``u_store/*cmd_port_reg*/D``
+     - ``u_upd/age_valid_reg[0][16]``
+     - ``u_store/g_bank[1].cmd_port_reg``
+     - 8
+     - 2,018.8
+   * - ``u_store/*cmd_port_reg*/Q``
+     - ``u_store/g_bank[6].cmd_port_reg``
+     - Unnamed flop in ``u_store``
+     - 3
+     - 2,247.2
+
+The worst path into ``s_upd_ready`` now starts at ``abort`` and passes the
+final multiplexer only, as in the black-box run. The reset of
+``cmd_port_reg`` is a synchronous clear ahead of its load enable, and both
+the paths into the register and those out of it keep more than 2,000 ps.
 
 Area of the stream fetch
 ------------------------
 
 ``mw_fetch`` is the largest unit. The table gives its cells by instance in the
 large build, summed over the instances of each kind, before and after the
-change below. Both columns were measured with ``make synth UNIT=mw_fetch``,
-the second in a separate ``BUILD`` folder. The counts come from
-``synth_stat.txt``, and the macros are counted among the cells of the
-instances that hold them.
+change below, and on commit 9490dca. Every column was measured with ``make
+synth UNIT=mw_fetch``, the second in a separate ``BUILD`` folder. The counts
+of the first two come from ``synth_stat.txt``. Those of the third were
+counted as the leaf cells below each instance of the target's netlist, with a
+script outside the make targets, and they add up to the total of
+``synth_stat.txt``. The macros are counted among the cells of the instances
+that hold them.
 
 .. list-table::
    :header-rows: 1
@@ -751,54 +954,67 @@ instances that hold them.
      - Count
      - Cells before
      - Cells after
+     - Cells on 9490dca
    * - Structure streams (``u_str``) with their buffers
      - 16
      - 94,935
      - 93,537
+     - 93,792
    * - Value streams (``u_val``) with their buffers
      - 16
      - 78,032
      - 58,766
+     - 58,370
    * - Index streams (``u_idx``) with their buffers
      - 16
      - 76,096
      - 52,448
+     - 52,862
    * - Stream RAM wrappers and macros
      - 48
+     - 480
      - 480
      - 480
    * - Burst tracking FIFOs (``u_mgr/u_track``)
      - 8
      - 66,224
      - 66,224
+     - 66,224
    * - Read managers (``u_mgr``), rest
      - 8
      - 16,335
      - 16,398
+     - 15,862
    * - x load clients (``u_xld``) with their FIFOs
      - 8
      - 49,024
      - 49,009
+     - 49,192
    * - y_old clients (``u_yold``) with their FIFOs
      - 8
+     - 27,096
      - 27,096
      - 27,096
    * - Descriptor client (``u_dsc``)
      - 1
      - 5,455
      - 5,455
+     - 5,455
    * - Table client (``u_tbl``)
      - 1
+     - 4,147
      - 4,147
      - 4,147
    * - ``mw_fetch`` itself
      - 1
      - 11,228
      - 11,052
+     - 11,119
    * - Total
      -  
      - 429,052
      - 384,612
+     - 384,599
 
 A value or index stream takes one element per cycle, at most 64 bits of a
 256-bit beat, but its buffer kept two head beats in 512 flops, as a structure
@@ -819,6 +1035,15 @@ per lane with the change, as before, and both top-level suites pass. ``make
 throughput`` gives 96.3% and 79.7% of peak in the small build, as before, and
 87.3% and 72.5% in the large build, where 87.3% and 72.1% were recorded
 before. These runs include the change to the sequencer below.
+
+On commit 9490dca, which has the stream hold for the first x load, the same
+target gives 384,599 cells and the same 349 macros. Each kind of instance
+differs from the second column by at most 536 cells, and the cause of each
+difference was not looked into. The worst register path has 1,249.5 ps of
+slack and ends at the room counter of an x load client, the worst input path
+462.8 ps on the credit path (see Results), and the worst output path
+614.4 ps, from ``job_prec`` to ``m_val_valid[14]``. The target took
+21 minutes with a maximum resident size of 1.7 GB.
 
 The largest remaining parts are the structure stream buffers and the burst
 tracking FIFOs. Each tracking FIFO holds the client and the 43-bit beat
@@ -1187,9 +1412,11 @@ commit 37a4229, which has the changes below, the abort path change and the
 tree that finds a mark's highest row, the same target gives 314,947 cells and
 207 macros, and every path meets 2,500 ps (see Results). Yosys took 1 hour 26
 minutes on a machine with a load average between 26 and 43. The table gives
-the cells by instance of both runs. ``mw_ybuf_bank`` and ``mw_ram_stack`` are
-flattened into ``u_store`` by synthesis, and the macros are counted among the
-cells of the instances that hold them.
+the cells by instance of both runs and of the run on commit 9490dca, whose
+column comes from the breakdown that the target prints, with the rows that
+the breakdown leaves out taken as differences. ``mw_ybuf_bank`` and
+``mw_ram_stack`` are flattened into ``u_store`` by synthesis, and the macros
+are counted among the cells of the instances that hold them.
 
 .. list-table::
    :header-rows: 1
@@ -1198,56 +1425,76 @@ cells of the instances that hold them.
      - Count
      - Cells before
      - Cells on 37a4229
+     - Cells on 9490dca
    * - Writeback multipliers (``u_wb/g_row[*].u_mul_alpha``, ``u_mul_beta``)
      - 8
      - 216,936
      - 215,794
+     - 219,786
    * - Writeback adders (``u_wb/g_row[*].u_add``)
      - 4
      - 23,393
      - 22,830
+     - 23,408
    * - Update adders (``g_add[*].u_add``, in ``u_upd`` on 37a4229)
      - 2
      - 11,273
      - 11,414
+     - 11,929
    * - Banks, commands and SECDED (``u_store``), with 192 macros
      - 1
      - 22,183
      - 22,164
+     - 22,171
    * - Burst descriptor FIFO (``u_wb/u_desc_fifo``)
      - 1
+     - 9,383
      - 9,383
      - 9,383
    * - y_old FIFO (``u_wb/u_yold_fifo``), with 10 macros before and 8 after
      - 1
      - 4,084
      - 3,662
+     - 3,662
    * - Staging FIFO (``u_wb/u_stage_fifo``), with 7 macros
      - 1
+     - 3,741
      - 3,741
      - 3,741
    * - ``u_wb``, rest
      - 1
      - 11,082
      - 7,322
+     - 7,350
    * - Row progress (``u_flags``)
      - 1
      - 6,393
      - 7,177
+     - 7,265
    * - Update path and row tile state (``mw_ybuf`` itself, and ``u_upd``
        without its adders on 37a4229)
      - 1
      - 11,306
      - 11,460
+     - 21,214
    * - Total
      -  
      - 319,774
      - 314,947
+     - 329,909
 
 On 37a4229 the update path outside its adders (``u_upd``) has 9,467 cells
 and ``mw_ybuf`` itself 1,993. Without the multipliers the y buffer has
 99,153 cells, against 102,838 before. The row progress has grown by 784
 cells with the tree that finds a mark's highest row.
+
+On commit 9490dca, which has the turn of the update slots, the port skids
+and the reset of the bank port select, the same target gives 329,909 cells
+and 207 macros (third column). The update path outside its adders has grown
+from 9,467 to 19,190 cells with the skids, and ``mw_ybuf`` itself has 2,024.
+The multipliers and adders have 5,085 cells more than on 37a4229, although
+their RTL has not changed since then, and the cause was not looked into.
+Without the multipliers the y buffer has 110,123 cells.
 
 The multipliers and adders are those that the rate needs: the writeback
 scales ``WB_ROWS`` rows per cycle (4 in the large build) by α and β, and the
@@ -3159,21 +3406,15 @@ The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout. The large build was not synthesized whole, and its
 top-level run leaves the ports of five kinds of unit untimed.
 
-On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
-``mw_wr_mgr``, ``mw_fp_mul``, ``mw_fp_add``, ``mw_xbuf`` and the whole
-small build were timed, and every other unit except those below has the RTL
-of its run in Results. ``mw_fetch`` with its stream hold has not been
-synthesized on its own since before commit 651117b. It was timed inside the
-large build's top level with black boxes on the RTL of commit 182533b (see
-Top level), which gives neither its cell count nor its port slack and leaves
-its ports to the x buffer and the lanes untimed. ``mw_ecc_enc`` and
-``mw_ecc_dec`` were timed on their own on commit bc0ec56 at both widths.
-
-The whole ``mw_ybuf`` was last synthesized on commit 37a4229, before the
-turn of the update slots and the port skids. With both, only its black-box
-run (``make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"``, on commit
-a51a3d7) has been timed, and it meets 2,500 ps (see Results). The adders and
-multipliers that this run leaves out have not changed.
+On commit 9490dca ``mw_ybuf`` and ``mw_fetch`` were synthesized whole and
+timed, and on commit 37a4229 ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
+``mw_wr_mgr``, ``mw_fp_mul``, ``mw_fp_add``, ``mw_xbuf`` and the whole small
+build. The resets that commit af5c871 added to ``mw_seq`` and ``mw_wr_mgr``
+have not been timed in any run. Every other unit has the RTL of its run in
+Results, and ``mw_ecc_enc`` and ``mw_ecc_dec`` were timed on their own on
+commit bc0ec56 at both widths. The ports of ``mw_fetch`` to the x buffer and
+the lanes are timed in its unit run against the 750 ps port budgets only,
+because the top-level run leaves the x buffer and the lanes as black boxes.
 
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
