@@ -1585,25 +1585,31 @@ Top level
 Large build with black boxes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The large build's top level was synthesized from the RTL of commit 182533b
-with its five largest kinds of unit left as black boxes::
+The large build's top level was synthesized from the RTL of commit 9490dca,
+and before that of commit 182533b, with its five largest kinds of unit left as
+black boxes::
 
     make synth UNIT=mw_spmv_top BUILD_KIND=large \
       BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
-Yosys took 1 hour 15 minutes on a machine with a load average near 20. The
-target failed after timing, because the flattened netlist has no pin or net
-named ``u_fetch/s_credit_valid`` or ``u_decode/m_str_pop*``. Every other
-summary line was printed and meets 2,500 ps. The same netlist was then timed
-again with the scripts of commit e0943e0, which adds ``BETWEEN``::
+On 182533b Yosys took 1 hour 15 minutes on a machine with a load average
+near 20, and on 9490dca the whole target took 51 minutes and at most 2.3 GB.
+Both times the target failed after timing, because the flattened netlist has
+no pin or net named ``u_fetch/s_credit_valid`` or ``u_decode/m_str_pop*``.
+Every other summary line was printed and meets 2,500 ps. Each netlist was then
+timed again, the first with the scripts of commit e0943e0, which adds
+``BETWEEN``::
 
     make -C syn sta UNIT=mw_spmv_top BUILD_KIND=large \
       THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.*head*/D" \
       BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"
 
-That run passes, and its figures are given below next to those of the run on
-commit 651117b. The netlist holds ``mw_cmd`` with ``mw_pwr``, ``mw_seq``,
+That run passes on both netlists, and its figures are given below next to
+those of the run on commit 651117b. The RTL of 9490dca adds the y buffer's
+port skids and the x load beat turn inside the black boxes, and the resets of
+the job mode in ``mw_seq`` and of the W last flag in ``mw_wr_mgr``, which this
+netlist times. The netlist holds ``mw_cmd`` with ``mw_pwr``, ``mw_seq``,
 ``mw_fetch`` with its eight read managers, ``mw_decode``, ``mw_wr_mgr`` and
 the 22 unit clock gates, so every path among them and to the ports is timed.
 That covers the unit enables into the gates, the APB and Q-channel paths, the
@@ -1615,62 +1621,85 @@ into the fetch.
    :header-rows: 1
 
    * - Figure
+     - 9490dca
      - 182533b
      - 651117b
    * - Cells (35 of them black boxes)
+     - 543,113
      - 547,183
      - 526,712
    * - Macros
      - 355
      - 355
+     - 355
    * - WNS, TNS (ps)
      - 0, 0
      - 0, 0
+     - 0, 0
    * - Worst register path
+     - 709.3 ps, ``u_cmd.u_regs.u_cnt.rd_beats_reg[6]`` to
+       ``u_cmd.u_regs.u_cnt.rd_count_reg[58]``, 31 cells
      - 783.0 ps, ``u_seq.state_reg[2]`` to
        ``u_fetch.g_port[3].g_lane[0].u_idx.credit_reg[38]``, 31 cells
      - 793.9 ps, ``u_decode.rec_popped_reg[25]`` to
        ``u_decode.u_scan.g_level[0].sum_reg[225]``, 33 cells
    * - Worst input path
+     - 492.6 ps, ``s_apb_paddr[2]`` to ``s_apb_prdata[13]``, 10 cells
      - 448.5 ps, ``s_apb_paddr[6]`` to ``s_apb_pslverr``, 10 cells
      - 404.0 ps, ``s_apb_paddr[10]`` to ``s_apb_pslverr``, 11 cells
    * - Worst output path
+     - 349.7 ps, ``u_cmd.u_regs.lane_sel_reg[1]`` to ``s_apb_prdata[1]``, 24
+       cells
      - 448.5 ps, the same path
      - 329.6 ps, ``u_cmd.u_regs.lane_sel_reg[1]`` to ``s_apb_prdata[1]``, 26
        cells
    * - Clock gating checks (22 gates, none unconstrained)
+     - 883.4 ps (the fetch) to 1,643.2 ps (the decoder)
      - 896.4 ps (the fetch) to 1,857.5 ps (the decoder)
      - 891.9 ps (the fetch) to 1,948.2 ps (the decoder)
    * - Fetch credit (``u_fetch.*credit_reg*/D``)
+     - 729.7 ps, ``u_seq.state_reg[2]`` to
+       ``u_fetch.g_port[4].g_lane[1].u_idx.credit_reg[37]``, 37 cells
      - 783.0 ps, the worst register path
      - 796.1 ps, ``u_seq.state_reg[1]`` to
        ``u_fetch.g_port[6].g_lane[1].u_idx.credit_reg[38]``
    * - Into the structure stream heads (``u_fetch.*u_str.u_stage.*head*/D``)
+     - 765.7 ps, ``u_fetch.g_port[1].g_lane[0].u_str.pos_reg[1]`` to
+       ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.g_two_regs.head1_reg[100]``,
+       38 cells
      - 820.5 ps, ``u_fetch.g_port[1].g_lane[1].u_str.pos_reg[1]`` to
        ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.g_two_regs.head1_reg[100]``,
        35 cells
      - 840.4 ps, ``u_fetch.g_port[4].g_lane[1].u_str.pos_reg[1]`` to
        ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.head0_reg[100]``
    * - ``u_seq`` to ``u_fetch``
+     - 729.7 ps, the fetch credit path
      - 783.0 ps, the fetch credit path
      - not run
    * - ``u_decode`` to ``u_fetch``
+     - 910.8 ps, ``u_decode.g_front[10].left[9]`` to
+       ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.head0_reg[100]``, 33 cells
      - 899.2 ps, ``u_decode.g_front[6].left[5]`` to
        ``u_fetch.g_port[4].g_lane[0].u_str.u_stage.g_two_regs.head1_reg[100]``,
        32 cells
      - not run
    * - ``u_fetch`` to ``u_decode``
+     - 734.4 ps, ``u_fetch.g_port[1].g_lane[0].u_str.pos_reg[1]`` to
+       ``u_decode.g_front[14].left[17]``, 35 cells
      - 823.1 ps, ``u_fetch.g_port[0].g_lane[0].u_str.credit_reg[38]`` to
        ``u_decode.g_front[13].left[15]``, 29 cells
      - not run
    * - ``u_fetch`` to ``u_fetch``
+     - 765.7 ps, the path into the structure stream heads
      - 820.5 ps, the path into the structure stream heads
      - not run
 
 The slack of the gates ranges from the fetch, whose wake term ORs the
 sequencer's abort, every ``rvalid`` and every structure pop, to the decoder.
-The worst gating check runs from ``u_fetch.g_port[1].g_lane[1].u_str.pos_reg[1]``
-to the enable of the fetch's gate (``g_gate[0]``).
+The worst gating check runs from a structure stream's position register
+(``u_fetch.g_port[0].g_lane[0].u_str.pos_reg[0]`` on 9490dca,
+``u_fetch.g_port[1].g_lane[1].u_str.pos_reg[1]`` on 182533b) to the enable of
+the fetch's gate (``g_gate[0]``).
 
 The worst path between two flops of ``u_fetch`` starts and ends in structure
 streams of different ports. In the RTL a stream's position register reaches
