@@ -207,13 +207,16 @@ same cells and slack as their earlier runs.
 
 On commit 9490dca ``mw_ybuf`` and ``mw_fetch`` were synthesized whole and
 timed again with ``make synth UNIT=<unit>``, and their rows are marked with
-that commit. Both meet 2,500 ps. ``mw_ybuf`` now has the turn of its update
+that commit, as were ``mw_seq`` and ``mw_wr_mgr``. All four meet 2,500 ps.
+``mw_seq`` and ``mw_wr_mgr`` now reset their job mode and W last flag.
+``mw_seq`` has 595 cells fewer than with the x loads in flight, and
+``mw_wr_mgr`` 17 fewer than on 37a4229. ``mw_ybuf`` now has the turn of its update
 slots, the skids of its update ports and the reset of the bank port select
 (``cmd_port_reg`` in ``mw_ybuf_store``). ``mw_fetch`` now has the stream hold
 for the first x load, and it has 13 cells fewer than its run before commit
 651117b. The rows of ``mw_fetch`` without a commit come from RTL before
 651117b. Its flops and macros were also timed inside the large build's top
-level with black boxes on the RTL of commit 182533b (see Top level).
+level with black boxes on the RTL of commit 9490dca (see Top level).
 
 .. list-table::
    :header-rows: 1
@@ -302,6 +305,13 @@ level with black boxes on the RTL of commit 182533b (see Top level).
      - 0
      - 1,335.3
      - 847.1
+   * - ``mw_seq``, with the job mode reset (9490dca)
+     - 36,269
+     - 6
+     - 0
+     - 0
+     - 1,280.1
+     - 842.7
    * - ``mw_decode``, with the time skip
      - 113,624
      - 0
@@ -393,6 +403,13 @@ level with black boxes on the RTL of commit 182533b (see Top level).
      - 0
      - 1,654.4
      - 698.3
+   * - ``mw_wr_mgr``, with the W last flag reset (9490dca)
+     - 10,490
+     - 0
+     - 0
+     - 0
+     - 1,626.0
+     - 697.9
    * - ``mw_pwr`` (37a4229)
      - 467
      - 0
@@ -660,6 +677,30 @@ flop that synthesis left unnamed is given by the module that contains it.
      - ``s_rec_ready``
      - 8
      - 698.3
+   * - ``mw_wr_mgr`` (9490dca)
+     - clk
+     - ``u_trk_fifo/count[4]``
+     - A word of ``u_trk_fifo``
+     - 18
+     - 1,626.0
+   * - ``mw_wr_mgr`` (9490dca)
+     - input
+     - ``m_axi_wr_wready``
+     - ``s_rec_ready``
+     - 8
+     - 697.9
+   * - ``mw_seq`` (9490dca)
+     - clk
+     - ``start``
+     - ``u_tbl/u_walk_tiles/walk_row_rem_reg[20]``
+     - 25
+     - 1,280.1
+   * - ``mw_seq`` (9490dca)
+     - input
+     - ``m_lane_ready``
+     - ``s_tbl_rsp_ready``
+     - 2
+     - 842.7
    * - ``mw_pwr`` (37a4229)
      - clk
      - ``shared_reg[15]``

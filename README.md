@@ -142,7 +142,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Mutants | `make mutants` | The whole table has not yet run in `make mutants` since every row joined it, and CI runs it. On commit 970b7af, `make mutants MUTANT_ONLY="M5 M35 M21 M74 M26 M13"` printed `6 rows, 1 killed, 4 proved, 1 waived, 0 failed` in 4 minutes, with M21 still waived. On commit bcefb80, with `dv/mutants/equiv_part.sh` of commit 33cc80c, the eleven `proof` rows gave `11 rows, 0 killed, 9 proved, 0 waived, 2 failed` in 8 minutes, with M38 and M48 failed for their missing large-build line (see the known issues). On the same commit, a copy of the table with a check value of `maybe`, a `proof` row without lines and three waived rows failed each of those rows and the target. Every row of the table applies with `dv/mutants/apply.py` on commit 9490dca. The CI run of commit 14c1c5f killed all 77 rows that CI ran then, which are the rows now marked `test`, M62, M73 and M78 included. The outcome of each proved row is in the test plan's Mutants section |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"`, then `make -C syn sta` on its netlist with `THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.*head*/D"` and `BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"` | Met on commit 9490dca: 543,113 cells, 355 macros, WNS 0; register 709.3 ps (a read byte counter of `u_cmd`, 31 cells), input 492.6 ps (`s_apb_paddr[2]` to `s_apb_prdata[13]`), output 349.7 ps (`u_cmd.u_regs.lane_sel_reg[1]` to `s_apb_prdata[1]`); clock gating checks of the 22 unit gates 883.4 ps (the fetch's gate) to 1,643.2 ps (the decoder's), none unconstrained; fetch credit 729.7 ps (`u_seq.state_reg[2]` to a fetch credit register, 37 cells); structure stream heads 765.7 ps; decoder to fetch 910.8 ps, fetch to decoder 734.4 ps, worst path between flops of the fetch 765.7 ps. This RTL has the y buffer's port skids and the x load beat turn (inside the black boxes) and the reset job mode and W last flag of `mw_seq` and `mw_wr_mgr`. Met before on the RTL of commit 182533b (547,183 cells, register 783.0 ps, I/O 448.5 ps, gates from 896.4 ps). The first command fails after timing because the flattened netlist has no pin or net by those `THROUGH` names. No cell count of `u_fetch` alone (see Top level in the timing guide) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"` | Met on commit 37a4229: 923,582 cells, 208 macros, WNS 0; register 355.1 ps (`u_seq/state_reg[2]` to a lane queue address of `u_xbuf`, 30 cells), input and output 492.0 ps (`s_apb_paddr[7]` to `s_apb_prdata[11]`); clock gating checks of the 10 unit gates 735.8 ps (the fetch's gate) to 1,415.9 ps, none unconstrained; fetch credit 587.5 ps and structure pop 722.3 ps; `u_ybuf` 160,563 cells (`u_wb` 140,635), `u_xbuf` 78,405, `u_comb` 62,062 (see Small build, whole, in the timing guide) |
-| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 9490dca, WNS 0, `gating none`: `mw_ybuf` with the turn of its update slots, its port skids and the reset of its bank port select (329,909 cells, 207 macros, register 844.3 ps, input 134.1 ps from `job_beta[8]` to `u_wb/group_addr_reg[47]`, output 455.6 ps, 803.3 ps into `s_upd_ready` and 2,018.8 ps into `cmd_port_reg`) and `mw_fetch` with its stream hold (384,599 cells, 349 macros, register 1,249.5 ps, input 462.8 ps from `s_credit_valid` to a credit register, output 614.4 ps, at least 930.3 ps on its ports to the x buffer and 614.4 ps on those to the lanes). Met on commit 593a145, WNS 0, `gating none`: `mw_xbuf` with its load beats turned once per port (364,882 cells, 384 macros, register 912.2 ps, input 234.9 ps, output 266.8 ps; 16 lanes 206,609, the two replicas without their lanes 123,222, `mw_xbuf` itself 35,051; on commit 37a4229, before the turn, 371,344 cells and `mw_xbuf` itself 42,278). Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_wr_mgr` (10,507 cells, register 1,654.4 ps, port 698.3 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). The flops and macros of `mw_fetch` were also timed inside the top-level run with black boxes on the RTL of 182533b (row above). Met on commit bc0ec56 with `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` (x word, `DATA_W` 64) and the same with `PARAMS="DATA_W 72"` (y word), timed against a virtual clock because they have no clock port: `mw_ecc_enc` 138 and 156 cells, port 704.8 and 704.0 ps; `mw_ecc_dec` 431 and 485 cells, port 338.7 and 345.2 ps (see Results in the timing guide) |
+| Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 9490dca, WNS 0, `gating none`: `mw_ybuf` with the turn of its update slots, its port skids and the reset of its bank port select (329,909 cells, 207 macros, register 844.3 ps, input 134.1 ps from `job_beta[8]` to `u_wb/group_addr_reg[47]`, output 455.6 ps, 803.3 ps into `s_upd_ready` and 2,018.8 ps into `cmd_port_reg`) and `mw_fetch` with its stream hold (384,599 cells, 349 macros, register 1,249.5 ps, input 462.8 ps from `s_credit_valid` to a credit register, output 614.4 ps, at least 930.3 ps on its ports to the x buffer and 614.4 ps on those to the lanes), `mw_seq` with its job mode reset (36,269 cells, 6 macros, register 1,280.1 ps, port 842.7 ps) and `mw_wr_mgr` with its W last flag reset (10,490 cells, register 1,626.0 ps, port 697.9 ps). Met on commit 593a145, WNS 0, `gating none`: `mw_xbuf` with its load beats turned once per port (364,882 cells, 384 macros, register 912.2 ps, input 234.9 ps, output 266.8 ps; 16 lanes 206,609, the two replicas without their lanes 123,222, `mw_xbuf` itself 35,051; on commit 37a4229, before the turn, 371,344 cells and `mw_xbuf` itself 42,278). Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). The flops and macros of `mw_fetch` were also timed inside the top-level run with black boxes on the RTL of 182533b (row above). Met on commit bc0ec56 with `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` (x word, `DATA_W` 64) and the same with `PARAMS="DATA_W 72"` (y word), timed against a virtual clock because they have no clock port: `mw_ecc_enc` 138 and 156 cells, port 704.8 and 704.0 ps; `mw_ecc_dec` 431 and 485 cells, port 338.7 and 345.2 ps (see Results in the timing guide) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams, and 384,599 on commit 9490dca with the stream hold), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
 | Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd and again, with the same figures and the power grid check, on commit a9d1c6a: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC); every instance on the VDD and VSS grids (see Layout results in the timing guide) |
 | Small build's top level from X in Icarus | `make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set to the netlist of `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, run on commit df1c445 | Fails (see the known issues): after 8 reset cycles 16 of the 17 control output bits are known and `m_axi_wr_wlast` is not; the APB setup completes, but `m_axi_rd_arvalid[0]` is unknown from cycle 42 and no read burst is taken before the watchdog at cycle 3,000. Building took 2.5 minutes and 9.1 GB, the run 7 minutes and 3.3 GB (about 10 cycles a second). `make gate-rtl` failed on the same commit and passes on commit af5c871, whose RTL has not been synthesized (see Gate-level simulation in the verification guide). The large build is not simulated at gate level |
@@ -162,7 +162,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Issue | Reason |
 |---|---|
 | y buffer port path | `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` on commit b6d474b, which adds the turn of the update slots, missed the clock by 94.6 ps (TNS -317.9 ps) on the path from `s_upd_valid[0]` to `s_upd_ready[11]` through the update selection. Each update port now ends in a two-entry skid whose ready is a register, and the same target meets on commit a51a3d7: 75,385 cells, 207 macros, WNS 0, register 845.8 ps, input 236.0 ps (`job_prec` to `u_wb.yreq_addr_reg[33]`), output 735.1 ps (`abort` to `s_ytile_ready`), and 768.4 ps into `s_upd_ready` (see Results in the timing guide). The whole unit with the turn and the skids meets on commit 9490dca (`make synth UNIT=mw_ybuf`, 36 minutes), with 803.3 ps from `abort` into `s_upd_ready` |
-| Units not timed on this release's RTL | The large build's top level has never been synthesized whole. The whole small build was last synthesized on commit 37a4229. The x load beat turn is timed only in `mw_xbuf` on commit 593a145, and the y buffer's slot turn, port skids and bank port select reset only in `mw_ybuf` on commit 9490dca. The resets of the job mode and the W last flag (commit af5c871, in `mw_seq` and `mw_wr_mgr`) are timed in no run. The ports of `mw_fetch` to the x buffer and the lanes are timed only in its own run on commit 9490dca, against the 750 ps port budgets, because the top-level run leaves those units as black boxes |
+| Units not timed on this release's RTL | The large build's top level has never been synthesized whole. The whole small build was last synthesized on commit 37a4229. The x load beat turn is timed only in `mw_xbuf` on commit 593a145, and the y buffer's slot turn, port skids and bank port select reset only in `mw_ybuf` on commit 9490dca. The resets of the job mode and the W last flag (commit af5c871) are timed in `mw_seq` and `mw_wr_mgr` on commit 9490dca, alone and inside the large build's top level with black boxes. The ports of `mw_fetch` to the x buffer and the lanes are timed only in its own run on commit 9490dca, against the 750 ps port budgets, because the top-level run leaves those units as black boxes |
 | Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 923,582 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, and the large build's has 547,183 cells on commit 182533b with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` 364,882 cells on commit 593a145 (16 lanes 206,609, the two replicas without their lanes 123,222, the load beat mapping 35,051, against 371,344 and 42,278 on commit 37a4229), `mw_ybuf` 329,909 on commit 9490dca (its eight writeback multipliers 219,786, which the writeback rate needs, against 314,947 and 215,794 on commit 37a4229), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and of the two x buffer cuts in the timing guide the shared load FIFO is not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in the timing guide |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
