@@ -104,7 +104,10 @@ endif
 
 # Chain the proof rows in two lines, because a proof can take several GB
 # Each row waits for the row two places before it, so at most two proofs run at once.
-MUTANT_PROOF_CHAIN := $(filter $(MUTANTS_SELECTED),$(MUTANTS_PROOF))
+# The rows follow their first line in proofs.tsv, which lists the slowest proof first.
+MUTANT_PROOF_ORDER := $(shell awk -F'\t' '/^M/ && !seen[$$1]++ {print $$1}' dv/mutants/proofs.tsv 2>/dev/null)
+MUTANT_PROOF_CHAIN := $(filter $(MUTANTS_SELECTED),$(filter $(MUTANTS_PROOF),$(MUTANT_PROOF_ORDER)) \
+  $(filter-out $(MUTANT_PROOF_ORDER),$(MUTANTS_PROOF)))
 ifneq ($(filter mutants,$(MAKECMDGOALS)),)
 $(foreach n,$(shell seq 3 $(words $(MUTANT_PROOF_CHAIN))),$(eval \
   mutant-$(word $(n),$(MUTANT_PROOF_CHAIN)): | mutant-$(word $(shell expr $(n) - 2),$(MUTANT_PROOF_CHAIN))))
