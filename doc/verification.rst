@@ -1333,7 +1333,7 @@ mutants``.
    * - ``waived``
      - Always, with its reason in the table under Equivalent mutants. Its
        test still runs, and a kill is counted as a kill. At most two rows of
-       the table may be waived
+       the table may be waived, and M48 is the only one
 
 ``dv/mutants/draw.sh`` draws lines with ``shuf`` from a fixed seed, half of
 them from lines that name control state (valid, ready, state, counts and
@@ -1434,7 +1434,12 @@ The five rows that left came back under their original ids as extra rows at
 the end of the table, each with its original fault on the line that now does
 that job: M2 in the stream's delivery credit count, M28 in the x buffer's
 replica loop, M65 in the unit clock gate loop, and M81 and M87 in the tile
-entry store's reader loops. M55 and M90 to M93 stay in the table.
+entry store's reader loops. M55 and M90 to M93 stay in the table. M2 is a
+``test`` row, and ``test-fetch`` kills it at cycle 9,682 of the small build's
+rate test (``structure burst beyond credit``). Because the credit count also
+sizes the stream's read requests, the new M2 disturbs the requests as well,
+which the fault on the old delivery counter did not. The other four are
+``proof`` rows (see Equivalent mutants).
 
 Running a mutant
 ~~~~~~~~~~~~~~~~
@@ -1461,9 +1466,8 @@ none), the unit and its parameters (a dash for none), for example::
 
    M74	large	--passes	mw_seq_store	LANES=16 DEPTH=4
 
-When the options begin with the name of another script of ``dv/mutants``,
-such as ``equiv_part.sh``, that script runs in place of ``equiv.sh`` with the
-rest of the options.
+The rows follow their first line in ``proofs.tsv``, which lists M38's
+large-build proof first because it takes about 20 minutes.
 
 Before the proofs, ``run.sh`` reads slang's syntax tree of each build
 (``--ast-json`` with source information) and fails the row if a build that
@@ -1473,11 +1477,18 @@ elaborates the mutated line has no line. Each proof runs under ``ulimit -v
 A row does not build when slang rejects its copy in either build. Such a
 copy fails ``make lint``, ``make elab`` and synthesis, which read the RTL with
 slang, so it is not a design that the flow can ship, even where Verilator's
-harness build accepts it. Verilator does not give such a copy the language's
-meaning either. With M28 applied it lets the replica that the loop places past
-its end drive in-range bits (it warns ``MULTIDRIVEN``) instead of dropping the
-out-of-range writes, so a test result on such a copy says nothing about the
-RTL. ``run.sh`` reports the slang errors and fails the row.
+harness build accepts it. ``run.sh`` reports the slang errors and fails the
+row. M28, M65, M81 and M87 run a generate loop one pass past its end, and
+slang rejects the constant selects of that pass (``-Wrange-oob`` and
+``-Windex-oob``). The language gives such a pass a meaning, because a write out
+of range is dropped and a read out of range gives x, so these rows are
+``proof`` rows whose lines read both copies with those two diagnostics as
+warnings (``equiv.sh --out-of-range``), and ``run.sh`` elaborates their copies
+the same way. Verilator does not give such a copy the language's meaning.
+With M28 applied it lets the replica that the loop places past its end drive
+in-range bits (it warns ``MULTIDRIVEN``) instead of dropping the out-of-range
+writes, and ``test-xbuf`` then fails, so a test result on such a copy says
+nothing about the RTL.
 
 Every run writes the row's outcome to ``build/mutants/outcome/<id>``, and
 ``run.sh`` exits with 0 for a kill, a proof or a waived survivor, 1 for any
@@ -1571,7 +1582,8 @@ does not finish: eqy split ``mw_racc`` into 8,165 partitions and had proved
 141 of them after 20 minutes. A proof holds for the parameters it was run
 with. ``--shallow`` keeps the hierarchy (``read_slang --keep-hierarchy``) and
 boxes every module below the unit, which is sound only when the mutated line
-is in the unit's own file. Note that ``equiv_induct`` has no model of a boxed
+is in the unit's own file, and ``equiv.sh`` refuses it unless that file
+holds the unit alone. Note that ``equiv_induct`` has no model of a boxed
 module, so a ``--shallow`` run stops on any pair that ``equiv_simple`` leaves.
 Such a run fails and proves nothing.
 
@@ -1590,19 +1602,23 @@ registers that induction shows equal in both copies, and ``pdr`` finds an
 invariant for the rest. ``pdr`` alone had not finished after 40 minutes on
 ``mw_xbuf`` with the small build's parameters.
 
-``dv/mutants/equiv_part.sh [--flatten <module>]... <id> <unit>
-[PARAM=value ...]`` builds the same miter on a unit that is too large to
-flatten whole. Only the named modules are flattened into the unit, and every
-other module below it is cut out like a macro. The script fails unless the
-mutated file holds only the unit or flattened modules, and unless the cut-out
-modules are identical in both copies.
+With ``--shallow --miter`` the modules below the unit are cut out like the
+macros, except those named by ``--open`` (``--open mw_rd_mgr``), which are
+flattened into the unit. The cut is sound because a cut-out module is the same
+in both copies, so equal inputs give equal outputs, and its outputs are free
+inputs that both copies share. A module that carries the mutated logic's
+difference on its inputs, without changing any output, must be opened,
+because the cut requires its inputs to agree. The miter writes a
+counterexample with the Yosys simulator (``vcd_sim``), because yices broke off
+while replaying one on the large build's x buffer.
 
-Every row that no test kills is marked ``proof`` and is listed below. No row
-is waived. The times are those of each proof line in ``make mutants
-MUTANT_ONLY="M13 M18 M21 M26 M27 M35 M38 M47 M48 M68 M74"`` on commit
-bcefb80, run two at a time on a shared machine, with ``equiv_part.sh`` of
-commit 33cc80c. That run proved nine rows, and it failed M38 and
-M48 at their missing large-build line, before any of their proofs ran.
+Every row that no test kills is listed below. All are ``proof`` rows but
+M48, which is waived. Unless the row says otherwise, the times are those of
+each proof line in ``make mutants MUTANT_ONLY="M13 M18 M21 M26 M27 M35 M47
+M68 M74"`` on commit bcefb80, run two at a time on a shared machine. The rows
+that came back (M28, M65, M81 and M87) and the new M21, M38 and M47 lines
+were timed by hand with ``/usr/bin/time`` on the RTL of commit 9490dca, each
+under ``ulimit -v 7000000``.
 
 .. list-table::
    :header-rows: 1
@@ -1625,11 +1641,12 @@ M48 at their missing large-build line, before any of their proofs ran.
        ``job_w`` and ``3'b000``
      - 7 s, 26 s
    * - M21
-     - ``equiv_part.sh --flatten mw_rd_mgr`` on ``mw_fetch``, both builds
+     - ``--shallow --miter --open mw_rd_mgr`` on ``mw_fetch``, both builds
      - The address reaches only the grant multiplexer of the port's read
        manager, which selects the table client only while its request valid
-       is set, and that valid is tied low on every port but port 0
-     - 73 s, 208 s
+       is set, and that valid is tied low on every port but port 0. The same
+       miter fails on M11 with a counterexample
+     - 21 s, 77 s
    * - M26
      - ``--passes`` on every width and depth of ``mw_ram_1r1w`` and
        ``mw_ram_sp`` that a build uses, 9 in the small build and 10 in the
@@ -1650,29 +1667,39 @@ M48 at their missing large-build line, before any of their proofs ran.
        else branch also gives two starts. The run with the merge stops on a
        boxed module, and the run without it proves the row
      - 6 s, 51 s
+   * - M28
+     - ``--out-of-range --shallow --passes`` on ``mw_xbuf``, both builds
+     - The replica that the loop places past its end drives only selects out
+       of range, whose writes are dropped, so nothing of it is left after
+       cleanup
+     - 16 s, 129 s
    * - M38
-     - ``--passes`` on ``mw_comb`` for the small build (``LANES=4``) only
-     - In the small build's netlist the extra loop pass, which reads a pick
-       bit past the last adder, changes nothing. That proof was run on an
-       earlier commit and not again here. The large build has no line,
-       because ``--passes`` on ``mw_comb`` with ``LANES=16`` reached its
-       one-hour limit under 7 GB on commit 6eab107, so the row fails and is
-       listed as a known issue
-     - Not run
+     - ``--shallow --passes`` on ``mw_comb``, both builds
+     - The extra loop pass reads a pick bit past the last adder, which gives
+       x, and the pass adds no logic that reaches a paired signal
+     - 151 s, 1,403 s
    * - M47
-     - ``--passes`` on ``mw_xbuf`` for the small build, ``--shallow
-       --passes`` for the large build
+     - ``--shallow --passes`` on ``mw_xbuf``, both builds
      - The loop sets every bit of the default
-     - 118 s, 136 s
+     - 11 s, 125 s
    * - M48
-     - ``--miter`` on ``mw_xbuf`` for the small build only
+     - Waived. ``--shallow --miter --open mw_xbuf_replica,mw_fifo`` on
+       ``mw_xbuf`` proves the small build's parameters in 62 s, run by hand
+       and not in CI, and the same miter fails on M29 with a counterexample
      - The register loads in the same edge as the injection mode, and a flip
        uses it only with an armed double injection, so its reset value never
-       reaches an output. The small build's proof took 7 minutes and at most
-       2.8 GB on commit 2fb4f1e. The large build has no line, because its
-       ``--miter`` run was stopped at 15.2 GB while Yosys built the miter, so
-       the row fails and is listed as a known issue
-     - Not run
+       reaches an output. The large build's miter was stopped after about 16
+       minutes without a verdict, because about 2,300 register pairs of the
+       banks' write data need PDR to find the load FIFO's invariant, and the
+       flattened ``--miter`` run was stopped at 15.2 GB while Yosys built it.
+       ``test-xbuf`` runs on the row in CI and it survives
+     - 62 s (small, by hand)
+   * - M65
+     - ``--out-of-range --shallow --passes`` on ``mw_spmv_top``, both builds
+     - The clock gate that the loop places past its end takes an enable out
+       of range and drives a gated clock out of range, whose write is
+       dropped, so nothing of it is left after cleanup
+     - 24 s, 77 s
    * - M68
      - ``--shallow --passes`` on ``mw_racc``, both builds (one parameter set)
      - The extra loop pass writes past the end of each tag vector, and such a
@@ -1684,6 +1711,14 @@ M48 at their missing large-build line, before any of their proofs ran.
        The line changes only ``room``, which drives no logic and is read by
        the bound checkers alone
      - 5 s (large)
+   * - M81, M87
+     - ``--out-of-range --passes`` on ``mw_seq_store``, the large build for
+       M81 (its RAM branch) and the small build for M87 (its register
+       branch)
+     - The third reader that each loop adds writes only out of range. The
+       few wires left of it are read by nothing, and the cell counts of both
+       copies are the same
+     - 6 s each
 
 Formal proofs
 -------------

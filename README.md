@@ -167,7 +167,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Unit area | `mw_xbuf` 364,882 cells on commit 593a145 (16 lanes 206,609, the two replicas without their lanes 123,222, the load beat mapping 35,051, against 371,344 and 42,278 on commit 37a4229), `mw_ybuf` 329,909 on commit 9490dca (its eight writeback multipliers 219,786, which the writeback rate needs, against 314,947 and 215,794 on commit 37a4229), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and of the two x buffer cuts in the timing guide the shared load FIFO is not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in the timing guide |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
-| Mutants not killed by a test | Every row that no test kills is marked `proof` and must be proved in `make mutants` by its lines of `dv/mutants/proofs.tsv`, one or more for every build that elaborates its line. M38 and M48 were proved for the small build's parameters only, on earlier commits, so `make mutants` fails on them and they are listed in `dv/tests/known_issues.txt`. For the large build's parameters, `dv/mutants/equiv.sh --passes` on M38 reached its one-hour limit under 7 GB on commit 6eab107, and M48's `--miter` run was stopped at 15.2 GB while Yosys built its miter. The proofs use Yosys's equiv passes and SymbiYosys miters, not eqy or mcy as the requirements name, because eqy did not finish on these units. No row is waived |
+| Mutants not killed by a test | Every row that no test kills but M48 is marked `proof` and is proved in `make mutants` by its lines of `dv/mutants/proofs.tsv`, one or more for every build that elaborates its line. M48 (the reset value of the x buffer's second injection bit position) is waived, the only waiver of the two the table allows: its miter proves the small build's parameters by hand, but the large build's miter did not give a verdict in about 16 minutes, so `make mutants` runs `test-xbuf` on it and counts it as a waived survivor. M38's large-build proof takes about 20 minutes, the longest row of CI. M28, M65, M81 and M87 are proved with slang's out-of-range selects read as warnings, because slang rejects their copies although the language defines them. The proofs use Yosys's equiv passes and SymbiYosys miters, not eqy or mcy as the requirements name, because eqy did not finish on these units |
 | CI takes longer than its half-hour aim | `.ci/run` passed in 49 minutes 9 seconds (with the installs) in a clean clone of commit 03d2ae5 with an empty HOME and an empty compiler cache on 8 cores, with the 200-seed regression of both builds and a layout running beside it (load average 15 to 23). Lint, elab, every unit test, both top-level suites (small 184 passed and 2 runs KNOWN, large 129 passed), the CI regression seeds, the model checks (one case KNOWN), the 10 proofs and all 77 CI mutants passed. The CI run that landed commit 37a4229 took 1,795 seconds on an 8-core machine. Limited to two cores (`taskset` on two cores, so that `nproc` and the make jobs were 2), `.ci/run` in a clean clone of commit 37a4229 with an empty HOME and compiler cache passed in 126 minutes 42 seconds, over the 120-minute limit of a two-core machine, while the other six cores ran other work at a load average of 20 to 45. It used 222 minutes of CPU time, so on two idle cores it would still take close to the limit. An earlier two-core attempt, on commit 8e743d2, was stopped after 94 minutes. On commit 87f40ea, a clean-clone run beside two layouts and a second CI run (load average up to 36) took 3,524 seconds and failed only because mutant M64's copy did not build its harness and finish `test-top-small` within the 2,400-second limit, which counts as no kill; every test, proof and the other 76 mutants passed or were killed. `dv/mutants/run.sh` now deletes a killed mutant's copy and keeps its log, because an earlier CI run filled the disk with the copies. On commit 14c1c5f, with a warm compiler cache on a quiet machine, `.ci/run` passed in 1,377 seconds with 77 mutants. `make mutants` now also runs every proof line, two at a time, which took 8 minutes for the eleven `proof` rows on a shared machine (see Mutants above), and CI has not been timed with them |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Result check bound on underflowing products | Seed 362 of the large build's random regression (`large_regress_362` in `dv/tests/cases/regress_large.json`) fails the result check in row 38 of job 1, a binary32 row with one subnormal product and α of 2.5. The engine's y equals the model's bit for bit, and both equal the product rounded and then scaled by α and rounded again. The check allows half a subnormal step per operation but does not scale the products' share by the magnitude of α, so the row is 2.42e-45 from the exact value against a bound of 2.10e-45. `make model-check` prints the case as KNOWN while it stays listed. Widening the bound is a change of a check threshold and is not made here |
