@@ -1447,64 +1447,123 @@ are black boxes here.
 Small build, whole
 ~~~~~~~~~~~~~~~~~~
 
-The small build was synthesized whole, with no black boxes, on commit
-37a4229 and before that on commit 651117b::
+The small build is synthesized whole, with no black boxes::
 
     make synth UNIT=mw_spmv_top BUILD_KIND=small \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
-On 37a4229 Yosys took 2 hours 34 minutes on a shared machine with a load
-average between 20 and 43 (2 hours 7 minutes on 651117b), most of it in ABC,
-which maps the modules one after another. Every path meets 2,500 ps in both
-runs.
+It was last run on commit 9490dca, whose RTL is that of af5c871, so the run
+includes the y buffer's port skids, the x load beat turn and the resets of
+the job mode, the W last flag and the y bank port select. The earlier runs
+were on commits 37a4229 and 651117b. On 9490dca Yosys took 1 hour 8 minutes
+with a peak of 2.0 GB on two cores of a shared machine, and the whole target
+took 1 hour 11 minutes. On 37a4229 Yosys took 2 hours 34 minutes with a load
+average between 20 and 43 (2 hours 7 minutes on 651117b). Most of the time
+goes to ABC, which maps the modules one after another. Every path meets
+2,500 ps in all three runs.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - 9490dca
      - 37a4229
-     - 651117b
    * - Cells
+     - 927,312
      - 923,582
-     - 934,527
    * - Macros
      - 208
-     - 207
+     - 208
    * - WNS, TNS (ps)
      - 0, 0
      - 0, 0
    * - Worst register path
+     - 385.4 ps, ``u_seq/state_reg[2]`` to
+       ``u_xbuf/g_replica[0].u_replica/g_lane[1].u_lane/queue_addr_reg[1][1]``,
+       30 cells
      - 355.1 ps, ``u_seq/state_reg[2]`` to
        ``u_xbuf/g_replica[0].u_replica/g_lane[2].u_lane/queue_addr_reg[1][1]``,
        30 cells
-     - 455.8 ps, ``u_seq/state_reg[2]`` to
-       ``u_ybuf/u_wb/group_addr_reg[47]``, 28 cells
    * - Worst port path
      - 492.0 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[11]``, 9 cells
-     - 475.9 ps, ``s_apb_paddr[9]`` to ``s_apb_prdata[13]``, 10 cells
-   * - Worst clock gating check (10 gates)
-     - 735.8 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
-     - 821.7 ps, the same path
+     - The same
+   * - Worst clock gating check (10 gates, none unconstrained)
+     - 761.5 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
+     - 735.8 ps, the same path
    * - Fetch credit
-     - 587.5 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
+     - 612.6 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
        to ``u_fetch/g_port[1].g_lane[1].u_str/credit_reg[39]``
-     - 604.8 ps, the same path
+     - 587.5 ps, the same path
    * - Structure pop
-     - 722.3 ps, ``u_seq/state_reg[2]`` through ``u_decode/m_str_pop`` to
+     - 748.9 ps, ``u_seq/state_reg[2]`` through ``u_decode/m_str_pop`` to
        ``u_fetch/g_port[0].g_lane[0].u_str/u_stage/g_two_regs.head1_reg[105]``
-     - 699.6 ps, to the same register of ``g_lane[1]``
+     - 722.3 ps, the same path
 
-On 37a4229 the worst register path runs from the sequencer's job state into
-a lane queue of the x buffer, and the path into the writeback address of the
-y buffer is no longer the worst. The slack of the gates ranges from 735.8 ps
-(the fetch, whose wake term ORs the sequencer's abort, every ``rvalid`` and
-every structure pop) to 1,415.9 ps (the decoder), against 821.7 ps and
-1,462.6 ps on 651117b. The only unconstrained endpoints are the two ``m_axi_rd_rready``
-outputs, ``run_reg`` in both buffers, ``bready_q`` in ``mw_wr_mgr`` and the
-first flop of the ``qreq_n`` synchronizer, which follow the reset or an
-asynchronous input.
+Every worst path in the table that starts in a flop starts at the
+sequencer's job state. Before placement its buffered copy drives 241 loads
+and takes 474.5 ps of each path. On 9490dca the clock gating checks of the
+unit gates are as follows, against 735.8 ps (the fetch) to 1,415.9 ps (the
+decoder) on 37a4229.
 
-The cells of the largest instances are given below. On 37a4229 synthesis
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Slack (ps)
+   * - Fetch (``g_gate[0]``)
+     - 761.5
+   * - Decoder (``g_gate[1]``)
+     - 1,440.8
+   * - Combiner (``g_gate[2]``)
+     - 1,230.9
+   * - x buffer (``g_gate[3]``)
+     - 1,131.9
+   * - y buffer (``g_gate[4]``)
+     - 1,068.1
+   * - Write manager (``g_gate[5]``)
+     - 1,142.0
+   * - Lanes 0 to 3 (``g_gate[6]`` to ``g_gate[9]``)
+     - 1,234.8, 1,196.1, 1,195.6 and 1,225.6
+
+The fetch's gate has the least slack because its wake term ORs the
+sequencer's abort, every ``rvalid`` and every structure pop. The only
+unconstrained endpoints are the two ``m_axi_rd_rready`` outputs, ``run_reg``
+in both buffers, ``bready_q`` in ``mw_wr_mgr`` and the first flop of the
+``qreq_n`` synchronizer, which follow the reset or an asynchronous input.
+
+The flops that commit af5c871 puts under reset were timed on the netlist of
+9490dca with ``THROUGH`` set to their pins::
+
+    make -C syn sta UNIT=mw_spmv_top BUILD_KIND=small \
+      THROUGH="u_seq/job_id*/D u_seq/job_id*/Q u_seq/job_prec*/D \
+      u_seq/job_prec*/Q u_seq/job_fmt*/D u_seq/job_fmt*/Q \
+      u_wr_mgr/m_axi_wr_wlast*/D u_wr_mgr/m_axi_wr_wlast*/Q"
+
+The target writes over the ``sta.rpt`` of the synthesis run. Every path
+into and out of these flops meets the clock. The y bank port select has no
+flop in the small build, because its single update port makes the select a
+constant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register (flop in the netlist)
+     - Worst path in
+     - Worst path out
+   * - ``id_reg`` in ``mw_seq`` (``u_seq/job_id[1:0]``)
+     - 2,079.8 ps, from ``u_cmd/job_valid_reg``
+     - 2,094.7 ps, to ``u_wr_mgr/busy_cnt_q[0][3]``
+   * - ``prec_reg`` in ``mw_seq`` (``u_seq/job_prec``)
+     - 2,078.9 ps, from ``u_cmd/job_valid_reg``
+     - 860.6 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``
+   * - ``fmt_reg`` in ``mw_seq`` (``u_seq/job_fmt``)
+     - 2,079.6 ps, from ``u_cmd/job_valid_reg``
+     - 1,795.9 ps, to the value count of ``u_comb/g_lane[0].u_lane``
+   * - ``w_last_q`` in ``mw_wr_mgr`` (``u_wr_mgr/m_axi_wr_wlast``)
+     - 1,115.3 ps, from ``u_seq/state_reg[2]``
+     - 1,600.7 ps, to the ``m_axi_wr_wlast`` output
+
+The cells of the largest instances are given below. In both runs synthesis
 dissolved the row accumulators into the top level, apart from their
 ``u_ctx``, ``u_pool`` and ``u_rob`` and their adders, so the breakdown gives
 no total for them.
@@ -1513,38 +1572,41 @@ no total for them.
    :header-rows: 1
 
    * - Instance
+     - Cells on 9490dca
      - Cells on 37a4229
-     - Cells on 651117b
    * - ``u_ybuf``
+     - 163,423 (``u_wb`` 140,635, ``u_upd`` 11,619)
      - 160,563 (``u_wb`` 140,635)
-     - 162,004 (``u_wb`` 141,913)
    * - ``u_fetch``
      - 110,538
-     - 110,203
+     - 110,538
    * - ``u_xbuf``
+     - 76,887 (``g_replica[0].u_replica`` 69,343)
      - 78,405 (``g_replica[0].u_replica`` 69,328)
-     - 77,675
    * - ``u_comb``
+     - 62,004
      - 62,062
-     - 62,105
    * - ``g_lane[0..3].u_racc``, each
+     - ``u_pool`` 20,057 to 20,517, ``u_rob`` 19,665 to 19,677
      - ``u_pool`` 19,367 to 20,174, ``u_rob`` 19,665 to 19,677
-     - 61,598 to 62,709
    * - ``g_lane[0..3].u_lane``, each
+     - 46,257 to 46,615 (``u_mul`` 26,929 to 27,264)
      - 46,257 to 46,280 (``u_mul`` 26,929)
-     - 45,650 to 46,077
    * - ``u_seq``
+     - 31,584
      - 31,566
-     - 31,844
    * - ``u_decode``
      - 30,408
-     - 25,694
+     - 30,408
    * - ``u_cmd``
      - 21,193
-     - 21,187
+     - 21,193
    * - ``u_wr_mgr``
+     - 10,497
      - 10,492
-     - 10,492
+
+On 651117b the same target gave 934,527 cells, 207 macros, 455.8 ps of
+register slack and 475.9 ps of port slack.
 
 On the RTL before the clock gates, bank sleep, counters and area changes the
 same target gave 948,836 cells, 414.5 ps of register slack and 485.9 ps of
@@ -1893,74 +1955,92 @@ enough for CI. Icarus cannot read the bound checkers of ``dv/chk`` (it stops
 on their concurrent assertions), so they are left out of both runs. The
 large build is not simulated at gate level.
 
-Neither run passed on commit df1c445. ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` was run
-with ``GATE_NETLIST`` set to the netlist of ``make synth UNIT=mw_spmv_top
-BUILD_KIND=small`` on commit 37a4229 (923,582 cells, whose RTL differs from
-this release only in ``mw_ybuf_upd.v`` and ``mw_ybuf_flags.v``), on commit
-df1c445. ``make gate-rtl`` was run on the same commit.
+On commit 9490dca ``make gate-rtl`` passes, and ``make gate
+UNIT=mw_spmv_top BUILD_KIND=small`` fails on the netlist of ``make synth
+UNIT=mw_spmv_top BUILD_KIND=small`` on the same commit. Both runs leave reset
+with the 17 control output bits known and take the same first four read
+bursts. The netlist run then loses its control outputs to unknown values and
+takes no further burst. The netlist of commit 37a4229, run on commit df1c445
+before the resets of af5c871, failed earlier.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
+     - Netlist of 9490dca
+     - RTL of 9490dca
      - Netlist of 37a4229
-     - RTL of this release
    * - Control outputs after 8 reset cycles
+     - All 17 bits known
+     - All 17 bits known
      - 16 of 17 bits known, ``m_axi_wr_wlast`` unknown
-     - The same
    * - APB setup, ``ID`` and ``BUILD``
      - Correct, no ``pslverr``, doorbell at cycle 40
      - The same
+     - The same
+   * - Read bursts
+     - The descriptor at cycle 44 and the tables at cycles 82, 84 and 86,
+       then none
+     - The same four, then 14 bursts at cycles 117 to 123 and one at cycle
+       272
+     - None
    * - Control outputs in the job
+     - ``m_axi_rd_arvalid[0]`` unknown from cycle 88,
+       ``m_axi_rd_arvalid[1]`` from 114, ``m_axi_wr_awvalid``,
+       ``m_axi_wr_wvalid`` and ``m_axi_wr_wlast`` from 117 and ``irq`` from
+       132
+     - Known
      - ``m_axi_rd_arvalid[0]`` unknown from cycle 42
-     - Known, ``m_axi_wr_wlast`` aside
-   * - First read burst
-     - None by cycle 3,000
-     - Descriptor at cycle 44, then the lane and tile tables
    * - Outcome
+     - Watchdog at cycle 3,000 after 4 bursts and 10 beats read, nothing
+       written
+     - Interrupt at cycle 382, the 16 y rows and the record match the model
+       at cycle 400
      - Watchdog at cycle 3,000 with no read burst taken
-     - At cycle 117 port 1 reads 8 beats at address 0 and port 0 reads 8
-       beats at 0x10080, across a 256-byte boundary, then the watchdog at
-       cycle 3,000 with no write
 
-A waveform of the RTL run and a probe of the unit ports, both taken by hand
-outside the target, show where the RTL run goes wrong. The request valids
-of the value streams of port 0 and of all three streams of both lanes of
-port 1 are unknown from cycle 116, the cycle after the sequencer's first fetch credit,
-whose data is unknown once its valid falls. Four of the ten unit clock
-enables and the fetch's ``idle`` are unknown before the doorbell. The bench
-built by hand with 64 and with 300 reset cycles gives the same result on the
-RTL, ``m_axi_wr_wlast`` included. The Verilator testbench, which starts every
-flop from a random value, passes the same case.
+The netlist run was traced with two waveforms, of cycles 36 to 140 and of
+the first 20 cycles, taken with the same bench and netlist and a dump module
+built by hand outside the make target. Both sources found are pessimism of
+zero-delay simulation. For every power-up value the mapped logic gives the
+value that the RTL gives, but it combines a register without reset with its
+own inverse, or passes it where a low valid should mask it, and the cell
+models keep the unknown. Cycles are counted as the bench counts them.
 
-The same probe, built by hand with the netlist, shows that the fetch's
-``idle`` and the read managers' idle report are unknown after reset, and so
-is one of the ten unit clock enables. When the command processor presents
-the descriptor request at cycle 42, the fetch's ready is unknown, and from
-then on the request valid and ``m_axi_rd_arvalid[0]`` are unknown.
+.. list-table::
+   :header-rows: 1
 
-The bench itself was also built by hand with Verilator 5.052 (``--binary
---timing --x-initial unique``) on the RTL of this release and run with
-``+verilator+rand+reset+2`` and seeds 1 to 10. With ``--x-assign fast``, the
-default with which the Verilator testbench is built, all 10 seeds pass, and y
-and the record match the model. With ``--x-assign
-unique``, which gives every value that the RTL or a macro model assigns as
-unknown (such as a macro's read data after a write) a random value, seeds 1,
-2, 4, 5 and 9 end with a record of status 0x06 (``ECC_ERROR``) and detail
-0x10005 or 0x10006, an uncorrectable y word in row 5 or 6, and the other five
-pass. So the y buffer appears to use a value that the models leave
-undefined, which the Verilator testbench cannot see.
+   * - Unknown value
+     - Source
+   * - The table walk of the credit tiles, then ``tbl_req_valid`` from
+       cycle 85 and ``m_axi_rd_arvalid[0]`` from cycle 88
+     - ``walk_col_rem_reg`` and ``walk_row_rem_reg`` in ``mw_seq_tiles``
+       have no reset. The job start at cycle 78 loads ``job_n`` and
+       ``job_m`` into them, but bits 20 and 30 of the column count and bit
+       28 of the row count stay unknown. The load logic of each such bit is
+       mapped as the AND of the bit and its inverse (cell ``_2228_`` of
+       ``u_seq/u_tbl/u_credit_tiles`` for column bit 20), which is zero for
+       either value of the bit. At the first table grant (cycle 80) the
+       last-column and last-row compares are unknown, so ``walk_done_reg``
+       and ``want`` are unknown from cycle 81
+   * - The combiner's ``idle`` and its clock enable (``unit_en[2]``) from the
+       first cycle after reset
+     - ``s2_load_reg`` and ``s2_merge_reg`` in ``mw_comb`` are reset, but
+       in the first cycle after reset they load unknown picks. Every window
+       entry is empty (``win_valid`` low), yet the mapped pick logic passes
+       the unknown context numbers of the windows (``ctx_reg`` in
+       ``mw_comb_lane``, which has no reset). The combiner's gated clock then
+       carries unknown edges, and the window count of lane 1 is unknown from
+       the next cycle
 
-On commit af5c871 ``make gate-rtl`` passes, and the Verilator build of the
-bench passes all 10 seeds with ``--x-assign unique``. The sources of the
-unknown values and the changes are under Gate-level simulation in the
-verification guide. That RTL has not been synthesized, so the netlist run
-above has not been repeated.
+The RTL is unchanged and no fix has been tried, so whether the netlist run
+can pass once these registers are reset is not known. The test stays listed
+in ``dv/tests/known_issues.txt``.
 
-Building the netlist bench took 2.5 minutes and 9.1 GB of memory. Loading it
-took 2 minutes and 3.3 GB, and the 3,000 cycles took 4.7 minutes, about 10
-cycles a second with the engine idle. The whole target took 9 minutes 32
-seconds.
+Building the netlist bench on 9490dca took 1.8 minutes and 9.2 GB of memory.
+Loading it and running the 3,000 cycles took 24.5 minutes, about 2 cycles a
+second, because the unknown values keep switching, and the whole target took
+26 minutes 22 seconds. On 37a4229, with the engine idle, the cycles ran at
+about 10 a second and the target took 9 minutes 32 seconds.
 
 Throughput
 ----------
@@ -3159,10 +3239,11 @@ The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout. The large build was not synthesized whole, and its
 top-level run leaves the ports of five kinds of unit untimed.
 
-On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``, ``mw_rd_mgr``,
-``mw_wr_mgr``, ``mw_fp_mul``, ``mw_fp_add``, ``mw_xbuf`` and the whole
-small build were timed, and every other unit except those below has the RTL
-of its run in Results. ``mw_fetch`` with its stream hold has not been
+The whole small build was timed on commit 9490dca, whose RTL is that of
+this release. On commit 37a4229 ``mw_ybuf``, ``mw_cmd``, ``mw_pwr``,
+``mw_rd_mgr``, ``mw_wr_mgr``, ``mw_fp_mul``, ``mw_fp_add`` and ``mw_xbuf``
+were timed, and every other unit except those below has the RTL of its run
+in Results. ``mw_fetch`` with its stream hold has not been
 synthesized on its own since before commit 651117b. It was timed inside the
 large build's top level with black boxes on the RTL of commit 182533b (see
 Top level), which gives neither its cell count nor its port slack and leaves
@@ -3177,8 +3258,8 @@ multipliers that this run leaves out have not changed.
 
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
-The small build's top level has 923,582 cells in ``make synth
-UNIT=mw_spmv_top BUILD_KIND=small`` on commit 37a4229. The large build's top
+The small build's top level has 927,312 cells in ``make synth
+UNIT=mw_spmv_top BUILD_KIND=small`` on commit 9490dca. The large build's top
 level has 547,183 cells on the RTL of commit 182533b with its five largest
 kinds of unit left as black boxes, and it has never been synthesized whole. A lane with its row
 accumulator (about 110,000 cells) does not fit either, so layout is run unit

@@ -1188,8 +1188,8 @@ of a case tagged ``gate`` on the small build, from unknown flops, with its own
 AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
 ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` on the synthesized netlist.
 Its checks and results are under Gate-level simulation in the timing guide.
-Neither target is part of CI. ``make gate-rtl`` passes on commit af5c871.
-The netlist run has not been repeated on that RTL and is listed under the
+Neither target is part of CI. ``make gate-rtl`` passes on commit 9490dca.
+The netlist run fails on the netlist of that commit and is listed under the
 known issues.
 
 Gate-level simulation

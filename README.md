@@ -141,11 +141,11 @@ Verilator 5.052 with assertions on and random initial state.
 | Functional bins | `make coverage` (the same runs) | On the same commit: 111 of 119 hit, the other 8 listed as known because they cannot be hit by design |
 | Mutants | `make mutants`, `dv/mutants/run.sh` | 77 of the 88 rows are in CI and killed: 24 of the first draw of 30 (whose row M2 left with its line and was replaced by M55, and whose row M28 does not build), 20 of the 24 rows drawn over the combiner, the decoder's order logic and the x and y buffers, 12 of the 13 rows left of those drawn over the power manager, the unit clock gate wiring and the new enable and counter logic (M56 to M69), 17 of the 18 rows left of those drawn over the lines of the stream fetch's single head beat, the tile entry store, the decoder split, the RAM stack and the bank sleep (M70 to M89), and the 4 rows drawn in place of M28, M65, M81 and M87 (M90 to M93). M62, M73 and M78 joined CI after runs of `dv/mutants/run.sh` on the RTL of commit 37a4229, where a bound checker killed each (M62 in `test-top-small`, M73 and M78 in `test-top-large`), and have not yet run in `make mutants`. On that RTL every other CI row still applies with `dv/mutants/apply.py` and elaborates with slang in both builds. On commit a51a3d7, with the y buffer's port skids, M6, M50 and M77 (all on `mw_ybuf_upd.v`) still apply, and `dv/mutants/run.sh` killed M50 and M77 in `test-ybuf`; M6 was not run there. Six more are proved equivalent for every build that elaborates their line and three for the small build's parameters only, and two are waived (see the known issues) |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"`, then `make -C syn sta` on its netlist with `THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.*head*/D"` and `BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"` | Met on the RTL of commit 182533b, timed with the scripts of commit e0943e0: 547,183 cells, 355 macros, WNS 0; register 783.0 ps (`u_seq.state_reg[2]` to a fetch credit register, 31 cells), input and output 448.5 ps (`s_apb_paddr[6]` to `s_apb_pslverr`); clock gating checks of the 22 unit gates 896.4 ps (the fetch's gate) to 1,857.5 ps (the decoder's), none unconstrained; fetch credit 783.0 ps; structure stream heads 820.5 ps; decoder to fetch 899.2 ps, fetch to decoder 823.1 ps, worst path between flops of the fetch 820.5 ps. The first command fails after timing because the flattened netlist has no pin or net by those `THROUGH` names. No cell count of `u_fetch` alone (see Top level in the timing guide) |
-| Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"` | Met on commit 37a4229: 923,582 cells, 208 macros, WNS 0; register 355.1 ps (`u_seq/state_reg[2]` to a lane queue address of `u_xbuf`, 30 cells), input and output 492.0 ps (`s_apb_paddr[7]` to `s_apb_prdata[11]`); clock gating checks of the 10 unit gates 735.8 ps (the fetch's gate) to 1,415.9 ps, none unconstrained; fetch credit 587.5 ps and structure pop 722.3 ps; `u_ybuf` 160,563 cells (`u_wb` 140,635), `u_xbuf` 78,405, `u_comb` 62,062 (see Small build, whole, in the timing guide) |
+| Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"` | Met on commit 9490dca, whose RTL is that of af5c871: 927,312 cells, 208 macros, WNS 0; register 385.4 ps (`u_seq/state_reg[2]` to a lane queue address of `u_xbuf`, 30 cells), input and output 492.0 ps (`s_apb_paddr[7]` to `s_apb_prdata[11]`); clock gating checks of the 10 unit gates 761.5 ps (the fetch's gate) to 1,440.8 ps (the decoder's), none unconstrained; fetch credit 612.6 ps and structure pop 748.9 ps; `u_ybuf` 163,423 cells (`u_wb` 140,635), `u_xbuf` 76,887, `u_comb` 62,004. The flops reset in af5c871 were timed on the same netlist with `make -C syn sta` and their pins in `THROUGH` (see Small build, whole, in the timing guide): every path into them 1,115.3 ps or more, and out of them 860.6 ps or more (`prec_reg` of `mw_seq` to the writeback address of `u_ybuf`). On commit 37a4229: 923,582 cells and 355.1 ps of register slack |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 593a145, WNS 0, `gating none`: `mw_xbuf` with its load beats turned once per port (364,882 cells, 384 macros, register 912.2 ps, input 234.9 ps, output 266.8 ps; 16 lanes 206,609, the two replicas without their lanes 123,222, `mw_xbuf` itself 35,051; on commit 37a4229, before the turn, 371,344 cells and `mw_xbuf` itself 42,278). Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_ybuf` (314,947 cells, 207 macros, register 783.1 ps, input 30.1 ps from `job_beta[0]` to `u_wb/group_addr_reg[46]`, output 207.2 ps; before the turn of its update slots and its port skids, and see the known issue on its port path for the runs after them), `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_wr_mgr` (10,507 cells, register 1,654.4 ps, port 698.3 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_seq` with its x loads in flight (36,864 cells, register 1,335.3 ps, port 847.1 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). Met on earlier RTL: `mw_fetch` before 651117b, and on the RTL of 182533b its flops and macros inside the top-level run with black boxes (row above). Met on commit bc0ec56 with `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` (x word, `DATA_W` 64) and the same with `PARAMS="DATA_W 72"` (y word), timed against a virtual clock because they have no clock port: `mw_ecc_enc` 138 and 156 cells, port 704.8 and 704.0 ps; `mw_ecc_dec` 431 and 485 cells, port 338.7 and 345.2 ps (see Results in the timing guide) |
 | Area cuts, large build | `make synth UNIT=mw_fetch`, `make synth UNIT=mw_seq`, `make synth UNIT=mw_racc`, `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` | `mw_fetch` 429,052 to 384,612 cells (one head beat in the value and index streams), `mw_seq` 77,301 to 35,885 cells (tile entries in one RAM), `mw_racc` 62,659 to 56,494 cells with WNS 0 and 1,168.1 ps of register slack (the last tree add of a row writes the reorder buffer, which drops a read port of the pool), `mw_ybuf` outside its adders and multipliers 67,365 to 64,177 cells and 209 to 207 macros with the wider y code included |
 | Adder layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_add` | Met on commit 093b6cd and again, with the same figures and the power grid check, on commit a9d1c6a: routed with 0 DRC violations; setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 ps (WC) and 7.7 ps (BC), TNS 0; 6,766 cells, no macro, core 1,804 um² at 44.8% utilization; 1.78 mW (WC) and 2.86 mW (BC); every instance on the VDD and VSS grids (see Layout results in the timing guide) |
-| Small build's top level from X in Icarus | `make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set to the netlist of `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, run on commit df1c445 | Fails (see the known issues): after 8 reset cycles 16 of the 17 control output bits are known and `m_axi_wr_wlast` is not; the APB setup completes, but `m_axi_rd_arvalid[0]` is unknown from cycle 42 and no read burst is taken before the watchdog at cycle 3,000. Building took 2.5 minutes and 9.1 GB, the run 7 minutes and 3.3 GB (about 10 cycles a second). `make gate-rtl` failed on the same commit and passes on commit af5c871, whose RTL has not been synthesized (see Gate-level simulation in the verification guide). The large build is not simulated at gate level |
+| Small build's top level from X in Icarus | `make gate UNIT=mw_spmv_top BUILD_KIND=small` on the netlist of `make synth UNIT=mw_spmv_top BUILD_KIND=small`, both on commit 9490dca | Fails (see the known issues): after 8 reset cycles all 17 control output bits are known, the APB setup completes and the descriptor and table bursts at cycles 44 to 86 are taken as in the RTL run, but `m_axi_rd_arvalid[0]` is unknown from cycle 88 and no further burst is taken before the watchdog at cycle 3,000. The target took 26 minutes 22 seconds (about 2 cycles a second) and at most 9.2 GB, while building. `make gate-rtl` passes on the same commit. The large build is not simulated at gate level |
 | Multiplier layout, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_fp_mul` | Met on commit 182533b: routed with 0 DRC violations; setup 546.3 ps (WC) and 1,504.1 ps (BC), hold 42.9 ps (WC) and 6.9 ps (BC), TNS 0; 27,555 cells, no macro, core 8,055 um² at 41.0% utilization; 8.0 mW (WC) and 13.1 mW (BC); every instance on the VDD and VSS grids (see Layout results in the timing guide) |
 | y buffer bank layout, large build, slow (WC) and fast (BC) corners at 2,500 ps | `make pnr UNIT=mw_ybuf_bank` | Met on commit 43647c5, with hold repaired to a 30 ps margin in units with macros: routed with 0 DRC violations; setup 899.0 ps (WC) and 1,466.5 ps (BC), hold 94.1 ps (WC) and 14.0 ps (BC), TNS 0; 10,491 cells and 24 macros, core 28,796 um² at 31.2% utilization; 30.6 mW (WC) and 31.6 mW (BC); every instance on the VDD and VSS grids. The run before it, on commit 182533b with a 10 ps margin, missed hold at the fast corner by 4.8 ps (see Layout results in the timing guide) |
 | Routed adder and multiplier from X in Icarus | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | Passed, the adder on commit a9d1c6a and the multiplier on commit 182533b: `out_valid` low after 4 reset cycles with every input unknown, 848 of 848 SoftFloat vectors matched at 6 cycles |
@@ -162,8 +162,8 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Issue | Reason |
 |---|---|
 | y buffer port path | `make synth UNIT=mw_ybuf BLACKBOXES="mw_fp_mul mw_fp_add"` on commit b6d474b, which adds the turn of the update slots, missed the clock by 94.6 ps (TNS -317.9 ps) on the path from `s_upd_valid[0]` to `s_upd_ready[11]` through the update selection. Each update port now ends in a two-entry skid whose ready is a register, and the same target meets on commit a51a3d7: 75,385 cells, 207 macros, WNS 0, register 845.8 ps, input 236.0 ps (`job_prec` to `u_wb.yreq_addr_reg[33]`), output 735.1 ps (`abort` to `s_ytile_ready`), and 768.4 ps into `s_upd_ready` (see Results in the timing guide). The whole unit (`make synth UNIT=mw_ybuf`, about 1.5 hours) has not been run with the turn or the skids, so its figures above are still those of 37a4229 |
-| Units not timed on this release's RTL | `mw_fetch` with its stream hold was not synthesized on its own since its last run (384,612 cells before 651117b). Its paths were timed inside the large build's top level with black boxes on the RTL of 182533b, which gives no cell count or port slack of its own and leaves its ports to the x buffer and the lanes untimed. The large build's top level has never been synthesized whole. The whole small build and the whole `mw_ybuf` were last synthesized on commit 37a4229, so the y buffer's port skids, the x load beat turn and the resets of the job mode, the W last flag and the y bank port select (commit af5c871) are timed only in the runs named above: the skids in `mw_ybuf` with black boxes, the beat turn in `mw_xbuf`, and the resets in none |
-| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 923,582 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 37a4229, and the large build's has 547,183 cells on commit 182533b with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
+| Units not timed on this release's RTL | `mw_fetch` with its stream hold was not synthesized on its own since its last run (384,612 cells before 651117b). Its paths were timed inside the large build's top level with black boxes on the RTL of 182533b, which gives no cell count or port slack of its own and leaves its ports to the x buffer and the lanes untimed. The large build's top level has never been synthesized whole. The whole `mw_ybuf` was last synthesized on commit 37a4229, so in the large build the y buffer's port skids are timed only in `mw_ybuf` with black boxes and the x load beat turn only in `mw_xbuf`. The whole small build was synthesized on commit 9490dca, whose RTL is that of af5c871, so in the small build the skids, the beat turn and the resets of the job mode and the W last flag are timed (the small build's y bank port select is a constant with no flop) |
+| Whole top level not laid out | A layout takes about 18 GB for 60,000 cells on ASAP7 and the machines have 23 GB, shared. The small build's top level has 927,312 cells in `make synth UNIT=mw_spmv_top BUILD_KIND=small` on commit 9490dca, and the large build's has 547,183 cells on commit 182533b with five kinds of unit left as black boxes and has never been synthesized whole, so neither is laid out and layout runs unit by unit. A lane with its row accumulator (about 110,000 cells) does not fit either |
 | Unit area | `mw_xbuf` 364,882 cells on commit 593a145 (16 lanes 206,609, the two replicas without their lanes 123,222, the load beat mapping 35,051, against 371,344 and 42,278 on commit 37a4229), `mw_ybuf` 314,947 on commit 37a4229 (its eight writeback multipliers 215,794, which the writeback rate needs), `mw_comb` about 281,000 and `mw_racc` 56,494 per lane after its split (62,659 before); a per-lane operand select in `mw_comb` saved 14% but missed the clock by 171.5 ps and was taken back, and of the two x buffer cuts in the timing guide the shared load FIFO is not made; the burst-tracking FIFOs of `mw_fetch` (66,000 cells) and the decoder's per-job width and base (about 2,900 flops) are left, with the reasons in the timing guide |
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
@@ -176,4 +176,4 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_fp_lzc.v` branches 75%, because its all-zero arm is never taken. The adder and the multiplier append ones below the value they count, so they cannot present zero, and the row accumulator's pool presents zero only with all 24 entries in use, which no test reaches (a probe of the pool count over the accumulator bench's profiles, run outside any make target, found at most 16) |
 | Layout | `mw_fp_add` (commit a9d1c6a), `mw_fp_mul` (commit 182533b) and the large build's y buffer bank `mw_ybuf_bank` (commit 43647c5, its fourth run) are laid out and meet the target at both corners. No x buffer replica and no lane with its row accumulator has been laid out, and the small build's bank needs 1,024 rows, which `syn/config.mk` does not set |
-| Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. Neither holds. On the small build's netlist of commit 37a4229 (`make gate UNIT=mw_spmv_top BUILD_KIND=small` with `GATE_NETLIST` set, on commit df1c445) `m_axi_wr_wlast` is unknown after reset, and after the doorbell at cycle 40 `m_axi_rd_arvalid[0]` is unknown from cycle 42, when the descriptor request meets an unknown ready from the stream fetch, so no read burst is taken before the watchdog at cycle 3,000. On commit af5c871 the job mode, the W last flag and the y bank port select are reset, and `make gate-rtl` passes on that RTL, as does the bench built by hand with Verilator and `--x-assign unique` for 10 of 10 seeds (see Gate-level simulation in the verification guide). That RTL has not been synthesized or simulated at gate level. Icarus cannot read the bound checkers, so neither Icarus run has them. The large build is not simulated at gate level. The netlist run is listed in `dv/tests/known_issues.txt` |
+| Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. On the small build's netlist of commit 9490dca (`make gate UNIT=mw_spmv_top BUILD_KIND=small`) every control output is known after reset, but the test fails. After the first four read bursts `m_axi_rd_arvalid[0]` is unknown from cycle 88, and later the write channel and `irq`, so the watchdog stops the run at cycle 3,000. Waveforms taken by hand outside the make target show two sources. Both are pessimism of zero-delay simulation, because the RTL masks them for every power-up value. `walk_col_rem_reg` and `walk_row_rem_reg` in `mw_seq_tiles` have no reset, and three of their bits stay unknown through the load at the job start, because the mapped load logic ANDs each such bit with its own inverse. The table walk of the credit tiles then turns unknown at its first grant. The combiner's idle, and so its clock enable, is unknown from the first cycle after reset because its mapped pick logic reads the unreset context numbers of the empty window entries (`ctx_reg` in `mw_comb_lane`). The RTL is unchanged and no fix has been tried, so whether the run can pass once these registers are reset is not known (see Gate-level simulation in the timing guide). `make gate-rtl` passes on the same commit. Icarus cannot read the bound checkers, so neither Icarus run has them. The large build is not simulated at gate level. The netlist run is listed in `dv/tests/known_issues.txt` |
