@@ -1189,9 +1189,10 @@ of a case tagged ``gate`` on the small build, from unknown flops, with its own
 AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
 ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` on the synthesized netlist.
 Its checks and results are under Gate-level simulation in the timing guide.
-``make test``, and so CI, runs ``make gate-rtl``, which passes since commit
-af5c871. The netlist run needs a synthesized netlist, so it is not part of
-CI.
+``make test``, and so CI, runs ``make gate-rtl``, which passes on commit
+9490dca. The netlist run needs a synthesized netlist, so it is not part of
+CI. It fails on the netlist of that commit and is listed under the known
+issues.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
