@@ -80,13 +80,25 @@ MUTANTS_PROOF := $(call mutant_ids,proof)
 # Run every row, or only the rows named in MUTANT_ONLY (make mutants MUTANT_ONLY="M5 M35")
 MUTANT_ONLY ?=
 MUTANTS_SELECTED := $(if $(strip $(MUTANT_ONLY)),$(strip $(MUTANT_ONLY)),$(MUTANTS_ALL))
-MUTANTS_ORDER := $(filter $(MUTANTS_SELECTED),$(MUTANTS_TOP) $(MUTANTS_PROOF)) \
+
+# The proof rows follow their first line in proofs.tsv, which lists the slowest proof first
+MUTANT_PROOF_ORDER := $(shell awk -F'\t' '/^M/ && !seen[$$1]++ {print $$1}' dv/mutants/proofs.tsv 2>/dev/null)
+MUTANTS_PROOF_RUN := $(filter $(MUTANTS_SELECTED),$(filter $(MUTANTS_PROOF),$(MUTANT_PROOF_ORDER)) \
+  $(filter-out $(MUTANT_PROOF_ORDER),$(MUTANTS_PROOF)))
+MUTANTS_ORDER := $(filter $(MUTANTS_SELECTED),$(MUTANTS_TOP)) \
   $(filter-out $(MUTANTS_TOP) $(MUTANTS_PROOF),$(MUTANTS_SELECTED))
 
 # Count the outcomes that the rows wrote, so that a row's failure still lets the count print
 mutants: MUTANT_KEEP_GOING := 1
-mutants: $(addprefix mutant-,$(MUTANTS_ORDER))
+mutants: mutant-proofs $(addprefix mutant-,$(MUTANTS_ORDER))
 	@BUILD=$(BUILD) dv/mutants/count.sh $(MUTANTS_SELECTED)
+
+# Run the proof rows from one job, two at a time, because a proof can take several GB.
+# A free place takes the next row at once, so the slowest proof, listed first, runs
+# beside all the others.
+mutant-proofs:
+	@printf '%s\n' $(MUTANTS_PROOF_RUN) | xargs -r -P 2 -I '{}' \
+	  sh -c 'BUILD=$(BUILD) dv/mutants/run.sh {}$(if $(MUTANT_KEEP_GOING), || true)'
 
 # A test row runs once its test has passed on the RTL, or for a top-level test once the
 # harness is built and the cases are packed, so that its copy finds the unchanged
@@ -99,24 +111,13 @@ $(foreach row,$(MUTANT_ROWS),$(if $(filter $(call mutant_id,$(row)),$(MUTANTS_RU
 # rows started while the harnesses build would hold back the top-level suites, the
 # longest jobs, until every row had a job slot.
 ifneq ($(filter test,$(MAKECMDGOALS)),)
-$(addprefix mutant-,$(filter-out $(MUTANTS_TOP),$(MUTANTS_ALL))): | $(BUILD)/tb-large/Vmw_spmv_top $(BUILD)/tb-small/Vmw_spmv_top
-endif
-
-# Chain the proof rows in two lines, because a proof can take several GB
-# Each row waits for the row two places before it, so at most two proofs run at once.
-# The rows follow their first line in proofs.tsv, which lists the slowest proof first.
-MUTANT_PROOF_ORDER := $(shell awk -F'\t' '/^M/ && !seen[$$1]++ {print $$1}' dv/mutants/proofs.tsv 2>/dev/null)
-MUTANT_PROOF_CHAIN := $(filter $(MUTANTS_SELECTED),$(filter $(MUTANTS_PROOF),$(MUTANT_PROOF_ORDER)) \
-  $(filter-out $(MUTANT_PROOF_ORDER),$(MUTANTS_PROOF)))
-ifneq ($(filter mutants,$(MAKECMDGOALS)),)
-$(foreach n,$(shell seq 3 $(words $(MUTANT_PROOF_CHAIN))),$(eval \
-  mutant-$(word $(n),$(MUTANT_PROOF_CHAIN)): | mutant-$(word $(shell expr $(n) - 2),$(MUTANT_PROOF_CHAIN))))
+mutant-proofs $(addprefix mutant-,$(filter-out $(MUTANTS_TOP),$(MUTANTS_ALL))): | $(BUILD)/tb-large/Vmw_spmv_top $(BUILD)/tb-small/Vmw_spmv_top
 endif
 
 $(addprefix mutant-,$(MUTANTS_ALL)): mutant-%:
 	@BUILD=$(BUILD) MUTANT_CASES=$(abspath $(MW_CASE_OUT)) dv/mutants/run.sh $*$(if $(MUTANT_KEEP_GOING), || true)
 
-.PHONY: $(addprefix mutant-,$(MUTANTS_ALL))
+.PHONY: mutant-proofs $(addprefix mutant-,$(MUTANTS_ALL))
 
 # A name that is not in the table fails in run.sh
 mutant-%:

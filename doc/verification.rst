@@ -1467,8 +1467,8 @@ none), the unit and its parameters (a dash for none), for example::
 
    M74	large	--passes	mw_seq_store	LANES=16 DEPTH=4
 
-The rows follow their first line in ``proofs.tsv``, which lists M38's
-large-build proof first because it takes about 20 minutes.
+The rows run in the order of their first line in ``proofs.tsv``, which
+lists M38's large-build proof first because it takes about 20 minutes.
 
 Before the proofs, ``run.sh`` reads slang's syntax tree of each build
 (``--ast-json`` with source information) and fails the row if a build that
@@ -1526,9 +1526,12 @@ in ccache. In that make every other row, proofs included, also waits for both
 top-level harnesses. Make comes back to a target that has become ready only
 after it has walked all of its goals, so rows started during the harness
 builds would otherwise take the job slots ahead of the top-level suites, which
-are the longest jobs. The ``proof`` rows run in two chains, each row after the
-row two places before it, because one proof can take several GB. At most two
-proofs therefore run at once.
+are the longest jobs. The ``proof`` rows run from one job of the make
+(``mutant-proofs``), two at a time through ``xargs -P 2``, because one proof
+can take several GB. A place that comes free takes the next row at once, so
+the slowest proof, which ``proofs.tsv`` lists first, runs beside all the
+others. A chain of make targets would not do this, because make comes back to
+the next row of a chain only after it has walked its goals again.
 
 Rows killed by a checker
 ~~~~~~~~~~~~~~~~~~~~~~~~
