@@ -139,7 +139,7 @@ Verilator 5.052 with assertions on and random initial state.
 | Formal proofs | `make formal` | All 10 proofs pass, the SECDED ones bounded at depth 8 (complete for their wrappers) and the rest unbounded; 2 minutes 21 seconds with `-j2` on a loaded machine |
 | Line and branch coverage of `rtl/` | `make coverage` (its parts run one by one, then its report; see Coverage results in the test plan) | On commit e96bc79 (the RTL of 37a4229): 55 of the 56 files with points at or above 90% of both (target 90% in every file); 767 of 768 line points (99.9%) and 1,504 of 1,510 branch points (99.6%). Below 100%: `mw_cmd_dsc.v` branches 91.7%, `mw_cmd_regs.v` branches 98.2%, `mw_decode_entry.v` branches 96.4%, `mw_fp_lzc.v` branches 75.0%, `mw_seq.v` lines 96.7% and branches 96.4%; every other file 100% of both. `mw_fp_lzc.v` is listed as known. Runs: the nine unit tests of `cov-units`, the whole small CI suite (183 tests) and the whole large CI suite (129 tests) |
 | Functional bins | `make coverage` (the same runs) | On the same commit: 111 of 119 hit, the other 8 listed as known because they cannot be hit by design |
-| Mutants | `make mutants` | The whole table has not yet run in `make mutants` since every row joined it, and CI runs it. On commit 970b7af, `make mutants MUTANT_ONLY="M5 M35 M21 M74 M26 M13"` printed `6 rows, 1 killed, 4 proved, 1 waived, 0 failed` in 4 minutes, with M21 still waived. On commit bcefb80, with `dv/mutants/equiv_part.sh` of commit 33cc80c, the eleven `proof` rows gave `11 rows, 0 killed, 9 proved, 0 waived, 2 failed` in 8 minutes, with M38 and M48 failed for their missing large-build line (see the known issues). On the same commit, a copy of the table with a check value of `maybe`, a `proof` row without lines and three waived rows failed each of those rows and the target. Every row of the table applies with `dv/mutants/apply.py` on commit 9490dca. The CI run of commit 14c1c5f killed all 77 rows that CI ran then, which are the rows now marked `test`, M62, M73 and M78 included. The outcome of each proved row is in the test plan's Mutants section |
+| Mutants | `make mutants` | All 93 rows run in CI. `.ci/run` on commit 8007186 printed `mutants: 93 rows, 78 killed, 14 proved, 1 waived, 0 failed`: every `test` row was killed by its test, every `proof` row was proved by each of its lines of `dv/mutants/proofs.tsv` for every build that elaborates its line, and M48, the one waived row, survived `test-xbuf`. M38's large-build proof took 1,211 s, the longest row. M2, M28, M65, M81 and M87, which had left the table, are back under their original ids, and M13 and M21, waived before, are proved. The rows that were redrawn or rewritten and the outcome of each proved or waived row are in the test plan's Mutants section |
 | Large build's top level with `mw_xbuf`, `mw_ybuf`, `mw_comb`, `mw_lane` and `mw_racc` as black boxes, slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=large BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc" THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"`, then `make -C syn sta` on its netlist with `THROUGH="u_fetch.*credit_reg*/D u_fetch.*u_str.u_stage.*head*/D"` and `BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"` | Met on commit 9490dca: 543,113 cells, 355 macros, WNS 0; register 709.3 ps (a read byte counter of `u_cmd`, 31 cells), input 492.6 ps (`s_apb_paddr[2]` to `s_apb_prdata[13]`), output 349.7 ps (`u_cmd.u_regs.lane_sel_reg[1]` to `s_apb_prdata[1]`); clock gating checks of the 22 unit gates 883.4 ps (the fetch's gate) to 1,643.2 ps (the decoder's), none unconstrained; fetch credit 729.7 ps (`u_seq.state_reg[2]` to a fetch credit register, 37 cells); structure stream heads 765.7 ps; decoder to fetch 910.8 ps, fetch to decoder 734.4 ps, worst path between flops of the fetch 765.7 ps. This RTL has the y buffer's port skids and the x load beat turn (inside the black boxes) and the reset job mode and W last flag of `mw_seq` and `mw_wr_mgr`. Met before on the RTL of commit 182533b (547,183 cells, register 783.0 ps, I/O 448.5 ps, gates from 896.4 ps). The first command fails after timing because the flattened netlist has no pin or net by those `THROUGH` names. No cell count of `u_fetch` alone (see Top level in the timing guide) |
 | Whole small build at the slow corner, before placement | `make synth UNIT=mw_spmv_top BUILD_KIND=small THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"` | Met on commit 9490dca, whose RTL is that of af5c871: 927,312 cells, 208 macros, WNS 0; register 385.4 ps (`u_seq/state_reg[2]` to a lane queue address of `u_xbuf`, 30 cells), input and output 492.0 ps (`s_apb_paddr[7]` to `s_apb_prdata[11]`); clock gating checks of the 10 unit gates 761.5 ps (the fetch's gate) to 1,440.8 ps (the decoder's), none unconstrained; fetch credit 612.6 ps and structure pop 748.9 ps; `u_ybuf` 163,423 cells (`u_wb` 140,635), `u_xbuf` 76,887, `u_comb` 62,004. The flops reset in af5c871 were timed on the same netlist with `make -C syn sta` and their pins in `THROUGH` (see Small build, whole, in the timing guide): every path into them 1,115.3 ps or more, and out of them 860.6 ps or more (`prec_reg` of `mw_seq` to the writeback address of `u_ybuf`). On commit 37a4229: 923,582 cells and 355.1 ps of register slack |
 | Every unit of the large build at the slow corner, before placement | `make synth UNIT=...` | Met on commit 9490dca, WNS 0, `gating none`: `mw_ybuf` with the turn of its update slots, its port skids and the reset of its bank port select (329,909 cells, 207 macros, register 844.3 ps, input 134.1 ps from `job_beta[8]` to `u_wb/group_addr_reg[47]`, output 455.6 ps, 803.3 ps into `s_upd_ready` and 2,018.8 ps into `cmd_port_reg`) and `mw_fetch` with its stream hold (384,599 cells, 349 macros, register 1,249.5 ps, input 462.8 ps from `s_credit_valid` to a credit register, output 614.4 ps, at least 930.3 ps on its ports to the x buffer and 614.4 ps on those to the lanes), `mw_seq` with its job mode reset (36,269 cells, 6 macros, register 1,280.1 ps, port 842.7 ps) and `mw_wr_mgr` with its W last flag reset (10,490 cells, register 1,626.0 ps, port 697.9 ps). Met on commit 593a145, WNS 0, `gating none`: `mw_xbuf` with its load beats turned once per port (364,882 cells, 384 macros, register 912.2 ps, input 234.9 ps, output 266.8 ps; 16 lanes 206,609, the two replicas without their lanes 123,222, `mw_xbuf` itself 35,051; on commit 37a4229, before the turn, 371,344 cells and `mw_xbuf` itself 42,278). Met on commit 37a4229, WNS 0, no clock gate in a unit (`gating none`): `mw_cmd` (31,263 cells, register 1,263.2 ps, port 507.9 ps), `mw_pwr` (467 cells, register 2,112.3 ps, port 785.9 ps), `mw_rd_mgr` (10,268 cells, register 1,600.1 ps, port 560.8 ps), `mw_fp_mul` (26,542 cells, register 997.9 ps, input 1,537.8 ps, output 1,600.6 ps) and `mw_fp_add` (5,663 cells, register 1,276.1 ps, input 1,537.8 ps, output 1,600.6 ps). Met on RTL that these units still have at 37a4229, and not run again: `mw_decode` with its paired replay (136,571 cells, register 772.2 ps, port 45.0 ps), `mw_comb` with its phase order, 64 contexts and order queue in RAM (309,155 cells, 5 macros, register 350.7 ps, input 718.8 ps, output 741.9 ps), `mw_racc` after its split (56,494 cells, register 1,168.1 ps) and `mw_lane` (46,679 cells, register 1,062.7 ps, port 632.2 ps). The flops and macros of `mw_fetch` were also timed inside the top-level run with black boxes on the RTL of 182533b (row above). Met on commit bc0ec56 with `make synth UNIT=mw_ecc_enc` and `make synth UNIT=mw_ecc_dec` (x word, `DATA_W` 64) and the same with `PARAMS="DATA_W 72"` (y word), timed against a virtual clock because they have no clock port: `mw_ecc_enc` 138 and 156 cells, port 704.8 and 704.0 ps; `mw_ecc_dec` 431 and 485 cells, port 338.7 and 345.2 ps (see Results in the timing guide) |
@@ -168,7 +168,7 @@ issue and still fails, and `make test-known` runs the listed ones.
 | y tag sweep and the idle limit | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, with its clock on; engine idle waits for the sweep, so the 32-cycle limit counts from its end |
 | Counter width | No simulation runs past 2^32 events, so the wrap of the 64-bit counters and their high-half latch above that are not tested |
 | Mutants not killed by a test | Every row that no test kills but M48 is marked `proof` and is proved in `make mutants` by its lines of `dv/mutants/proofs.tsv`, one or more for every build that elaborates its line. M48 (the reset value of the x buffer's second injection bit position) is waived, the only waiver of the two the table allows: its miter proves the small build's parameters by hand, but the large build's miter did not give a verdict in about 16 minutes, so `make mutants` runs `test-xbuf` on it and counts it as a waived survivor. M38's large-build proof takes about 20 minutes, the longest row of CI. M28, M65, M81 and M87 are proved with slang's out-of-range selects read as warnings, because slang rejects their copies although the language defines them. The proofs use Yosys's equiv passes and SymbiYosys miters, not eqy or mcy as the requirements name, because eqy did not finish on these units |
-| CI takes longer than its half-hour aim | `.ci/run` passed in 49 minutes 9 seconds (with the installs) in a clean clone of commit 03d2ae5 with an empty HOME and an empty compiler cache on 8 cores, with the 200-seed regression of both builds and a layout running beside it (load average 15 to 23). Lint, elab, every unit test, both top-level suites (small 184 passed and 2 runs KNOWN, large 129 passed), the CI regression seeds, the model checks (one case KNOWN), the 10 proofs and all 77 CI mutants passed. The CI run that landed commit 37a4229 took 1,795 seconds on an 8-core machine. Limited to two cores (`taskset` on two cores, so that `nproc` and the make jobs were 2), `.ci/run` in a clean clone of commit 37a4229 with an empty HOME and compiler cache passed in 126 minutes 42 seconds, over the 120-minute limit of a two-core machine, while the other six cores ran other work at a load average of 20 to 45. It used 222 minutes of CPU time, so on two idle cores it would still take close to the limit. An earlier two-core attempt, on commit 8e743d2, was stopped after 94 minutes. On commit 87f40ea, a clean-clone run beside two layouts and a second CI run (load average up to 36) took 3,524 seconds and failed only because mutant M64's copy did not build its harness and finish `test-top-small` within the 2,400-second limit, which counts as no kill; every test, proof and the other 76 mutants passed or were killed. `dv/mutants/run.sh` now deletes a killed mutant's copy and keeps its log, because an earlier CI run filled the disk with the copies. On commit 14c1c5f, with a warm compiler cache on a quiet machine, `.ci/run` passed in 1,377 seconds with 77 mutants. `make mutants` now also runs every proof line, two at a time, which took 8 minutes for the eleven `proof` rows on a shared machine (see Mutants above), and CI has not been timed with them |
+| CI takes longer than its half-hour aim | `.ci/run` passed in 28 minutes 22 seconds (1,696 s for the make) in a clean clone of commit 8007186 with an empty HOME and a warm compiler cache on 8 cores, with the whole mutant table (93 rows) and `make gate-rtl` in it and no other heavy job on the machine. Earlier, `.ci/run` passed in 49 minutes 9 seconds (with the installs) in a clean clone of commit 03d2ae5 with an empty HOME and an empty compiler cache on 8 cores, with the 200-seed regression of both builds and a layout running beside it (load average 15 to 23). Lint, elab, every unit test, both top-level suites (small 184 passed and 2 runs KNOWN, large 129 passed), the CI regression seeds, the model checks (one case KNOWN), the 10 proofs and all 77 CI mutants passed. The CI run that landed commit 37a4229 took 1,795 seconds on an 8-core machine. Limited to two cores (`taskset` on two cores, so that `nproc` and the make jobs were 2), `.ci/run` in a clean clone of commit 37a4229 with an empty HOME and compiler cache passed in 126 minutes 42 seconds, over the 120-minute limit of a two-core machine, while the other six cores ran other work at a load average of 20 to 45. It used 222 minutes of CPU time, so on two idle cores it would still take close to the limit. An earlier two-core attempt, on commit 8e743d2, was stopped after 94 minutes. On commit 87f40ea, a clean-clone run beside two layouts and a second CI run (load average up to 36) took 3,524 seconds and failed only because mutant M64's copy did not build its harness and finish `test-top-small` within the 2,400-second limit, which counts as no kill; every test, proof and the other 76 mutants passed or were killed. `dv/mutants/run.sh` now deletes a killed mutant's copy and keeps its log, because an earlier CI run filled the disk with the copies. On commit 14c1c5f, with a warm compiler cache on a quiet machine, `.ci/run` passed in 1,377 seconds with 77 mutants. `make mutants` now also runs every proof line, two at a time, which took 8 minutes for the eleven `proof` rows on a shared machine (see Mutants above), and CI has not been timed with them |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, which reaches every state of their wrappers. The FIFO's RAM branch is compared in 4 of its 1,025 data bits. The Q-channel proof takes the command processor's `quiet` as an input |
 | Result check bound on underflowing products | Seed 362 of the large build's random regression (`large_regress_362` in `dv/tests/cases/regress_large.json`) fails the result check in row 38 of job 1, a binary32 row with one subnormal product and α of 2.5. The engine's y equals the model's bit for bit, and both equal the product rounded and then scaled by α and rounded again. The check allows half a subnormal step per operation but does not scale the products' share by the magnitude of α, so the row is 2.42e-45 from the exact value against a bound of 2.10e-45. `make model-check` prints the case as KNOWN while it stays listed. Widening the bound is a change of a check threshold and is not made here |
 | Random regression limits | `TIMEOUT` is not drawn, because the cycle in which a job stops making progress depends on the latency draws (the `delay` runs cover it). A dropped product and a duplicated product of equal bits in the same row would leave the count and y unchanged, so the first invariant cannot see that pair. The testbench cannot see when a planted or SECDED error is detected, so for those jobs it checks only that no write leaves the job's y rows and completion slot, not that none issues after the error |
