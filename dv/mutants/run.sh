@@ -51,8 +51,8 @@ elaborates() {
 }
 
 # Elaborate both builds of the copy with slang, as make lint and make elab do
-# Verilator drops an instance that a generate loop places past its end, so only
-# slang tells that such a copy does not build. A proof row also needs the list of
+# Verilator builds a copy whose generate loop runs past its end, with warnings, so
+# only slang tells that such a copy does not build. A proof row also needs the list of
 # builds that elaborate its line, which is read from slang's syntax tree.
 # A proof row whose proofs read the copy with out-of-range selects as warnings is
 # elaborated the same way, because its loop runs one pass past its end.
