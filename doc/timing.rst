@@ -2317,11 +2317,13 @@ before the resets of af5c871, failed earlier.
 
 The netlist run was traced with two waveforms, of cycles 36 to 140 and of
 the first 20 cycles, taken with the same bench and netlist and a dump module
-built by hand outside the make target. Both sources found are pessimism of
-zero-delay simulation. For every power-up value the mapped logic gives the
-value that the RTL gives, but it combines a register without reset with its
-own inverse, or passes it where a low valid should mask it, and the cell
-models keep the unknown. Cycles are counted as the bench counts them.
+built by hand outside the make target. The first source found is
+pessimism of zero-delay simulation, because the mapped logic combines a
+register without reset with its own inverse and the cell models keep the
+unknown. The second looks like the same kind, a register without reset
+passed where a low valid should mask it, but it was not traced far enough to
+show that every power-up value gives the RTL's result. Cycles are counted
+as the bench counts them.
 
 .. list-table::
    :header-rows: 1

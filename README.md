@@ -176,4 +176,4 @@ issue and still fails, and `make test-known` runs the listed ones.
 | Coverage of the decoder and fetch benches | Their unit benches never call the model's `final()`, so they add no coverage data; the two units are measured by the top-level suites, at 100% of their lines |
 | Coverage below 90% | `mw_fp_lzc.v` branches 75%, because its all-zero arm is never taken. The adder and the multiplier append ones below the value they count, so they cannot present zero, and the row accumulator's pool presents zero only with all 24 entries in use, which no test reaches (a probe of the pool count over the accumulator bench's profiles, run outside any make target, found at most 16) |
 | Layout | `mw_fp_add` (commit a9d1c6a), `mw_fp_mul` (commit 182533b) and the large build's y buffer bank `mw_ybuf_bank` (commit 43647c5, its fourth run) are laid out and meet the target at both corners. No x buffer replica and no lane with its row accumulator has been laid out, and the small build's bank needs 1,024 rows, which `syn/config.mk` does not set |
-| Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. On the small build's netlist of commit 9490dca (`make gate UNIT=mw_spmv_top BUILD_KIND=small`) every control output is known after reset, but the test fails. After the first four read bursts `m_axi_rd_arvalid[0]` is unknown from cycle 88, and later the write channel and `irq`, so the watchdog stops the run at cycle 3,000. Waveforms taken by hand outside the make target show two sources. Both are pessimism of zero-delay simulation, because the RTL masks them for every power-up value. `walk_col_rem_reg` and `walk_row_rem_reg` in `mw_seq_tiles` have no reset, and three of their bits stay unknown through the load at the job start, because the mapped load logic ANDs each such bit with its own inverse. The table walk of the credit tiles then turns unknown at its first grant. The combiner's idle, and so its clock enable, is unknown from the first cycle after reset because its mapped pick logic reads the unreset context numbers of the empty window entries (`ctx_reg` in `mw_comb_lane`). The RTL is unchanged and no fix has been tried, so whether the run can pass once these registers are reset is not known (see Gate-level simulation in the timing guide). `make gate-rtl` passes on the same commit. Icarus cannot read the bound checkers, so neither Icarus run has them. The large build is not simulated at gate level. The netlist run is listed in `dv/tests/known_issues.txt` |
+| Gate-level test of the top level | The release asks that the synthesized netlist pass one top-level test and leave reset from X with every control output known. On the small build's netlist of commit 9490dca (`make gate UNIT=mw_spmv_top BUILD_KIND=small`) every control output is known after reset, but the test fails. After the first four read bursts `m_axi_rd_arvalid[0]` is unknown from cycle 88, and later the write channel and `irq`, so the watchdog stops the run at cycle 3,000. Waveforms taken by hand outside the make target show two sources. The first is pessimism of zero-delay simulation, and the second looks like it but was not shown to be. `walk_col_rem_reg` and `walk_row_rem_reg` in `mw_seq_tiles` have no reset, and three of their bits stay unknown through the load at the job start, because the mapped load logic ANDs each such bit with its own inverse. The table walk of the credit tiles then turns unknown at its first grant. The combiner's idle, and so its clock enable, is unknown from the first cycle after reset because its mapped pick logic reads the unreset context numbers of the empty window entries (`ctx_reg` in `mw_comb_lane`). The RTL is unchanged and no fix has been tried, so whether the run can pass once these registers are reset is not known (see Gate-level simulation in the timing guide). `make gate-rtl` passes on the same commit. Icarus cannot read the bound checkers, so neither Icarus run has them. The large build is not simulated at gate level. The netlist run is listed in `dv/tests/known_issues.txt` |
