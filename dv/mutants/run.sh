@@ -58,8 +58,9 @@ elaborates() {
 # elaborated the same way, because its loop runs one pass past its end.
 elaborating=()
 relax=()
-if [ "$check" = proof ] &&
-  awk -F'\t' -v id="$id" '$1 == id && $3 ~ /--out-of-range/ { found = 1 } END { exit !found }' "$proofs"; then
+lines=""
+[ "$check" = proof ] && lines=$(awk -F'\t' -v id="$id" '$1 == id' "$proofs" 2>/dev/null)
+if awk -F'\t' '$3 ~ /--out-of-range/ { found = 1 } END { exit !found }' <<<"$lines"; then
   relax=(-Wno-error=range-oob -Wno-error=index-oob)
 fi
 for kind in large small; do
@@ -79,7 +80,6 @@ done
 # Prove a proof row with every line that proofs.tsv holds for it
 if [ "$check" = proof ]; then
   [ -n "$placed_line" ] || finish failed 2 "apply.py gave no line"
-  lines=$(awk -F'\t' -v id="$id" '$1 == id' "$proofs" 2>/dev/null)
   [ -n "$lines" ] || finish failed 1 "marked proof, but $proofs has no line for it"
   awk -F'\t' 'NF != 5 || $3 == "" || $4 == "" || $5 == "" { bad = 1 }
     $2 != "small" && $2 != "large" { bad = 1 }
