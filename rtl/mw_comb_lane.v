@@ -121,17 +121,32 @@ module mw_comb_lane #(
     end
   end
 
+  // Reset the tags, because the pick logic reads them for empty entries too
+  always @(posedge clk) begin
+    for (e = 0; e < WINDOW; e = e + 1) begin
+      if (!rst_n) begin
+        ctx_reg[e] <= {CTX_W{1'b0}};
+        pos_reg[e] <= {CNT_W{1'b0}};
+      end else begin
+        if (shift_load[e]) begin
+          ctx_reg[e] <= ctx_reg[e+1];
+          pos_reg[e] <= pos_reg[e+1];
+        end
+        if (append_load[e]) begin
+          ctx_reg[e] <= ticket_head[CNT_W+:CTX_W];
+          pos_reg[e] <= ticket_head[CNT_W-1:0];
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (e = 0; e < WINDOW; e = e + 1) begin
       if (shift_load[e]) begin
-        ctx_reg[e]  <= ctx_reg[e+1];
-        pos_reg[e]  <= pos_reg[e+1];
         row_reg[e]  <= row_reg[e+1];
         data_reg[e] <= data_reg[e+1];
       end
       if (append_load[e]) begin
-        ctx_reg[e]  <= ticket_head[CNT_W+:CTX_W];
-        pos_reg[e]  <= ticket_head[CNT_W-1:0];
         row_reg[e]  <= value_head[FP_W+:ROW_W];
         data_reg[e] <= value_head[FP_W-1:0];
       end

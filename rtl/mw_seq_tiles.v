@@ -59,9 +59,12 @@ module mw_seq_tiles #(
   // Open entries and walk the table
   always @(posedge clk) begin
     if (!rst_n) begin
-      tile_left_reg <= 4'd0;
-      reserved_reg  <= {CNT_W{1'b0}};
-      walk_done_reg <= 1'b1;
+      ptr_reg          <= {AW{1'b0}};
+      tile_left_reg    <= 4'd0;
+      reserved_reg     <= {CNT_W{1'b0}};
+      walk_row_rem_reg <= {DIMW{1'b0}};
+      walk_col_rem_reg <= {DIMW{1'b0}};
+      walk_done_reg    <= 1'b1;
     end else if (start) begin
       ptr_reg          <= job_ttaddr;
       tile_left_reg    <= 4'd0;
