@@ -190,15 +190,30 @@ module mw_seq #(
     end
   end
 
+  // Take the job geometry and beta
+  // Reset them, because the walk compares the geometry with its counters and
+  // the write-back tests beta for zero in every cycle, not only while a job
+  // runs.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beta_reg <= {`MW_FP_W{1'b0}};
+      m_reg    <= {DIMW{1'b0}};
+      n_reg    <= {DIMW{1'b0}};
+      h_reg    <= {DIMW{1'b0}};
+      w_reg    <= {DIMW{1'b0}};
+    end else if (job_fire) begin
+      beta_reg <= s_job_beta;
+      m_reg    <= s_job_m;
+      n_reg    <= s_job_n;
+      h_reg    <= s_job_h;
+      w_reg    <= s_job_w;
+    end
+  end
+
   // Take the job operands
   always @(posedge clk) begin
     if (job_fire) begin
       alpha_reg  <= s_job_alpha;
-      beta_reg   <= s_job_beta;
-      m_reg      <= s_job_m;
-      n_reg      <= s_job_n;
-      h_reg      <= s_job_h;
-      w_reg      <= s_job_w;
       xaddr_reg  <= s_job_xaddr;
       yaddr_reg  <= s_job_yaddr;
       ltaddr_reg <= s_job_ltaddr;

@@ -166,7 +166,8 @@ module mw_seq_store #(
         end
 
         always @(posedge clk) begin
-          if (grant_last[reader]) out_last_reg[reader] <= last_flags_reg[slot_out];
+          if (!rst_n) out_last_reg[reader] <= 1'b0;
+          else if (grant_last[reader]) out_last_reg[reader] <= last_flags_reg[slot_out];
         end
 
         // Land each beat in its place
@@ -192,8 +193,13 @@ module mw_seq_store #(
         end
       end
 
+      // Reset the landing index, because it decodes the write enables of the
+      // output registers
       always @(posedge clk) begin
-        if (grant != 2'b00) begin
+        if (!rst_n) begin
+          land_reader_reg <= 1'b0;
+          land_beat_reg   <= {BEAT_W{1'b0}};
+        end else if (grant != 2'b00) begin
           land_reader_reg <= read_reader;
           land_beat_reg   <= read_beat;
         end

@@ -137,6 +137,7 @@ module mw_seq_tbl #(
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
       lane_left_reg <= 5'd0;
+      lane_ptr_reg  <= {AW{1'b0}};
       turn_reg      <= 1'b0;
     end else if (start) begin
       req_valid_reg <= 1'b0;

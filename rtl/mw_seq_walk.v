@@ -76,6 +76,7 @@ module mw_seq_walk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      div_quot_reg   <= {DIMW{1'b0}};
       div_steps_reg  <= 6'd0;
       cols_valid_reg <= 1'b0;
     end else if (start) begin
@@ -155,14 +156,21 @@ module mw_seq_walk #(
   end
 
   // Advance the geometry stage and the walk
+  // Reset the walk counters and the column flags, because the walk compares
+  // the counters and the dispatch stage reads the flags in its handshakes.
   always @(posedge clk) begin
     if (!rst_n) begin
-      a_valid_reg <= 1'b0;
+      a_valid_reg        <= 1'b0;
+      a_first_col_reg    <= 1'b0;
+      a_last_col_reg     <= 1'b0;
+      a_last_row_reg     <= 1'b0;
+      walk_row_rem_reg   <= {DIMW{1'b0}};
+      walk_col_rem_reg   <= {DIMW{1'b0}};
+      walk_first_col_reg <= 1'b0;
     end else if (start) begin
       a_valid_reg        <= 1'b0;
       walk_row_rem_reg   <= job_m;
       walk_col_rem_reg   <= job_n;
-      walk_yaddr_reg     <= job_yaddr;
       walk_first_col_reg <= 1'b1;
     end else if (drop) begin
       a_valid_reg <= 1'b0;
@@ -170,24 +178,32 @@ module mw_seq_walk #(
       if (a_move) a_valid_reg <= 1'b0;
       if (tile_pop) begin
         a_valid_reg     <= 1'b1;
-        a_nnz_reg       <= entry_nnz;
-        a_str_reg       <= entry_str;
-        a_rows_reg      <= walk_last_row ? walk_row_rem_reg[RW-1:0] : job_h[RW-1:0];
-        a_width_reg     <= walk_last_col ? walk_col_rem_reg[XW-1:0] : job_w[XW-1:0];
-        a_yaddr_reg     <= walk_yaddr_reg;
         a_first_col_reg <= walk_first_col_reg;
         a_last_col_reg  <= walk_last_col;
         a_last_row_reg  <= walk_last_row;
         if (walk_last_col) begin
           walk_col_rem_reg   <= job_n;
           walk_row_rem_reg   <= walk_row_rem_reg - job_h;
-          walk_yaddr_reg     <= walk_yaddr_reg + h_bytes;
           walk_first_col_reg <= 1'b1;
         end else begin
           walk_col_rem_reg   <= walk_col_rem_reg - job_w;
           walk_first_col_reg <= 1'b0;
         end
       end
+    end
+  end
+
+  // Capture the entry, its size and its y address
+  always @(posedge clk) begin
+    if (start) begin
+      walk_yaddr_reg <= job_yaddr;
+    end else if (tile_pop) begin
+      a_nnz_reg   <= entry_nnz;
+      a_str_reg   <= entry_str;
+      a_rows_reg  <= walk_last_row ? walk_row_rem_reg[RW-1:0] : job_h[RW-1:0];
+      a_width_reg <= walk_last_col ? walk_col_rem_reg[XW-1:0] : job_w[XW-1:0];
+      a_yaddr_reg <= walk_yaddr_reg;
+      if (walk_last_col) walk_yaddr_reg <= walk_yaddr_reg + h_bytes;
     end
   end
 
@@ -203,12 +219,14 @@ module mw_seq_walk #(
   end
 
   // Advance the dispatch stage
-
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg      <= 1'b0;
       b_dtile_sent_reg <= 1'b0;
       b_ytile_sent_reg <= 1'b0;
+      b_first_col_reg  <= 1'b0;
+      b_last_col_reg   <= 1'b0;
+      b_last_row_reg   <= 1'b0;
       dtile_count_reg  <= {TW{1'b0}};
     end else if (start) begin
       b_valid_reg     <= 1'b0;
@@ -226,15 +244,20 @@ module mw_seq_walk #(
         b_valid_reg      <= 1'b1;
         b_dtile_sent_reg <= 1'b0;
         b_ytile_sent_reg <= 1'b0;
-        b_nnz_reg        <= a_nnz_reg;
-        b_str_reg        <= a_str_reg;
-        b_rows_reg       <= a_rows_reg;
-        b_width_reg      <= a_width_reg;
-        b_yaddr_reg      <= a_yaddr_reg;
         b_first_col_reg  <= a_first_col_reg;
         b_last_col_reg   <= a_last_col_reg;
         b_last_row_reg   <= a_last_row_reg;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_move) begin
+      b_nnz_reg   <= a_nnz_reg;
+      b_str_reg   <= a_str_reg;
+      b_rows_reg  <= a_rows_reg;
+      b_width_reg <= a_width_reg;
+      b_yaddr_reg <= a_yaddr_reg;
     end
   end
 

@@ -101,19 +101,16 @@ module mw_seq_xload #(
     end
   end
 
+  // Reset the column count, because last_col sizes every load
   always @(posedge clk) begin
-    if (start) begin
-      col_rem_reg <= job_n;
-      xaddr_reg   <= job_xaddr;
-    end else if (xload_fire) begin
-      if (last_col) begin
-        col_rem_reg <= job_n;
-        xaddr_reg   <= job_xaddr;
-      end else begin
-        col_rem_reg <= col_rem_reg - job_w;
-        xaddr_reg   <= xaddr_reg + job_w_bytes;
-      end
-    end
+    if (!rst_n) col_rem_reg <= {DIMW{1'b0}};
+    else if (start) col_rem_reg <= job_n;
+    else if (xload_fire) col_rem_reg <= last_col ? job_n : col_rem_reg - job_w;
+  end
+
+  always @(posedge clk) begin
+    if (start) xaddr_reg <= job_xaddr;
+    else if (xload_fire) xaddr_reg <= last_col ? job_xaddr : xaddr_reg + job_w_bytes;
   end
 
   // Pace loads by the tiles read from the table
@@ -236,9 +233,12 @@ module mw_seq_xload #(
     end
   end
 
+  // Reset the end counts, because every half compares them with the lane
+  // counts in every cycle
   always @(posedge clk) begin
     for (half = 0; half < HALVES; half = half + 1) begin
-      if (close_into[half]) end_reg[half] <= dtile_count + 1'b1;
+      if (!rst_n) end_reg[half] <= {TW{1'b0}};
+      else if (close_into[half]) end_reg[half] <= dtile_count + 1'b1;
     end
   end
 
