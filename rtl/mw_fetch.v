@@ -536,16 +536,24 @@ module mw_fetch #(
     end
   end
 
+  // Reset the address and count, because they size every chunk and the
+  // busy flag compares with them
   always @(posedge clk) begin
-    if (xl_take) begin
-      xl_addr_reg  <= s_xload_addr[`MW_AXI_ADDR_W-1:5];
-      xl_left_reg  <= {1'b0, s_xload_count};
-      xl_entry_reg <= s_xload_base;
+    if (!rst_n) begin
+      xl_addr_reg <= {BEAT_ADDR_W{1'b0}};
+      xl_left_reg <= {(ENTRY_W + 1) {1'b0}};
+    end else if (xl_take) begin
+      xl_addr_reg <= s_xload_addr[`MW_AXI_ADDR_W-1:5];
+      xl_left_reg <= {1'b0, s_xload_count};
     end else if (xl_push) begin
-      xl_addr_reg  <= xl_addr_reg + {{(BEAT_ADDR_W - 4) {1'b0}}, xl_beats};
-      xl_left_reg  <= xl_left_reg - {{(ENTRY_W - 6) {1'b0}}, xl_entries};
-      xl_entry_reg <= xl_entry_reg + {{(ENTRY_W - 7) {1'b0}}, xl_entries};
+      xl_addr_reg <= xl_addr_reg + {{(BEAT_ADDR_W - 4) {1'b0}}, xl_beats};
+      xl_left_reg <= xl_left_reg - {{(ENTRY_W - 6) {1'b0}}, xl_entries};
     end
+  end
+
+  always @(posedge clk) begin
+    if (xl_take) xl_entry_reg <= s_xload_base;
+    else if (xl_push) xl_entry_reg <= xl_entry_reg + {{(ENTRY_W - 7) {1'b0}}, xl_entries};
   end
 
   assign s_xload_ready = rst_n && (!xl_busy_reg || abort);
@@ -579,7 +587,10 @@ module mw_fetch #(
   end
 
   always @(posedge clk) begin
-    if (yl_take) begin
+    if (!rst_n) begin
+      yl_addr_reg <= {BEAT_ADDR_W{1'b0}};
+      yl_left_reg <= 4'd0;
+    end else if (yl_take) begin
       yl_addr_reg <= s_yold_req_addr[`MW_AXI_ADDR_W-1:5];
       yl_left_reg <= s_yold_req_beats;
     end else if (yl_push) begin

@@ -95,12 +95,19 @@ module mw_fetch_stream #(
     else req_valid_reg <= issue;
   end
 
+  // Reset the burst size, because the credit and address counters read it
   always @(posedge clk) begin
-    if (issue) begin
-      req_addr_reg  <= addr_reg;
+    if (!rst_n) begin
+      req_beats_reg <= 4'd0;
+      req_part_reg  <= 1'b0;
+    end else if (issue) begin
       req_beats_reg <= beats;
       req_part_reg  <= beats_part;
     end
+  end
+
+  always @(posedge clk) begin
+    if (issue) req_addr_reg <= addr_reg;
   end
 
   // Apply a grant one cycle late to keep the arbiter out of the counter paths

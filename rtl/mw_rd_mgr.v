@@ -151,8 +151,15 @@ module mw_rd_mgr #(
 
   // Zero the data of a failed beat here, once for every client of the port
   always @(posedge clk) begin
-    if (m_axi_rd_rvalid) begin
-      r_data_reg <= m_axi_rd_rresp[1] ? {`MW_AXI_DATA_W{1'b0}} : m_axi_rd_rdata;
+    if (m_axi_rd_rvalid) r_data_reg <= m_axi_rd_rresp[1] ? {`MW_AXI_DATA_W{1'b0}} : m_axi_rd_rdata;
+  end
+
+  // Reset the beat flags, because the last flag pops the burst tracker
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_err_reg  <= 1'b0;
+      r_last_reg <= 1'b0;
+    end else if (m_axi_rd_rvalid) begin
       r_err_reg  <= m_axi_rd_rresp[1];
       r_last_reg <= m_axi_rd_rlast;
     end
