@@ -355,18 +355,30 @@ module mw_cmd #(
     end
   end
 
+  // Store record status
+  // Reset the status of every entry, because the halt logic compares the head
+  // entry's status in every cycle and masks the result with the queue count.
+  integer entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < RQ_DEPTH; entry = entry + 1) rq_status[entry] <= `MW_ST_OK;
+    end else begin
+      if (hold_take) rq_status[rq_tail_reg] <= hold_status;
+      if (end_fire) rq_status[dp_index_reg] <= s_end_status;
+    end
+  end
+
   // Store record fields
   always @(posedge clk) begin
     if (hold_take) begin
       rq_tag[rq_tail_reg]    <= hold_tag;
-      rq_status[rq_tail_reg] <= hold_status;
       rq_unit[rq_tail_reg]   <= 8'd0;
       rq_detail[rq_tail_reg] <= hold_detail;
       rq_cycles[rq_tail_reg] <= 64'd0;
       rq_nnz[rq_tail_reg]    <= 64'd0;
     end
     if (end_fire) begin
-      rq_status[dp_index_reg] <= s_end_status;
       rq_unit[dp_index_reg]   <= s_end_unit;
       rq_detail[dp_index_reg] <= s_end_detail;
       rq_cycles[dp_index_reg] <= dp_cycles_reg;

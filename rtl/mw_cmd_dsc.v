@@ -125,17 +125,24 @@ module mw_cmd_dsc #(
     end
   end
 
+  // Capture the control word
+  // Reset it, because the command logic decodes its fence bit whenever a
+  // descriptor is held.
+  always @(posedge clk) begin
+    if (!rst_n) ctrl_reg <= 24'd0;
+    else if (rsp_fire && (beat_reg == 2'd0)) ctrl_reg <= word0[23:0];
+  end
+
   // Capture beats
   always @(posedge clk) begin
     if (rsp_fire) begin
       case (beat_reg)
         2'd0: begin
-          ctrl_reg <= word0[23:0];
-          tag_reg  <= word0[63:32];
-          m_reg    <= word1[31:0];
-          n_reg    <= word1[63:32];
-          h_reg    <= word2[31:0];
-          w_reg    <= word2[63:32];
+          tag_reg <= word0[63:32];
+          m_reg   <= word1[31:0];
+          n_reg   <= word1[63:32];
+          h_reg   <= word2[31:0];
+          w_reg   <= word2[63:32];
         end
         2'd1: begin
           alpha_reg        <= word0;
@@ -191,18 +198,22 @@ module mw_cmd_dsc #(
   end
 
   // Register verdict
+  // Reset the status, because the command logic compares it with OK to pick
+  // between a job and an error record.
+  always @(posedge clk) begin
+    if (!rst_n) status_reg <= `MW_ST_OK;
+    else if (state_reg == D_CHECK) begin
+      if (rsp_err_reg) status_reg <= `MW_ST_READ_ERROR;
+      else if (|invalid_bits) status_reg <= `MW_ST_DESC_INVALID;
+      else status_reg <= `MW_ST_OK;
+    end
+  end
+
   always @(posedge clk) begin
     if (state_reg == D_CHECK) begin
-      if (rsp_err_reg) begin
-        status_reg <= `MW_ST_READ_ERROR;
-        detail_reg <= {{(`MW_DETAIL_W - AW) {1'b0}}, req_addr_reg};
-      end else if (|invalid_bits) begin
-        status_reg <= `MW_ST_DESC_INVALID;
-        detail_reg <= invalid_bits;
-      end else begin
-        status_reg <= `MW_ST_OK;
-        detail_reg <= {`MW_DETAIL_W{1'b0}};
-      end
+      if (rsp_err_reg) detail_reg <= {{(`MW_DETAIL_W - AW) {1'b0}}, req_addr_reg};
+      else if (|invalid_bits) detail_reg <= invalid_bits;
+      else detail_reg <= {`MW_DETAIL_W{1'b0}};
     end
   end
 
