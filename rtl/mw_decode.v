@@ -274,7 +274,9 @@ module mw_decode #(
 
       // Count down the structure entries
       always @(posedge clk) begin
-        if (tile_take) begin
+        if (!rst_n) begin
+          str_left_reg[lane*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        end else if (tile_take) begin
           str_left_reg[lane*CNT_W+:CNT_W] <= s_dtile_str[lane*CNT_W+:CNT_W];
         end else if (front_run && go[lane]) begin
           str_left_reg[lane*CNT_W+:CNT_W] <= left -
@@ -316,12 +318,22 @@ module mw_decode #(
     end
   end
 
+  // Reset the tile bounds, which the entry and row checks compare
   always @(posedge clk) begin
-    if (tile_take) begin
+    if (!rst_n) begin
+      rows_reg <= {ROW_W{1'b0}};
+      width_reg <= {LEN_W{1'b0}};
+      last_col_reg <= 1'b0;
+    end else if (tile_take) begin
       rows_reg <= s_dtile_rows;
       width_reg <= s_dtile_width;
-      xbase_reg <= s_dtile_xbase;
       last_col_reg <= s_dtile_last_col;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tile_take) begin
+      xbase_reg <= s_dtile_xbase;
     end
   end
 
@@ -416,7 +428,9 @@ module mw_decode #(
 
       // Track the lane nonzero count
       always @(posedge clk) begin
-        if (tile_take) begin
+        if (!rst_n) begin
+          nnz_left_reg[lane*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        end else if (tile_take) begin
           nnz_left_reg[lane*CNT_W+:CNT_W] <= s_dtile_nnz[lane*CNT_W+:CNT_W];
         end else if (advance && rec_valid_reg) begin
           nnz_left_reg[lane*CNT_W+:CNT_W] <= nnz_left_next[lane*CNT_W+:CNT_W];
@@ -530,15 +544,27 @@ module mw_decode #(
     end
   end
 
+  // Reset the fields of the row and entry checks, because a failed check
+  // stops the decoder until the job is aborted
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      place_end_reg <= {(LANES * SUM_W) {1'b0}};
+      place_total_reg <= {SUM_W{1'b0}};
+      place_error_reg <= {LANES{1'b0}};
+      place_tile_end_reg <= 1'b0;
+    end else if (advance && scan_valid) begin
+      place_end_reg <= end_next;
+      place_total_reg <= total_next;
+      place_error_reg <= error_next;
+      place_tile_end_reg <= scan_tile_end;
+    end
+  end
+
   integer field;
   always @(posedge clk) begin
     if (advance && scan_valid) begin
       place_first_reg <= first_next;
-      place_end_reg <= end_next;
-      place_total_reg <= total_next;
-      place_error_reg <= error_next;
       place_phase_reg <= lane_phase;
-      place_tile_end_reg <= scan_tile_end;
       place_step_end_reg <= scan_payload[PAYLOAD_STEP_END];
       for (field = 0; field < LANES; field = field + 1) begin
         place_len_reg[field*LEN_W+:LEN_W] <= scan_payload[field*PL_W+PL_LEN+:LEN_W];
