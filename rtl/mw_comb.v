@@ -355,10 +355,16 @@ module mw_comb #(
   end
 
   // Load each slot only with a pick, so that the operand reads hold between merges
+  // The lane, context and slot are reset because they index the context and
+  // window arrays whether or not the slot is valid.
   generate
     for (a = 0; a < ADDERS; a = a + 1) begin : g_s2
       always @(posedge clk) begin
-        if (merge_pick[a]) begin
+        if (!rst_n) begin
+          s2_merge_lane_reg[a*LANE_W+:LANE_W] <= {LANE_W{1'b0}};
+          s2_merge_ctx_reg[a*CTX_W+:CTX_W] <= {CTX_W{1'b0}};
+          s2_merge_slot_reg[a*SLOT_W+:SLOT_W] <= {SLOT_W{1'b0}};
+        end else if (merge_pick[a]) begin
           s2_merge_lane_reg[a*LANE_W+:LANE_W] <= merge_lane[a*LANE_W+:LANE_W];
           s2_merge_ctx_reg[a*CTX_W+:CTX_W] <= merge_pick_ctx[a*CTX_W+:CTX_W];
           s2_merge_slot_reg[a*SLOT_W+:SLOT_W] <= merge_pick_slot[a*SLOT_W+:SLOT_W];
@@ -366,7 +372,11 @@ module mw_comb #(
       end
 
       always @(posedge clk) begin
-        if (load_pick[a]) begin
+        if (!rst_n) begin
+          s2_load_lane_reg[a*LANE_W+:LANE_W] <= {LANE_W{1'b0}};
+          s2_load_ctx_reg[a*CTX_W+:CTX_W] <= {CTX_W{1'b0}};
+          s2_load_slot_reg[a*SLOT_W+:SLOT_W] <= {SLOT_W{1'b0}};
+        end else if (load_pick[a]) begin
           s2_load_lane_reg[a*LANE_W+:LANE_W] <= load_lane[a*LANE_W+:LANE_W];
           s2_load_ctx_reg[a*CTX_W+:CTX_W] <= load_pick_ctx[a*CTX_W+:CTX_W];
           s2_load_slot_reg[a*SLOT_W+:SLOT_W] <= load_pick_slot[a*SLOT_W+:SLOT_W];
@@ -444,14 +454,19 @@ module mw_comb #(
       // Move each tag stage only when it carries a merge
       assign tag_load[a*ADD_LAT+:ADD_LAT] = {tag_valid_reg[ADD_LAT-2:0], s2_merge_reg[a]};
 
+      // Reset the context tags, which index the context state
       always @(posedge clk) begin : p_tag
         integer stage;
-        if (tag_load[a*ADD_LAT]) begin
-          tag_ctx_reg[0+:CTX_W] <= merge_ctx_sel;
-        end
-        for (stage = 1; stage < ADD_LAT; stage = stage + 1) begin
-          if (tag_load[a*ADD_LAT+stage]) begin
-            tag_ctx_reg[stage*CTX_W+:CTX_W] <= tag_ctx_reg[(stage-1)*CTX_W+:CTX_W];
+        if (!rst_n) begin
+          tag_ctx_reg <= {(ADD_LAT * CTX_W) {1'b0}};
+        end else begin
+          if (tag_load[a*ADD_LAT]) begin
+            tag_ctx_reg[0+:CTX_W] <= merge_ctx_sel;
+          end
+          for (stage = 1; stage < ADD_LAT; stage = stage + 1) begin
+            if (tag_load[a*ADD_LAT+stage]) begin
+              tag_ctx_reg[stage*CTX_W+:CTX_W] <= tag_ctx_reg[(stage-1)*CTX_W+:CTX_W];
+            end
           end
         end
       end
@@ -563,12 +578,19 @@ module mw_comb #(
     end
   end
 
+  // Reset the age list, because its entries index the context state
   always @(posedge clk) begin
-    if (new_first) begin
-      age_ctx_reg[age_tail_reg] <= free_first;
-    end
-    if (new_second) begin
-      age_ctx_reg[age_tail_next] <= free_second;
+    if (!rst_n) begin
+      for (i = 0; i < AGE_SLOTS; i = i + 1) begin
+        age_ctx_reg[i] <= {CTX_W{1'b0}};
+      end
+    end else begin
+      if (new_first) begin
+        age_ctx_reg[age_tail_reg] <= free_first;
+      end
+      if (new_second) begin
+        age_ctx_reg[age_tail_next] <= free_second;
+      end
     end
   end
 

@@ -345,11 +345,23 @@ module mw_comb_order #(
     end
   end
 
+  // Reset the head fields that the window and ticket logic compares, because
+  // that logic runs whether or not the head is valid
   always @(posedge clk) begin
-    if (head_load) begin
+    if (!rst_n) begin
+      head_mask_reg <= {LANES{1'b0}};
+      head_start_reg <= {LANES{1'b0}};
+      head_tile_end_reg <= 1'b0;
+      head_owned_reg <= {LANES{1'b0}};
+      head_ordinal_reg <= {(LANES * CNT_W) {1'b0}};
+      head_pos_reg <= {(LANES * CNT_W) {1'b0}};
+      head_prev_reg <= {(LANES * CNT_W) {1'b0}};
+      head_nstarts_reg <= {CNT_W{1'b0}};
+      head_lead_reg <= {CNT_W{1'b0}};
+      head_tail_reg <= {CNT_W{1'b0}};
+    end else if (head_load) begin
       head_mask_reg <= raw_mask;
       head_start_reg <= raw_start;
-      head_row_reg <= raw_row;
       head_tile_end_reg <= raw_tile_end;
       head_owned_reg <= prep_owned;
       head_ordinal_reg <= prep_ordinal;
@@ -358,6 +370,12 @@ module mw_comb_order #(
       head_nstarts_reg <= prep_nstarts;
       head_lead_reg <= prep_lead;
       head_tail_reg <= prep_tail;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_load) begin
+      head_row_reg <= raw_row;
     end
   end
 
