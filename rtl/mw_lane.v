@@ -144,17 +144,27 @@ module mw_lane (
     end
   end
 
+  // Reset the tile end flag and the count, which decide the job handshake
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_end_reg  <= 1'b0;
+      job_left_reg <= {LEN_W{1'b0}};
+    end else if (job_load) begin
+      job_end_reg  <= s_ljob_data[`MW_LJOB_TILE_END];
+      job_left_reg <= s_ljob_data[`MW_LJOB_LEN];
+    end else if (take_nonzero) begin
+      job_left_reg <= job_left_reg - 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (job_load) begin
-      job_end_reg <= s_ljob_data[`MW_LJOB_TILE_END];
-      job_left_reg <= s_ljob_data[`MW_LJOB_LEN];
       job_row_reg <= s_ljob_data[`MW_LJOB_ROW];
       job_first_reg <= s_ljob_data[`MW_LJOB_SEG_FIRST];
       job_seg_last_reg <= s_ljob_data[`MW_LJOB_SEG_LAST];
       job_width_reg <= s_ljob_data[`MW_LJOB_WIDTH];
       job_xbase_reg <= s_ljob_data[`MW_LJOB_XBASE];
     end else if (take_nonzero) begin
-      job_left_reg  <= job_left_reg - 1'b1;
       job_first_reg <= 1'b0;
     end
   end
@@ -168,17 +178,31 @@ module mw_lane (
     end
   end
 
+  // Reset the column check operands and the end flag, which set the error state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_index_reg <= {COL_W{1'b0}};
+      pick_end_reg   <= 1'b0;
+      pick_width_reg <= {LEN_W{1'b0}};
+    end else begin
+      if (take_nonzero) begin
+        pick_index_reg <= s_idx_data;
+      end
+      if (take_nonzero || take_end) begin
+        pick_end_reg   <= take_end;
+        pick_width_reg <= job_width_reg;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (take_nonzero) begin
       pick_value_reg <= s_val_data;
-      pick_index_reg <= s_idx_data;
     end
     if (take_nonzero || take_end) begin
-      pick_end_reg   <= take_end;
       pick_row_reg   <= job_row_reg;
       pick_first_reg <= job_first_reg;
       pick_last_reg  <= job_seg_last_reg && (job_left_reg == {{(LEN_W - 1) {1'b0}}, 1'b1});
-      pick_width_reg <= job_width_reg;
       pick_xbase_reg <= job_xbase_reg;
     end
   end
@@ -192,13 +216,21 @@ module mw_lane (
     end
   end
 
+  // Reset the end flag, which gates the x request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_end_reg <= 1'b0;
+    end else if (pick_request && req_free) begin
+      req_end_reg <= pick_end_reg;
+    end
+  end
+
   always @(posedge clk) begin
     if (pick_request && req_free && !pick_end_reg) begin
       req_addr_reg  <= pick_xbase_reg + pick_index_short;
       req_value_reg <= pick_value_reg;
     end
     if (pick_request && req_free) begin
-      req_end_reg   <= pick_end_reg;
       req_row_reg   <= pick_row_reg;
       req_first_reg <= pick_first_reg;
       req_last_reg  <= pick_last_reg;

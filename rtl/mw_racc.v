@@ -108,8 +108,13 @@ module mw_racc #(
   assign in_load_token   = accept;
   assign in_load_product = accept & ~s_prod_tile_end;
 
+  // Reset the token kind, which decides the allocations counted in s_prod_ready
   always @(posedge clk) begin
-    if (in_load_token) begin
+    if (!rst_n) begin
+      in_first_reg <= 1'b0;
+      in_last_reg <= 1'b0;
+      in_tile_end_reg <= 1'b0;
+    end else if (in_load_token) begin
       in_first_reg <= s_prod_first;
       in_last_reg <= s_prod_last;
       in_tile_end_reg <= s_prod_tile_end;
@@ -170,18 +175,35 @@ module mw_racc #(
   end
 
   // Shift each tag stage only when it carries an operation
-  always @(posedge clk) begin : p_fold_tag
+  // The context and slot tags are reset because they index the context state
+  // when the fold is done. The pool entry tag addresses only the value pool.
+  always @(posedge clk) begin : p_fold_slot_tag
     integer i;
+    if (!rst_n) begin
+      fold_tag_ctx_reg  <= {(ADD_LAT * CTX_W) {1'b0}};
+      fold_tag_slot_reg <= {(ADD_LAT * SLOT_W) {1'b0}};
+    end else begin
+      if (fold_issue) begin
+        fold_tag_ctx_reg[0+:CTX_W]   <= open_ctx;
+        fold_tag_slot_reg[0+:SLOT_W] <= open_slot;
+      end
+      for (i = 1; i < ADD_LAT; i = i + 1) begin
+        if (fold_tag_valid_reg[i-1]) begin
+          fold_tag_ctx_reg[i*CTX_W+:CTX_W] <= fold_tag_ctx_reg[(i-1)*CTX_W+:CTX_W];
+          fold_tag_slot_reg[i*SLOT_W+:SLOT_W] <= fold_tag_slot_reg[(i-1)*SLOT_W+:SLOT_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : p_fold_tag
+    integer stage;
     if (fold_issue) begin
-      fold_tag_ctx_reg[0+:CTX_W] <= open_ctx;
-      fold_tag_slot_reg[0+:SLOT_W] <= open_slot;
       fold_tag_entry_reg[0+:POOL_W] <= fold_entry;
     end
-    for (i = 1; i < ADD_LAT; i = i + 1) begin
-      if (fold_tag_valid_reg[i-1]) begin
-        fold_tag_ctx_reg[i*CTX_W+:CTX_W] <= fold_tag_ctx_reg[(i-1)*CTX_W+:CTX_W];
-        fold_tag_slot_reg[i*SLOT_W+:SLOT_W] <= fold_tag_slot_reg[(i-1)*SLOT_W+:SLOT_W];
-        fold_tag_entry_reg[i*POOL_W+:POOL_W] <= fold_tag_entry_reg[(i-1)*POOL_W+:POOL_W];
+    for (stage = 1; stage < ADD_LAT; stage = stage + 1) begin
+      if (fold_tag_valid_reg[stage-1]) begin
+        fold_tag_entry_reg[stage*POOL_W+:POOL_W] <= fold_tag_entry_reg[(stage-1)*POOL_W+:POOL_W];
       end
     end
   end
@@ -231,20 +253,38 @@ module mw_racc #(
     end
   end
 
-  always @(posedge clk) begin : p_tree_tag
-    integer i;
-    if (tree_issue) begin
-      tree_tag_ctx_reg[0+:CTX_W] <= tree_ctx;
-      tree_tag_slot_reg[0+:SLOT_W] <= tree_slot;
-      tree_tag_entry_reg[0+:POOL_W] <= tree_left_entry;
-      tree_tag_final_reg[0] <= tree_final;
+  // Reset the context, slot and final tags, which the retire and the context
+  // state read when the add is done
+  always @(posedge clk) begin : p_tree_slot_tag
+    integer stage;
+    if (!rst_n) begin
+      tree_tag_ctx_reg   <= {(ADD_LAT * CTX_W) {1'b0}};
+      tree_tag_slot_reg  <= {(ADD_LAT * SLOT_W) {1'b0}};
+      tree_tag_final_reg <= {ADD_LAT{1'b0}};
+    end else begin
+      if (tree_issue) begin
+        tree_tag_ctx_reg[0+:CTX_W] <= tree_ctx;
+        tree_tag_slot_reg[0+:SLOT_W] <= tree_slot;
+        tree_tag_final_reg[0] <= tree_final;
+      end
+      for (stage = 1; stage < ADD_LAT; stage = stage + 1) begin
+        if (tree_tag_valid_reg[stage-1]) begin
+          tree_tag_ctx_reg[stage*CTX_W+:CTX_W] <= tree_tag_ctx_reg[(stage-1)*CTX_W+:CTX_W];
+          tree_tag_slot_reg[stage*SLOT_W+:SLOT_W] <= tree_tag_slot_reg[(stage-1)*SLOT_W+:SLOT_W];
+          tree_tag_final_reg[stage] <= tree_tag_final_reg[stage-1];
+        end
+      end
     end
-    for (i = 1; i < ADD_LAT; i = i + 1) begin
-      if (tree_tag_valid_reg[i-1]) begin
-        tree_tag_ctx_reg[i*CTX_W+:CTX_W] <= tree_tag_ctx_reg[(i-1)*CTX_W+:CTX_W];
-        tree_tag_slot_reg[i*SLOT_W+:SLOT_W] <= tree_tag_slot_reg[(i-1)*SLOT_W+:SLOT_W];
-        tree_tag_entry_reg[i*POOL_W+:POOL_W] <= tree_tag_entry_reg[(i-1)*POOL_W+:POOL_W];
-        tree_tag_final_reg[i] <= tree_tag_final_reg[i-1];
+  end
+
+  always @(posedge clk) begin : p_tree_tag
+    integer stage;
+    if (tree_issue) begin
+      tree_tag_entry_reg[0+:POOL_W] <= tree_left_entry;
+    end
+    for (stage = 1; stage < ADD_LAT; stage = stage + 1) begin
+      if (tree_tag_valid_reg[stage-1]) begin
+        tree_tag_entry_reg[stage*POOL_W+:POOL_W] <= tree_tag_entry_reg[(stage-1)*POOL_W+:POOL_W];
       end
     end
   end
