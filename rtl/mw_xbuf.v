@@ -340,17 +340,26 @@ module mw_xbuf #(
   wire load_take = s_xload_fire && (!load_active_reg || (load_finish && !wait_valid_reg));
   wire wait_take = load_finish && wait_valid_reg;
 
+  // Reset the load extents, which the load finish, the beat hold and the slice
+  // sleep compare
   always @(posedge clk) begin
-    if (load_take) begin
-      load_count_reg <= s_xload_count;
-      load_base_reg  <= s_xload_base;
-    end else if (wait_take) begin
-      load_count_reg <= wait_count_reg;
-      load_base_reg  <= wait_base_reg;
-    end
-    if (s_xload_fire && load_active_reg && !load_finish) begin
-      wait_count_reg <= s_xload_count;
-      wait_base_reg  <= s_xload_base;
+    if (!rst_n) begin
+      load_count_reg <= {`MW_XADDR_W{1'b0}};
+      load_base_reg  <= {`MW_XADDR_W{1'b0}};
+      wait_count_reg <= {`MW_XADDR_W{1'b0}};
+      wait_base_reg  <= {`MW_XADDR_W{1'b0}};
+    end else begin
+      if (load_take) begin
+        load_count_reg <= s_xload_count;
+        load_base_reg  <= s_xload_base;
+      end else if (wait_take) begin
+        load_count_reg <= wait_count_reg;
+        load_base_reg  <= wait_base_reg;
+      end
+      if (s_xload_fire && load_active_reg && !load_finish) begin
+        wait_count_reg <= s_xload_count;
+        wait_base_reg  <= s_xload_base;
+      end
     end
   end
 

@@ -122,9 +122,14 @@ module mw_xbuf_lane #(
     end
   end
 
+  // Reset the queue entries, because the bank arbiters compare the two oldest
+  // and the read pipeline takes their slots whether or not they are valid
   always @(posedge clk) begin
     for (k = 0; k < QUEUE_DEPTH; k = k + 1) begin
-      if (queue_load[k]) begin
+      if (!rst_n) begin
+        queue_addr_reg[k] <= {ENTRY_W{1'b0}};
+        queue_slot_reg[k] <= {SLOT_W{1'b0}};
+      end else if (queue_load[k]) begin
         queue_addr_reg[k] <= queue_addr_next[k];
         queue_slot_reg[k] <= queue_slot_next[k];
       end
@@ -153,15 +158,24 @@ module mw_xbuf_lane #(
     end
   end
 
+  // Reset the bank and slot tags, which index the bank flags and the reorder
+  // buffer valids
   always @(posedge clk) begin
-    if (taken != 2'b00) begin
-      pipe_bank_reg[0] <= cand_bank;
-      pipe_slot_reg[0] <= {queue_slot_reg[1], queue_slot_reg[0]};
-    end
-    for (t = 1; t < STAGES; t = t + 1) begin
-      if (pipe_valid_reg[t-1] != 2'b00) begin
-        pipe_bank_reg[t] <= pipe_bank_reg[t-1];
-        pipe_slot_reg[t] <= pipe_slot_reg[t-1];
+    if (!rst_n) begin
+      for (t = 0; t < STAGES; t = t + 1) begin
+        pipe_bank_reg[t] <= {(2 * BANK_W) {1'b0}};
+        pipe_slot_reg[t] <= {(2 * SLOT_W) {1'b0}};
+      end
+    end else begin
+      if (taken != 2'b00) begin
+        pipe_bank_reg[0] <= cand_bank;
+        pipe_slot_reg[0] <= {queue_slot_reg[1], queue_slot_reg[0]};
+      end
+      for (t = 1; t < STAGES; t = t + 1) begin
+        if (pipe_valid_reg[t-1] != 2'b00) begin
+          pipe_bank_reg[t] <= pipe_bank_reg[t-1];
+          pipe_slot_reg[t] <= pipe_slot_reg[t-1];
+        end
       end
     end
   end
