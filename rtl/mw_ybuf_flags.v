@@ -76,12 +76,22 @@ module mw_ybuf_flags #(
     end
   end
 
+  // Reset the lane set and the final flag, which the row mark handshake and
+  // the port marks read
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_set_reg   <= {LANES{1'b0}};
+      mark_final_reg <= 1'b0;
+    end else if (mark_fire) begin
+      mark_set_reg   <= s_rmark_set;
+      mark_final_reg <= s_rmark_final;
+    end
+  end
+
   always @(posedge clk) begin
     if (mark_fire) begin
-      mark_set_reg   <= s_rmark_set;
-      mark_row_reg   <= s_rmark_row;
-      mark_upto_reg  <= s_rmark_upto;
-      mark_final_reg <= s_rmark_final;
+      mark_row_reg  <= s_rmark_row;
+      mark_upto_reg <= s_rmark_upto;
     end
   end
 
@@ -147,13 +157,19 @@ module mw_ybuf_flags #(
     end
   end
 
+  // Reset the port rows, which the frontier judgement compares
   always @(posedge clk) begin
-    for (l = 0; l < LANES; l = l + 1) begin
-      if (port_mark[l]) begin
-        marked_row_reg[l*ROW_W+:ROW_W] <= port_mark_row[l*ROW_W+:ROW_W];
-      end
-      if (take[l] && last_col) begin
-        taken_row_reg[l*ROW_W+:ROW_W] <= take_row[l*ROW_W+:ROW_W];
+    if (!rst_n) begin
+      marked_row_reg <= {(LANES * ROW_W) {1'b0}};
+      taken_row_reg  <= {(LANES * ROW_W) {1'b0}};
+    end else begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (port_mark[l]) begin
+          marked_row_reg[l*ROW_W+:ROW_W] <= port_mark_row[l*ROW_W+:ROW_W];
+        end
+        if (take[l] && last_col) begin
+          taken_row_reg[l*ROW_W+:ROW_W] <= take_row[l*ROW_W+:ROW_W];
+        end
       end
     end
   end
@@ -224,8 +240,13 @@ module mw_ybuf_flags #(
     end
   end
 
+  // Reset the group rows and banks, which the group issue and the bank
+  // selection read
   always @(posedge clk) begin
-    if (tile_active) begin
+    if (!rst_n) begin
+      frontier_mask  <= {WB_ROWS{1'b0}};
+      frontier_banks <= {Y_BANKS{1'b0}};
+    end else if (tile_active) begin
       frontier_mask  <= probe_mask[group_issue];
       frontier_banks <= probe_banks[group_issue];
     end

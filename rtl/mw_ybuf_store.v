@@ -198,9 +198,18 @@ module mw_ybuf_store #(
   end
 
   // Copy the injection entry and bits while an injection is requested
+  // The entry is reset because the write compare reads it before the first
+  // injection.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_entry_reg <= {ROW_W{1'b0}};
+    end else if (ecc_inject != 2'b00) begin
+      inject_entry_reg <= ecc_inject_entry;
+    end
+  end
+
   always @(posedge clk) begin
     if (ecc_inject != 2'b00) begin
-      inject_entry_reg <= ecc_inject_entry;
       for (j = 0; j < WORD_W; j = j + 1) begin
         inject_mask_reg[j] <= (ecc_inject_bit0 == j[`MW_ECC_BIT_W-1:0]) ||
             (ecc_inject[1] && (ecc_inject_bit1 == j[`MW_ECC_BIT_W-1:0]));

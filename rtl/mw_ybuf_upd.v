@@ -145,24 +145,40 @@ module mw_ybuf_upd #(
     end
   end
 
+  // Reset the tile end flags, which split the held entries into picks and tokens
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      front_end_reg <= {LANES{1'b0}};
+      back_end_reg  <= {LANES{1'b0}};
+    end else begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (front_move[l]) begin
+          front_end_reg[l] <= back_end_reg[l];
+        end else if (front_fill[l]) begin
+          front_end_reg[l] <= s_upd_tile_end[l];
+        end
+        if (back_fill[l]) begin
+          back_end_reg[l] <= s_upd_tile_end[l];
+        end
+      end
+    end
+  end
+
   // Load the row and data only with an update, since a tile end carries neither
   always @(posedge clk) begin
     for (l = 0; l < LANES; l = l + 1) begin
       if (front_move[l]) begin
-        front_end_reg[l] <= back_end_reg[l];
         if (!back_end_reg[l]) begin
           front_row_reg[l*ROW_W+:ROW_W] <= back_row_reg[l*ROW_W+:ROW_W];
           front_data_reg[l*FP_W+:FP_W]  <= back_data_reg[l*FP_W+:FP_W];
         end
       end else if (front_fill[l]) begin
-        front_end_reg[l] <= s_upd_tile_end[l];
         if (!s_upd_tile_end[l]) begin
           front_row_reg[l*ROW_W+:ROW_W] <= s_upd_row[l*ROW_W+:ROW_W];
           front_data_reg[l*FP_W+:FP_W]  <= s_upd_data[l*FP_W+:FP_W];
         end
       end
       if (back_fill[l]) begin
-        back_end_reg[l] <= s_upd_tile_end[l];
         if (!s_upd_tile_end[l]) begin
           back_row_reg[l*ROW_W+:ROW_W] <= s_upd_row[l*ROW_W+:ROW_W];
           back_data_reg[l*FP_W+:FP_W]  <= s_upd_data[l*FP_W+:FP_W];
@@ -330,19 +346,39 @@ module mw_ybuf_upd #(
     end
   end
 
+  // Reset the queued and slot rows and the read flag, which the hazard and bank
+  // checks and the frontier's busy list compare
+  always @(posedge clk) begin
+    for (u = 0; u < UPD_RATE; u = u + 1) begin
+      if (!rst_n) begin
+        slot_row_reg[u] <= {ROW_W{1'b0}};
+        slot_rmw_reg[u] <= 1'b0;
+        queue_row_reg[2*u] <= {ROW_W{1'b0}};
+        queue_row_reg[2*u+1] <= {ROW_W{1'b0}};
+      end else begin
+        if (queue_pop[u]) begin
+          slot_row_reg[u] <= queue_row_reg[2*u];
+          slot_rmw_reg[u] <= rmw;
+        end
+        if (head_load[u]) begin
+          queue_row_reg[2*u] <= head_push[u] ? push_row[u] : queue_row_reg[2*u+1];
+        end
+        if (tail_load[u]) begin
+          queue_row_reg[2*u+1] <= push_row[u];
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (u = 0; u < UPD_RATE; u = u + 1) begin
       if (queue_pop[u]) begin
-        slot_row_reg[u]  <= queue_row_reg[2*u];
         slot_data_reg[u] <= queue_data_reg[2*u];
-        slot_rmw_reg[u]  <= rmw;
       end
       if (head_load[u]) begin
-        queue_row_reg[2*u]  <= head_push[u] ? push_row[u] : queue_row_reg[2*u+1];
         queue_data_reg[2*u] <= head_push[u] ? push_data[u] : queue_data_reg[2*u+1];
       end
       if (tail_load[u]) begin
-        queue_row_reg[2*u+1]  <= push_row[u];
         queue_data_reg[2*u+1] <= push_data[u];
       end
     end
@@ -421,17 +457,31 @@ module mw_ybuf_upd #(
     end
   end
 
+  // Reset the age rows, which the bank ownership and hazard checks read
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (a = 1; a <= LAST_AGE; a = a + 1) begin
+        age_row_reg[a] <= {(UPD_RATE * ROW_W) {1'b0}};
+      end
+    end else begin
+      for (u = 0; u < UPD_RATE; u = u + 1) begin
+        if (issue[u]) begin
+          age_row_reg[1][u*ROW_W+:ROW_W] <= slot_row_reg[u];
+        end
+        for (a = 2; a <= LAST_AGE; a = a + 1) begin
+          if (age_valid_reg[a-1][u]) begin
+            age_row_reg[a][u*ROW_W+:ROW_W] <= age_row_reg[a-1][u*ROW_W+:ROW_W];
+          end
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (u = 0; u < UPD_RATE; u = u + 1) begin
       if (issue[u]) begin
-        age_row_reg[1][u*ROW_W+:ROW_W] <= slot_row_reg[u];
-        age_rmw_reg[1][u]              <= slot_rmw_reg[u];
-        age_data_reg[1][u*FP_W+:FP_W]  <= slot_data_reg[u];
-      end
-      for (a = 2; a <= LAST_AGE; a = a + 1) begin
-        if (age_valid_reg[a-1][u]) begin
-          age_row_reg[a][u*ROW_W+:ROW_W] <= age_row_reg[a-1][u*ROW_W+:ROW_W];
-        end
+        age_rmw_reg[1][u]             <= slot_rmw_reg[u];
+        age_data_reg[1][u*FP_W+:FP_W] <= slot_data_reg[u];
       end
       for (a = 2; a <= SUM_AGE; a = a + 1) begin
         if (age_valid_reg[a-1][u]) begin

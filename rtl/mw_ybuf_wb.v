@@ -166,8 +166,11 @@ module mw_ybuf_wb #(
   end
 
   // Step the request address chunk by chunk
+  // The address is reset because its chunk size enters the request load.
   always @(posedge clk) begin
-    if (start_reg) begin
+    if (!rst_n) begin
+      yreq_addr_reg <= {AW{1'b0}};
+    end else if (start_reg) begin
       yreq_addr_reg <= tile_addr;
     end else if (yreq_load) begin
       yreq_addr_reg <= yreq_addr_reg + ({{(AW - ROW_W) {1'b0}}, yreq_rows} << elem_shift);
@@ -214,8 +217,11 @@ module mw_ybuf_wb #(
   reg [AW-1:0] group_addr_reg;
 
   // Step the group address with the frontier
+  // The address is reset because its beat end pops the y_old FIFO.
   always @(posedge clk) begin
-    if (start_reg) begin
+    if (!rst_n) begin
+      group_addr_reg <= {AW{1'b0}};
+    end else if (start_reg) begin
       group_addr_reg <= tile_addr;
     end else if (group_issue) begin
       group_addr_reg <= group_addr_reg + ({{(AW - ROW_W) {1'b0}}, GROUP_ROWS} << elem_shift);
@@ -317,18 +323,31 @@ module mw_ybuf_wb #(
     end
   end
 
+  // Reset the group control, whose mask starts the multipliers and whose beat
+  // end pushes the staging FIFO
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (a = 1; a <= SUM_AGE; a = a + 1) begin
+        ctrl_reg[a] <= {CTRL_W{1'b0}};
+      end
+    end else begin
+      if (group_issue) begin
+        ctrl_reg[1] <= {group_mask, group_part, group_beat_end, group_chunk_end};
+      end
+      for (a = 2; a <= SUM_AGE; a = a + 1) begin
+        if (ctrl_valid_reg[a-1]) begin
+          ctrl_reg[a] <= ctrl_reg[a-1];
+        end
+      end
+    end
+  end
+
   // Carry y_old only when beta needs it
   always @(posedge clk) begin
-    if (group_issue) begin
-      ctrl_reg[1] <= {group_mask, group_part, group_beat_end, group_chunk_end};
-    end
     if (group_issue && !beta_zero) begin
       yold_reg[1] <= group_yold;
     end
     for (a = 2; a <= SUM_AGE; a = a + 1) begin
-      if (ctrl_valid_reg[a-1]) begin
-        ctrl_reg[a] <= ctrl_reg[a-1];
-      end
       if (ctrl_valid_reg[a-1] && !beta_zero) begin
         yold_reg[a] <= yold_reg[a-1];
       end
@@ -400,12 +419,18 @@ module mw_ybuf_wb #(
   end
 
   always @(posedge clk) begin
-    if (sum_valid) begin
-      scale_ctrl_reg[1] <= ctrl_reg[SUM_AGE];
-    end
-    for (a = 2; a <= SCALE_LAT; a = a + 1) begin
-      if (scale_valid_reg[a-1]) begin
-        scale_ctrl_reg[a] <= scale_ctrl_reg[a-1];
+    if (!rst_n) begin
+      for (a = 1; a <= SCALE_LAT; a = a + 1) begin
+        scale_ctrl_reg[a] <= {CTRL_W{1'b0}};
+      end
+    end else begin
+      if (sum_valid) begin
+        scale_ctrl_reg[1] <= ctrl_reg[SUM_AGE];
+      end
+      for (a = 2; a <= SCALE_LAT; a = a + 1) begin
+        if (scale_valid_reg[a-1]) begin
+          scale_ctrl_reg[a] <= scale_ctrl_reg[a-1];
+        end
       end
     end
   end
