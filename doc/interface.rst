@@ -878,3 +878,196 @@ for the clock. While accepted, ``pready`` is held low, so an access waits
 until ``qreq_n`` rises, the engine leaves the accepted state and the access
 completes. After a fatal stop the job stays active, so every request is
 denied until reset.
+
+Integration
+-----------
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+The engine has one clock, ``clk``, which also clocks the APB port and every
+AXI port. The reference flow closes timing at 400 MHz. Inside the engine
+``clk`` feeds the command processor, the sequencer and the power manager
+directly, and every other unit through its own clock gate (see Power), so
+the clock tree of the block starts at ``clk`` and passes through the
+``mw_clk_gate`` cells.
+
+``rst_n`` is synchronous and active low, and it is sampled on the rising edge
+of ``clk`` like any other input. Every clock gate is open while ``rst_n`` is
+low, so the gated units see the reset edge as well. The testbench holds
+``rst_n`` low for 4 to 8 cycles, and you should hold it for at least four.
+What a reset does is given under Reset. Memory contents (the x and y banks
+and the FIFO storage) are not reset. The y buffer clears its row tile tags in
+the 256-cycle sweep after reset (see Power).
+
+``qreq_n`` is the only asynchronous input. It passes through a two-flop
+synchronizer (``mw_sync``) whose flops reset to 1, so ``qaccept_n`` or
+``qdeny`` changes at the earliest on the third rising edge of ``clk`` after
+``qreq_n`` falls.
+
+Outputs are driven from flops, with these exceptions:
+
+* ``pready`` and every AXI valid and ready output are ANDed with ``rst_n``,
+  so they are low from the first cycle of a reset.
+* ``prdata`` and ``pslverr`` follow the APB inputs in the access phase.
+* ``qactive`` ORs ``s_apb_psel`` into a registered term (see Q-channel).
+
+Test enable
+~~~~~~~~~~~
+
+``test_en`` goes to the test enable of every unit clock gate and to nothing
+else. While it is high every gate passes ``clk``, so that scan insertion can
+reach every gated flop. It does not bypass the reset, the synchronizer or the
+memories, and you must tie it low, or drive it from the test controller, in
+functional use. No test of the project runs with ``test_en`` high.
+
+SRAM macros
+~~~~~~~~~~~
+
+Every memory sits behind one of three wrappers. ``mw_ram_sp`` is a
+single-port RAM, ``mw_ram_1r1w`` has one read and one write port, and
+``mw_ram_stack`` stacks ``mw_ram_sp`` slices in depth with a sleep input per
+slice. An array of at most 4,096 bits is built from flops. A larger one is
+built from one kind of ASAP7 macro, the kind with the least total area in
+the table of ``rtl/mw_ram_macros.vh``, tiled in width and depth. Only the
+macro row that holds the addressed word is enabled in a cycle, and a sleeping
+macro has its enables held low. The ASAP7 macros have no power-down pin,
+so a library that has one would be connected inside the wrapper.
+
+Read data are registered in the macro and valid only in the cycle after the
+read. In ``mw_ram_1r1w`` a read and a write of one address in the same cycle
+return the old word. The files of ``dv/models/`` are simulation models of the
+ASAP7 macros, written from their pin lists, and are read by lint, simulation
+and elaboration only. Synthesis and layout read the platform's LEF and
+Liberty views instead.
+
+The elaborated builds contain the macros below (Yosys ``stat`` after
+``read_slang`` of each file list).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Memory (instance)
+     - Macro
+     - Large
+     - Small
+   * - ``mw_xbuf``
+     - x banks (``g_bank``), 1,024 entries in 4 slices (large), 512 entries
+       in 2 slices (small)
+     - ``fakeram7_256x32``
+     - 384 (2 replicas of 16 banks)
+     - 48 (1 replica of 8 banks)
+   * - ``mw_ybuf``
+     - y banks (``u_store``), 2,048 rows (large) or 1,024 rows (small) of
+       80 bits
+     - ``fakeram7_256x32``
+     - 192 (8 banks)
+     - 48 (4 banks)
+   * - ``mw_ybuf``
+     - Writeback y_old FIFO (``u_wb.u_yold_fifo``)
+     - ``fakeregfile_128x64``
+     - 8
+     - 4
+   * - ``mw_ybuf``
+     - Writeback stage FIFO (``u_wb.u_stage_fifo``)
+     - ``fakeregfile_32x46``
+     - 7
+     - 7
+   * - ``mw_fetch``
+     - Value FIFOs (``u_val``), per lane
+     - ``fakeregfile_128x64``
+     - 64
+     - 16
+   * - ``mw_fetch``
+     - Index and structure FIFOs (``u_idx``, ``u_str``), per lane
+     - ``fakeregfile_32x46``
+     - 192
+     - 48
+   * - ``mw_fetch``
+     - x load FIFOs (``u_xld``), per port
+     - ``fakeregfile_128x64``
+     - 40
+     - 20
+   * - ``mw_fetch``
+     - y_old FIFOs (``u_yold``), per port
+     - ``fakeregfile_32x46`` (large), ``fakeregfile_64x64`` (small)
+     - 48
+     - 10
+   * - ``mw_fetch``
+     - Table response FIFO (``g_block.u_tbl.u_rsp``)
+     - ``fakeregfile_64x64``
+     - 5
+     - 5
+   * - ``mw_seq``
+     - Tile table store (``u_tbl.u_store``)
+     - ``fakeregfile_32x46``
+     - 6
+     - 0 (flops)
+   * - ``mw_comb``
+     - Order queue (``u_order.u_queue``)
+     - ``fakeregfile_64x64``
+     - 5
+     - 2
+   * - Total
+     -
+     -
+     - 951
+     - 208
+
+File lists
+~~~~~~~~~~
+
+The file lists name every file relative to the root of the repository, so
+you run the tools from there. ``rtl/mw_rtl.f`` holds the include folder
+(``+incdir+rtl``) and every RTL file, with ``mw_spmv_top.v`` last.
+``rtl/mw_large.f`` reads it as it is, because the large build is the default
+of ``mw_spmv_top``. ``rtl/mw_small.f`` defines ``MW_BUILD_SMALL`` and then
+reads it. You can also set the three build parameters of ``mw_spmv_top``
+directly, but it refuses any set other than the two builds. Add the models
+of ``dv/models/`` for simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Set by
+     - Effect
+   * - ``MW_BUILD_SMALL``
+     - ``rtl/mw_small.f``
+     - Selects the small build's parameters
+   * - ``MW_ASAP7_CELLS``
+     - The synthesis flow (``syn/config.mk``)
+     - Builds ``mw_clk_gate`` from the ASAP7 clock gate cell
+       ``ICGx1_ASAP7_75t_R`` instead of its latch model
+
+Timing constraints
+~~~~~~~~~~~~~~~~~~
+
+``syn/constraint.sdc`` constrains the top level and every unit run alone. Its
+times are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``clk``
+     - Period 2,500 ps, uncertainty 50 ps
+   * - Input and output delay, maximum
+     - 750 ps (30% of the period) on every data port
+   * - Input and output delay, minimum
+     - 20 ps on every data port
+   * - False path
+     - From ``qreq_n``
+
+The false path on ``qreq_n`` is there because the input is asynchronous and
+enters through the synchronizer, so no path from it has a required time.
+``rst_n`` is synchronous and timed like any other input. When a unit is
+synthesized or laid out alone, its maximum port delays are taken from a
+virtual clock of the same period and uncertainty, and its minimum port delays
+from the clock pin of one of its own flops, because every port of a unit
+faces a flop on the same clock tree at the top level. A unit without a clock
+port (the SECDED encoder and decoder) is timed against a virtual clock. The
+clock gating checks come from the library timing of the gate cell and need
+no constraint of their own.
