@@ -1,9 +1,13 @@
 Microarchitecture
-==========
-This guide describes the units inside ``mw_spmv_top`` and the interfaces between
-them. What is visible at the ports and registers is specified in the interface
-specification; this guide covers what a designer of one unit needs to know
-about its neighbours.
+=================
+
+``mw_spmv_top`` is built from a command processor, a job sequencer, a stream
+fetch with its AXI4 read managers, a structure decoder, one multiply lane and
+one row accumulator per lane, a cross-lane combiner, an x buffer, a y buffer
+with its writeback, an AXI4 write manager and a power manager. What is visible
+at the ports and registers is given in the interface specification, and the
+units below are described as a designer of one unit needs to know its
+neighbours.
 
 All widths, field positions and codes come from ``rtl/mw_defs.vh``. Per-lane
 and per-port buses are flattened, lane ``l`` in bits ``[l*W +: W]``. Every
@@ -150,7 +154,6 @@ mw_cmd
    activity:  s_rd_idle, s_wr_idle (no AXI transaction outstanding)
    counter events: s_rd_beats[RD_PORTS] (R handshakes), s_wr_beat (W handshake),
               s_lane_busy[LANES] (from mw_seq), s_lane_class[LANES*2] (from mw_lane)
-=======
    clock enables (see mw_pwr): s_unit_idle[UNITS], s_unit_wake[UNITS],
               s_lanes_idle, m_unit_en[UNITS]
 
@@ -198,7 +201,7 @@ point, the head of its tag queue, and registers it on ``m_cycle_class``.
      - A nonzero is at the head with room and its x has not returned
    * - ``MW_LCYC_STREAM``
      - No nonzero is at the head, including a tile end that passes and a
-       nonzero whose x request the x buffer has not yet taken
+       nonzero whose x request the x buffer has not taken
 
 ``mw_seq`` drives ``m_lane_busy`` two cycles late, in step with the class.
 It opens every lane's window in the job's first datapath cycle. Once the
@@ -459,7 +462,10 @@ checker asserts on every lane.
 In such a paired cycle a phase 0 lane loads LENGTH − 2, a phase 1 lane
 loads LENGTH − 1 and every other active count drops by 2. Otherwise the
 cycle serves phase 0 alone, a served lane loads LENGTH − 1 and every other
-count drops by 1. In a cycle that serves no lane, every active count drops
+count drops by 1. A phase 0 lane whose window does not show its next entry
+holds the step: the lanes above it in lane order wait, the lanes below it
+that are served load their LENGTH unreduced, and no other count drops until
+a later cycle completes the step. In a cycle that serves no lane, every active count drops
 by the largest of 8, 4 and 2 that no active count is below, or by 1. A lane
 is served at most once per cycle, so it gets at most one item per cycle.
 
@@ -666,8 +672,8 @@ of ``mw_fp_add`` instances, which equals ``UPD_RATE``.
 Operation
 ^^^^^^^^^
 
-An order entry waits in a small queue and is then loaded into the head
-register together with values computed from its masks: for each segment, the
+An order entry waits in the order queue (``mw_comb_order``) and is then
+loaded into the head register together with values computed from its masks: for each segment, the
 ordinal of the start at or before it in global order and its position
 counted from that start, and for the entry the number of starts and the
 segments before the first start and after the last. The counts come from a
@@ -801,32 +807,22 @@ is sent. That residency covers the decoder's lead over the lanes, the lane
 and accumulator pipelines, the fold and the wait behind older rows. A row
 with a segment in every lane adds about ``LANES`` × (``MW_FP_ADD_LAT`` + 1)
 cycles of fold after its last segment sum, and every row dealt in that time
-keeps its context until the long row has been sent. In the large block run
-of ``make throughput`` with 48 contexts and two queued entries, the mean
-residency was 101 cycles at 0.36 new rows per cycle, so 36 contexts were in
-use on average. All 48 were in use in 21% of the cycles, spread over every
-column tile and not only behind its long row, whose residency was about 560
-cycles. The decoder was then halted on the order port, and every lane lost
-those cycles.
+keeps its context until the long row has been sent. When every context is in
+use, the expander halts, the order queue fills and the decoder halts on the
+order port, which costs every lane those cycles once its queued jobs run out.
 
-The sizes therefore put the slack in the order queue. An order entry is
+The sizes put the slack in the order queue, because an order entry is
 ``LANES`` × 18 + 1 bits in a RAM, while a context is about 100 flops and a
 term in the ready, done and tile logic. The queue is a ``mw_fifo`` of 64
-entries (18,496 bits in the large build and 4,672 in the small one), which
-is over 4,096 bits and is held in ``mw_ram_1r1w`` macros. The large build's
-context table grows to 64, the most that 6-bit context numbers address, so
-the select depth of the context table, the window ready logic and the pick
-is unchanged. The small build keeps 16 contexts. The expander still places
-an entry as soon as contexts and tickets allow, so a queued entry costs no
-latency, and a lane whose next segment sum belongs to a row that is still
-queued holds that sum at the head of its value FIFO until the row is placed.
-A lane stalls only once its value FIFO and its accumulator's reorder buffer
-are full. The ticket and value FIFOs keep their sizes, because no halt in
-either run was caused by a full ticket FIFO and no lane stalled on the y
-side. With these sizes the large run's halts fell to 1,104 and the small
-run's to none (see Throughput in the timing guide). The large build's
-contexts then hold on average 31 finished rows that wait behind an older
-unfinished row, and that wait is the part of the residency left to reduce.
+entries (18,496 bits in the large build and 4,672 in the small one), held in
+``mw_ram_1r1w`` macros. The large build has 64 contexts, the most that 6-bit
+context numbers address, and the small build has 16. The expander places an
+entry as soon as contexts and tickets allow, so a queued entry costs no
+latency, and a lane whose next segment sum belongs to a queued row holds that
+sum at the head of its value FIFO until the row is placed. A lane stalls only
+once its value FIFO and its accumulator's reorder buffer are full. The halts
+of the block runs of ``make throughput`` are counted under Combiner account
+in the timing guide.
 
 A decoder that runs further ahead of the lanes lengthens the residency of
 the rows placed while contexts are free. The rows it deals beyond them wait
@@ -955,16 +951,9 @@ later unit in phase 1.
    * - Paced arrival, top level's decoder, cycles against the lanes' own time
      - 4,795 against 4,755 (99.2%)
      - 18,864 against 18,839 (99.9%)
-   * - Paced arrival, the same with 48 contexts and two queued entries
-     - 5,526 against 4,741 (85.8%)
-     - -
    * - Paced arrival, decoder of two units per cycle and 16 jobs per lane
      - 4,784 against 4,745 (99.2%)
      - 18,736 against 18,713 (99.9%)
-
-The row with 48 contexts and two queued entries was measured with the same
-testbench built with ``-GCONTEXTS=48 -GORDER_DEPTH=2``, which ``make
-test-comb`` does not build.
 
 mw_xbuf
 ~~~~~~~
@@ -988,9 +977,15 @@ A load request that arrives while a load runs waits in a register until the
 running load is done. Its beats are held at the ports (``s_xld_ready`` low)
 meanwhile. A load can only wait when the job uses halves, and then it writes
 the other half, so a beat is the waiting load's exactly when the top bit of
-its entry equals that of the waiting load's base. A held beat takes no part
-in the port arbitration, so it never holds back a beat of the running load
-on another port. The running load is done when every entry is counted, no
+its entry equals that of the waiting load's base.
+
+Beats of several ports are accepted in one cycle when they write different
+banks. A beat is accepted when every bank it writes has room in its write
+FIFO in every replica and no beat offered by a port ranked above it writes
+one of those banks. The ranking rotates by one port in every cycle in which a
+beat is offered, so every port's beats get their turn. A held beat takes no
+part in the ranking, so it never holds back a beat of the running load on
+another port. The running load is done when every entry is counted, no
 beat is in the accept register and the write FIFOs and write command
 registers of every bank are empty. ``m_xload_done`` pulses in the next cycle,
 and on that edge the waiting load starts with its count cleared, so its
@@ -1019,8 +1014,7 @@ per cycle while the lanes read the other half, and the lanes lose no grant to
 it. The test is taken over the requests rather than the grant, to keep the
 arbiter out of the FIFO's pop path.
 
-A read granted in cycle 0 can be returned in cycle 5, one cycle later than
-without the check.
+A read granted in cycle 0 is returned in cycle 5 at the earliest.
 
 .. list-table::
    :header-rows: 1
@@ -1042,8 +1036,7 @@ without the check.
      - Return offered to the lane; ``m_ecc_corr`` and ``m_ecc_err_valid``
 
 The check has a stage of its own so that the decoder and the crossbar are not
-in one path. The lookahead and the reorder buffer were not changed for the
-extra cycle, and ``make test-xbuf`` measures the lane rate with it.
+in one path. ``make test-xbuf`` measures the lane rate with this latency.
 
 An injection request (``ecc_inject`` non-zero) is registered and applies to
 the next load write of ``ecc_inject_entry`` whose beat is accepted. The flip
@@ -1139,7 +1132,7 @@ word holds the sum in bits 63:0, its check bits in bits 71:64 and the tag of
 the row tile that wrote it in bits 79:72. The check bits cover the sum and the
 tag together, as the 72 data bits of a Hsiao (80,72) code
 (``mw_ecc_enc`` and ``mw_ecc_dec`` with ``DATA_W`` = 72, the tag in data bits
-71:64), so the 80-bit word still fits three 32-bit macro columns. The tag
+71:64), so the 80-bit word fits three 32-bit macro columns. The tag
 counts row tiles, so a row was written in the current row tile exactly when
 its stored tag equals the current one, and no flags need clearing between
 row tiles. After reset, and after the row tile that uses the last tag (255),
@@ -1149,11 +1142,14 @@ macro slice of a bank at once, so it takes 256 cycles in both builds.
 
 Each update port ends in a skid buffer of two entries, a front and a back
 entry. ``s_upd_ready`` comes from a register that is set while the back entry
-is free and the port has not taken its tile end in the open column tile, and
-``abort`` still forces it high. A port therefore takes one update per cycle
-while the selection empties its front entry every cycle, and two more once
-the selection stops. The selection picks up to ``UPD_RATE`` front entries
-per cycle, in rotated lane order, for the slot queues. A tile end passes
+is free and the port has not taken its tile end in the open column tile. It
+is low while no row tile is open for updates, and ``abort`` forces it high. A
+port therefore takes one update per cycle while the selection empties its
+front entry every cycle, and two more once the selection stops. The
+selection offers the first port with a front update in rotated lane order
+and, in the large build, the last one, and the slot queues of two entries
+each take as many of the two as they have room for. The rotation moves by
+one lane in every cycle in which a front entry holds an update. A tile end passes
 through the skid like an update, so it leaves after every earlier update of
 its port, and the port counts as ended only then. After its tile end a port
 takes nothing until the column tile ends, so no skid holds an entry of the
@@ -1172,9 +1168,10 @@ row is between issue and write, or while its bank is taken.
 In the large build the two update slots can need the same bank in the same
 cycle. They then take turns: a turn register names the slot that issues, and
 it passes to the other slot after every such cycle, so an update waits in its
-slot for at most a few bank cycles. With a fixed order, a stream of updates in
-slot 0 held slot 1 for as long as the stream lasted, and the frontier stood
-at the group of the held row. The block benchmark makes such streams, because
+slot for at most a few bank cycles. A fixed order would let a stream of
+updates in slot 0 hold slot 1 for as long as the stream lasts, with the
+frontier standing at the group of the held row. The block benchmark makes
+such streams, because
 the rows of one column tile all fall in one bank (see Throughput in the
 timing guide). The turn register is cleared by reset and abort.
 
@@ -1297,17 +1294,17 @@ from the top-level port of that name, and clocks the unit from the gate's
      - no update offered
    * - 3
      - ``mw_xbuf``
-     - any x request, an accepted x load, any load beat, a change of its
-       injection inputs
+     - a job start, any x request, an accepted x load, any load beat, a
+       change of its injection inputs
      - no return, no ``m_xload_done``, ``m_inject_done`` or
-       ``m_ecc_err_valid``, ``m_ecc_corr`` zero
+       ``m_ecc_err_valid``, ``m_ecc_corr`` and ``m_ecc_uncorr`` zero
    * - 4
      - ``mw_ybuf``
-     - row tile, any update, row mark, y_old return, a change of its
-       injection inputs
+     - a job start, row tile, any update, row mark, y_old return, a change
+       of its injection inputs
      - ``s_ytile_ready`` high, no y_old request, burst or beat, no
        ``m_ytile_issued``, ``m_inject_done`` or ``m_ecc_err_valid``,
-       ``m_ecc_corr`` zero
+       ``m_ecc_corr`` and ``m_ecc_uncorr`` zero
    * - 5
      - ``mw_wr_mgr``
      - burst, beat and record write, ``bvalid``, ``wr_clear``
@@ -1377,6 +1374,20 @@ sample the same values at an edge, provided that the testbench changes the
 inputs before it evaluates the low phase of ``clk``, as the top-level
 testbench does. An input changed between the low-phase and the high-phase
 evaluation is not seen by the latch.
+
+Reset
+-----
+
+Every unit takes the synchronous active-low ``rst_n``, and every unit clock
+gate is open while it is low, so a gated unit is reset on the same edge as
+the rest of the engine. Control state is reset: valid bits, state registers,
+counters, pointers and any register that a control decision reads before it
+is loaded. Registers that only carry data with a valid (operands, sums, rows
+and addresses in flight, FIFO and RAM words) keep no reset, and the macros
+keep their contents. The AXI valid and ready outputs and ``pready`` are
+ANDed with ``rst_n``, so they are low in every reset cycle. The x and y
+buffers also refuse every transfer in the first cycle after reset, and the y
+buffer then runs its tag sweep before it takes a row tile.
 
 Leaf modules
 ------------
@@ -1481,7 +1492,7 @@ entries. The decoder queues up to four entries and offers one per cycle, so
 An entry is offered ``log2(LANES) + 5`` cycles after its step takes its
 structure entries (9 in the large build, 7 in the small one), one cycle
 before the lane jobs of the same step. A step whose structure window runs
-short is replayed over several cycles, and its segments still leave as one
+short is replayed over several cycles, and its segments leave as one
 entry.
 The close rule acts when the step that ends the row reaches the decoder's
 output stage, including a step that halts there on a full queue, and a
