@@ -25,12 +25,8 @@ first load requested from the descriptor. That review worked from the
 specifications alone, and its covering tests were written from them and run
 on the RTL before the changes.
 Rows T44 to T47 come from working through the turn that the y buffer's two
-update slots now take on a shared bank, made after the cycle account showed
-the writeback frontier held by an update that waited in slot 1.
-
-A covering test marked *not yet run* exists in the test plan but depends on a
-unit or feature that is not in the RTL yet; the README's known issues list
-names it.
+update slots take on a shared bank, made after the cycle account showed the
+writeback frontier held by an update that waited in slot 1.
 
 .. list-table::
    :header-rows: 1
@@ -157,7 +153,7 @@ names it.
        over all ports.
      - Block throughput in ``make throughput``. The writeback first ran at
        about 0.3 beats per cycle because its y_old staging covered a third
-       of the 200-cycle latency; it is now 256 beats (large) and 128
+       of the 200-cycle latency. It holds 256 beats (large) and 128
        (small), which cut the large build's tail from about 3,200 to about
        700 cycles
    * - S1
@@ -293,7 +289,7 @@ names it.
      - ``STATUS.QACCEPTED`` can never be read as 1, because ``pready`` is
        held low while accepted.
      - Low
-     - None yet. The bit is kept for compatibility and reads 0 in practice.
+     - The bit is removed from ``STATUS``.
      - Not covered
    * - P12
      - An injection that never meets a write of its entry stayed armed
@@ -480,11 +476,11 @@ names it.
        wait about 290 cycles at each of its 30 hand-overs. The run reaches
        79.9% of peak against 80%.
      - High
-     - A load into the other half is now offered as soon as that half is
-       free, while the load before it still runs, and it waits in the x
-       buffer with its beats held until that load is done. In the second row
-       tile the load into the upper half now overlaps the one before by
-       about 272 cycles. The lanes now wait 346 to 379 cycles at the 15 hand-overs to a
+     - A load into the other half is offered as soon as that half is free,
+       while the load before it runs, and it waits in the x buffer with its
+       beats held until that load is done. In the second row tile the load
+       into the upper half overlaps the one before by about 272 cycles. The
+       lanes wait 346 to 379 cycles at the 15 hand-overs to a
        tile in the lower half, whose load can start only when the lanes
        leave that half, and at most one cycle at the others, 5,402 cycles in
        all against 8,673. The run takes 58,995 cycles, 84.8% of peak.
@@ -497,7 +493,7 @@ names it.
        so the time skip never acts, the replay never runs ahead and every lane
        loses each halt. The run reaches 73.0% of peak against 80%.
      - High
-     - The replay now serves the lanes due one unit later in the same cycle
+     - The replay serves the lanes due one unit later in the same cycle
        when their entries are in view, so it advances about two units per
        cycle on blocks of eight and runs ahead of the lanes, and the
        combiner holds its lead in a 64-entry order queue with 64 contexts.
@@ -505,7 +501,7 @@ names it.
        decoder is halted 4,334 cycles on full lane job queues and 2,193 on
        the combiner order, and the rest of the miss lies at the job's start
        and end (see the timing guide).
-     - ``make throughput`` (large block, listed as a known issue)
+     - ``make throughput`` (large block)
    * - T24
      - Small build, block format, last column tile. At finish time t lane 3
        is served in phase 0 with the row start of row 40 and lane 0 in
@@ -518,9 +514,9 @@ names it.
        accumulator. Row 41 is written as α·0 + β·y_old with status ``OK``.
        The large build fails the same way with two phase-1 rows.
      - High
-     - The y buffer now takes the highest row of a mark by comparing the
-       rows of its set lanes, so the lane order inside the mark no longer
-       matters.
+     - The y buffer takes the highest row of a mark by comparing the rows
+       of its set lanes, so the lane order inside the mark does not
+       matter.
      - Top-level ``small_double_step_block``, ``small_double_step_slow_block``
        (lane 0, the lane most often served in phase 1, slowed by 6,000
        cycles per beat) and the large-build pair, checked against the model
@@ -536,7 +532,7 @@ names it.
      - The specification stands. The first load is offered in the cycle
        after the last lane table entry has passed its check, beside the tile
        table read, so a job whose lane table fails reads no x. The start
-       gains little from the earlier request, and the stream fetch now holds
+       gains little from the earlier request, and the stream fetch holds
        stream prefetch while the first load still has chunks to issue.
      - The testbench fails any read of the x or y region of a job that ends
        with ``DESC_INVALID``: top-level ``small_desc_invalid`` and
@@ -598,7 +594,7 @@ names it.
      - Top-level ``small_double_step_errors_block`` and
        ``large_double_step_errors_block``, whose packer turns two row starts
        of one double step into broken continuations, the phase-1 one on a
-       lower lane, and whose record unit byte the testbench now checks
+       lower lane, and whose record unit byte the testbench checks
    * - T29
      - The decoder section of the microarchitecture guide says that the time
        skip runs the replay at up to twice the lanes' rate on blocks of eight
@@ -606,7 +602,7 @@ names it.
        was halted 0 cycles on full lane job queues and 2,284 on the combiner
        order.
      - Low
-     - The paragraph now describes the paired replay.
+     - The paragraph describes the paired replay.
      - ``make throughput`` (cycle account)
    * - T30
      - The small block run's second row tile with two loads in flight. A
@@ -675,8 +671,8 @@ names it.
        parity, the row order per port and the abort.
      - Holds
      - The argument needs ``CONTEXTS`` and ``TICKET_DEPTH`` of at least 2 and
-       no more. The parity still names one of two tiles, because the
-       expander takes no third tile. Rows still leave in allocation order,
+       no more. The parity names one of two tiles, because the expander
+       takes no third tile. Rows leave in allocation order,
        and the abort clears pointers and flags.
      - Top-level ``small_many_rows_block`` and ``large_many_rows_block``
        (short rows at a high rate, one with a slow lane); ``make test-comb``
