@@ -1124,6 +1124,54 @@ To pack or check one case by hand::
 ``--build`` filter them. The scripts print their progress, and the check
 ends with ``PASS`` or ``FAIL`` and exits with status 1 on any failure.
 
+Unit tests
+~~~~~~~~~~
+
+``make test`` runs the unit tests below beside the top-level targets. Each
+bench binds the unit's checkers and fails on any assertion, and the seeds of
+a bench are listed in ``dv/tests/cases/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Unit
+     - Sizes and seeds
+   * - ``test-fifo``
+     - ``mw_fifo``
+     -
+   * - ``test-fp-add``, ``test-fp-mul``
+     - ``mw_fp_add``, ``mw_fp_mul`` against SoftFloat vectors from
+       ``dv/unit/fp/gen_vectors.py``
+     - ``fp_seeds.txt``
+   * - ``test-racc``
+     - ``mw_racc``
+     - ``racc_seeds.txt``
+   * - ``test-comb``
+     - ``mw_comb``
+     - 16 and 4 lanes, ``comb_seeds.txt``
+   * - ``test-decode``
+     - ``mw_decode``
+     - 16 and 4 lanes, ``decode_seeds.txt``
+   * - ``test-fetch``
+     - ``mw_fetch`` with its read managers
+     - Both builds, ``fetch_seeds.txt``
+   * - ``test-xbuf``
+     - ``mw_xbuf``
+     -
+   * - ``test-ybuf``
+     - ``mw_ybuf``
+     - The small build, then the large build's update slots
+   * - ``test-pwr``
+     - ``mw_pwr`` with its clock gates
+     -
+   * - ``test-cnt``
+     - ``mw_cmd_cnt``
+     - Both builds' parameters
+   * - ``test-report``
+     - The verdict of ``dv/tb/throughput_report.py``
+     -
+
 Top-level suite
 ~~~~~~~~~~~~~~~
 
@@ -1152,9 +1200,40 @@ named on the same line.
      - Random regression seeds (see Random regression)
      - 1 on any failure that is not a known issue
 
-The CI suite of each build also runs ``registers``, ``ecc registers`` and
-``counter registers``, which check the reset values, fields and byte strobes
-of the register map without a case. ``registers`` also writes all six ring
+In the CI suite ``run_top.py`` makes the runs below from each case of the
+build, by its tags. Every run but ``qchan`` uses random latency, and the
+runs marked below also use random backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Runs
+   * - Tagged ``reset``
+     - ``reset <case>`` (with backpressure) and ``qchan <case>``
+   * - Tagged ``power``
+     - ``qidle <case>`` and ``reset_idle <case>`` (with backpressure)
+   * - Tagged ``sleep_write``, ``sleep`` or ``counters``
+     - ``sleep_write <case>``, ``sleep <case>`` or ``counters <case>`` (with
+       backpressure), each with a full checked run of the case
+   * - Any other case
+     - ``run <case>`` (with backpressure, and the harness settings of its
+       seed for a random regression case)
+   * - Tagged ``resume``, not a regression case
+     - ``qchan <case>`` as well
+   * - Tagged ``stall``, not a regression case
+     - ``lost <case>``, ``delay <case>`` and ``rewrite <case>`` (with
+       backpressure) as well
+   * - No more completion slots than jobs, not a regression case
+     - ``run <case> slow reader`` as well
+   * - A job with ``FENCE``, not a regression case
+     - ``run <case> slow records`` as well
+
+A case tagged ``throughput`` runs only in the throughput suite, and a job
+that expects ``PRIOR_WRITE_ERROR`` holds its write responses for 3,000
+cycles (``+bresp_hold``). The CI suite of each build also runs
+``registers``, ``ecc registers`` and ``counter registers``, which check the
+reset values, fields and byte strobes of the register map without a case. ``registers`` also writes all six ring
 base and size registers while ``ENABLE`` is set and checks that each keeps
 its value.
 
@@ -1178,7 +1257,7 @@ optimized (``TB_OPT``). The slow code that Verilator generates for
 constructors, reset and initial blocks runs once and is compiled at -O0.
 When ccache is installed, every C++ compile goes through it (``OBJCACHE``),
 so a rebuild after a small RTL change recompiles only the generated files
-that changed. The large testbench is still the longest build, so you should
+that changed. The large testbench is the longest build, so you should
 build it once and reuse the folder.
 
 Gate-level bench
@@ -1289,12 +1368,12 @@ changes only documents.
 Known issues
 ~~~~~~~~~~~~
 
-A test that fails because the RTL is incomplete stays in the suite and is
-listed in ``dv/tests/known_issues.txt``. Each line holds one test name exactly
-as the runner prints it, then ``#`` and the reason, and lines that begin with
-``#`` are comments::
+A test that fails stays in the suite and is listed in
+``dv/tests/known_issues.txt``. Each line holds one test name exactly as the
+runner prints it, then ``#`` and the reason, and lines that begin with ``#``
+are comments::
 
-   run small_tiles_block # block-interleaved format needs the cross-lane combiner, not yet in the RTL
+   run <case> # <reason>
 
 The CI suite skips a listed test and prints it with its reason as ``KNOWN
 <test>: <reason>``, so every skip appears in the log. The throughput suite
@@ -1309,8 +1388,6 @@ The gate-level bench's runs are listed as ``gate-rtl <case>`` and ``gate-top
 ``make test-known`` runs exactly the listed tests. A listed test that fails is
 expected. One that passes is printed as ``UNEXPECTED PASS <test>`` at the end
 of the run, and you should then remove its line so that CI runs it again.
-Every ``_block`` case and ``throughput_block`` are listed until the RTL has
-the cross-lane combiner.
 
 Mutants
 -------
