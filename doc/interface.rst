@@ -918,8 +918,9 @@ Test enable
 ``test_en`` goes to the test enable of every unit clock gate and to nothing
 else. While it is high every gate passes ``clk``, so that scan insertion can
 reach every gated flop. It does not bypass the reset, the synchronizer or the
-memories, and you must tie it low, or drive it from the test controller, in
-functional use. No test of the project runs with ``test_en`` high.
+memories. You must hold it low in functional use, whether it is tied or
+driven by a test controller. No test of the project runs with ``test_en``
+high.
 
 SRAM macros
 ~~~~~~~~~~~
