@@ -260,7 +260,7 @@ mw_seq
               s_yecc_err_valid, s_yecc_err_entry[14:0]   (from mw_ybuf)
    job settings out: job_prec, job_fmt, job_alpha[63:0], job_beta[63:0],
                      job_id[1:0]
-   abort, and s_idle_* from every unit (fetch, decode, lanes, accumulators,
+   abort, and s_<unit>_idle from every unit (fetch, decode, lanes, accumulators,
    x buffer, y buffer, write manager)
 
 The watchdog inputs are ``timeout[31:0]`` and the progress pulses
@@ -961,8 +961,10 @@ mw_xbuf
 .. code-block:: none
 
    x requests and returns, per lane (as in mw_lane, flattened)
-   x load request (from mw_seq), x load beats (from mw_fetch)
-   s_xload_done (to mw_seq)
+   x load request (the handshake between mw_seq and mw_fetch):
+              s_xload_fire, s_xload_count[14:0], s_xload_base[14:0]
+   x load beats (from mw_fetch)
+   m_xload_done (to mw_seq)
    bank sleep: sleep_en (CTRL.SLEEP_EN), job_start (job handshake into
               mw_seq), s_xext_lo[14:0], s_xext_hi[14:0] (from mw_seq)
    SECDED (see SECDED below): ecc_inject, ecc_inject_bit0, ecc_inject_bit1,
@@ -1112,7 +1114,7 @@ mw_ybuf
               m_wb_last_of_job
               m_wbd_valid, m_wbd_ready, m_wbd_data[255:0], m_wbd_strb[31:0],
               m_wbd_last
-   s_ytile_issued (to mw_seq)
+   m_ytile_issued (to mw_seq)
    bank sleep: sleep_en, job_start (as in mw_xbuf)
    SECDED: ecc_inject[1:0], ecc_inject_bit0[6:0], ecc_inject_bit1[6:0],
            ecc_inject_entry[14:0], m_inject_done, m_ecc_corr[5:0],
