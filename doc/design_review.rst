@@ -68,7 +68,7 @@ writeback frontier held by an update that waited in slot 1.
      - Empty-run structure entry and a 512-entry structure FIFO.
      - ``make test-decode`` (runs of 1 and 16,383 rows at tile and lane
        edges); top-level ``empty_runs``; block throughput in ``make
-       throughput`` (misses its target, see the README)
+       throughput``
    * - R4
      - The completion frontier could not tell a row that gets no update in
        the last column tile from one still in flight, giving an early write
