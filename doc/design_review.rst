@@ -497,10 +497,9 @@ writeback frontier held by an update that waited in slot 1.
        when their entries are in view, so it advances about two units per
        cycle on blocks of eight and runs ahead of the lanes, and the
        combiner holds its lead in a 64-entry order queue with 64 contexts.
-       With the x loads in flight the run reaches 79.25% (15,772 cycles): the
-       decoder is halted 4,334 cycles on full lane job queues and 2,193 on
-       the combiner order, and the rest of the miss lies at the job's start
-       and end (see the timing guide).
+       The halts that remain, and the changes at the job's start and end
+       that the run also needed to meet 80%, are under Throughput in the
+       timing guide.
      - ``make throughput`` (large block)
    * - T24
      - Small build, block format, last column tile. At finish time t lane 3
