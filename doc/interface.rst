@@ -395,7 +395,7 @@ entries from ``DRING_CONS`` up to ``DRING_PROD`` belong to the engine except
 while the ring is halted.
 
 A descriptor is fetched only when a completion slot is free for it: the
-records written and not yet read (``CRING_WR - CRING_RD`` modulo the size),
+records that software has not read (``CRING_WR - CRING_RD`` modulo the size),
 plus the jobs fetched whose record is not written, plus one, must not exceed
 ``CRING_SIZE - 1``. Software frees slots by advancing ``CRING_RD``.
 
