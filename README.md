@@ -121,9 +121,9 @@ with the ASAP7 platform.
 
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
-initial state. The RTL of commit e44a43f adds resets to `mw_seq_tiles` and
-`mw_comb_lane`, and no figure below was measured on it (see the known
-issues).
+initial state. The RTL of release 1.0 is that of commit dde1fb5 (tag
+`rtl-release`). The figures below were measured on earlier commits, and
+none on it (see the known issues).
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
@@ -216,7 +216,7 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-| Release RTL not measured | The resets that commit e44a43f adds to `mw_seq_tiles` and `mw_comb_lane` are in no simulation, synthesis or layout figure above, and `mw_lane` alone was last timed before its counters were added (the whole small build of 9490dca times it with them). |
+| Release RTL not measured | The control register resets of commits e44a43f and dde1fb5 are in no simulation, synthesis or layout figure above, and `mw_lane` alone was last timed before its counters were added (the whole small build of 9490dca times it with them). |
 | Gate-level test of the top level fails | On the small build's netlist of 9490dca, unknown bits of the unreset walk counters in `mw_seq_tiles` make `m_axi_rd_arvalid[0]` unknown from cycle 88, and the unreset context numbers of `mw_comb_lane` make the combiner's clock enable unknown (see Gate-level simulation in the timing guide). The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul` and the large build's `mw_ybuf_bank` are laid out. Larger units do not fit the machine's memory, and the others were not run. |
