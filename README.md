@@ -135,7 +135,7 @@ none on it (see the known issues).
 | Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | b6d474b |
 | y bit-identical to the reference model, large | Every test | 129 passed, 0 failed | `make test-top-large` | a51a3d7 |
 | y bit-identical to the reference model, small | Every test | 186 passed, 0 failed | `make test-top-small` | 6eab107 |
-| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 229 of 230 cases, `large_regress_362` outside the check's bound (known issue) | `make model-check` | 84f84a4 |
+| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 234 of 234 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` | 72d5604 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 18.9 minutes at `TB_JOBS=2` | `make regress SEEDS=200` | 9490dca |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 6.3 minutes at `TB_JOBS=2` | `make regress SEEDS=200` | 9490dca |
 | Line coverage of `rtl/` | 90% in every file | 767 of 768 points (99.9%), every file at 90% or more | `make coverage` | e96bc79 |
@@ -220,7 +220,6 @@ Failing top-level tests are listed with their reason in
 | Gate-level test of the top level fails | On the small build's netlist of 9490dca, unknown bits of the unreset walk counters in `mw_seq_tiles` make `m_axi_rd_arvalid[0]` unknown from cycle 88, and the unreset context numbers of `mw_comb_lane` make the combiner's clock enable unknown (see Gate-level simulation in the timing guide). The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul` and the large build's `mw_ybuf_bank` are laid out. Larger units do not fit the machine's memory, and the others were not run. |
-| Result check bound on underflowing products | `large_regress_362` is bit-identical to the model, but the check does not scale the products' underflow by α, so row 38 of job 1 is 2.42e-45 from the exact value against a bound of 2.10e-45. |
 | CI on two cores | `.ci/run` took 126 minutes 42 seconds on two cores, over its half-hour aim, and the time of lint, test and elab alone against their ten-minute aim has not been measured. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because no caller can present zero in any test. |
