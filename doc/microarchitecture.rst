@@ -1391,6 +1391,676 @@ ANDed with ``rst_n``, so they are low in every reset cycle. The x and y
 buffers also refuse every transfer in the first cycle after reset, and the y
 buffer then runs its tag sweep before it takes a row tile.
 
+Control units
+~~~~~~~~~~~~~
+
+Every register of the control units that steers a handshake, a state, a
+counter, a compare or the size of a request has a synchronous reset, so a
+netlist that starts from unknown flops is known once ``rst_n`` has been low
+for a cycle. The table below lists every register of these units that has
+no reset, and the payload-like registers that have one because control logic
+reads them. A row that names a valid bit holds payload, which is read only
+while that bit, itself reset, says the register holds data. The bit counts
+are those of the elaborated design, summed over every instance of the unit,
+and a RAM macro's contents are not counted.
+
+.. list-table:: Reset of the control units' registers
+   :header-rows: 1
+   :widths: 14 44 8 8 26
+
+   * - Unit
+     - Registers
+     - Small build (bits)
+     - Large build (bits)
+     - Reset or qualifying valid bit
+   * - ``mw_cmd``
+     - record queue status (``rq_status``)
+     - 32
+     - 32
+     - reset
+   * - ``mw_cmd``
+     - record address and data (``rec_addr_reg``, ``rec_data_reg``)
+     - 288
+     - 288
+     - ``rec_valid_reg``
+   * - ``mw_cmd``
+     - record queue fields (``rq_tag``, ``rq_unit``, ``rq_detail``, ``rq_cycles``, ``rq_nnz``)
+     - 928
+     - 928
+     - ``rq_count_reg``
+   * - ``mw_cmd_dsc``
+     - control word (``ctrl_reg``)
+     - 24
+     - 24
+     - reset
+   * - ``mw_cmd_dsc``
+     - verdict status (``status_reg``)
+     - 8
+     - 8
+     - reset
+   * - ``mw_cmd_dsc``
+     - descriptor fields (``tag_reg``, ``m_reg``, ``n_reg``, ``h_reg``, ``w_reg``, ``alpha_reg``, ``beta_reg``, ``xaddr_reg``, ``yaddr_reg``, ``ltaddr_reg``, ``ttaddr_reg``, ``addr_high_reg``, ``addr_low_reg``)
+     - 488
+     - 488
+     - ``state_reg`` (``D_CHECK``, ``D_HOLD``)
+   * - ``mw_cmd_dsc``
+     - ring read address (``req_addr_reg``)
+     - 48
+     - 48
+     - ``state_reg`` (``D_REQ``)
+   * - ``mw_cmd_dsc``
+     - verdict detail (``detail_reg``)
+     - 64
+     - 64
+     - ``state_reg`` (``D_HOLD``)
+   * - ``mw_seq``
+     - job geometry and beta (``m_reg``, ``n_reg``, ``h_reg``, ``w_reg``, ``beta_reg``)
+     - 192
+     - 192
+     - reset
+   * - ``mw_seq``
+     - job operands (``alpha_reg``, ``xaddr_reg``, ``yaddr_reg``, ``ltaddr_reg``, ``ttaddr_reg``)
+     - 256
+     - 256
+     - ``start_reg`` (addresses), ``in_valid`` of the alpha multiplier in ``mw_ybuf_wb`` (``alpha_reg``)
+   * - ``mw_seq_walk``
+     - dispatch stage flags (``b_first_col_reg``, ``b_last_col_reg``, ``b_last_row_reg``)
+     - 3
+     - 3
+     - reset
+   * - ``mw_seq_walk``
+     - divider quotient (``div_quot_reg``)
+     - 32
+     - 32
+     - reset
+   * - ``mw_seq_walk``
+     - geometry stage flags (``a_first_col_reg``, ``a_last_col_reg``, ``a_last_row_reg``)
+     - 3
+     - 3
+     - reset
+   * - ``mw_seq_walk``
+     - walk counters and first-column flag (``walk_row_rem_reg``, ``walk_col_rem_reg``, ``walk_first_col_reg``)
+     - 65
+     - 65
+     - reset
+   * - ``mw_seq_walk``
+     - column tile count (``cols_reg``)
+     - 32
+     - 32
+     - ``cols_valid_reg``
+   * - ``mw_seq_walk``
+     - dispatch stage entry (``b_nnz_reg``, ``b_str_reg``, ``b_rows_reg``, ``b_width_reg``, ``b_yaddr_reg``)
+     - 334
+     - 1102
+     - ``b_valid_reg``
+   * - ``mw_seq_walk``
+     - divider operands (``div_num_reg``, ``div_rem_reg``)
+     - 64
+     - 64
+     - ``div_steps_reg``
+   * - ``mw_seq_walk``
+     - geometry stage entry and walk y address (``a_nnz_reg``, ``a_str_reg``, ``a_rows_reg``, ``a_width_reg``, ``a_yaddr_reg``, ``walk_yaddr_reg``)
+     - 382
+     - 1150
+     - ``a_valid_reg``
+   * - ``mw_seq_xload``
+     - half end counts (``end_reg``)
+     - 64
+     - 64
+     - reset
+   * - ``mw_seq_xload``
+     - load column count (``col_rem_reg``)
+     - 32
+     - 32
+     - reset
+   * - ``mw_seq_xload``
+     - load address (``xaddr_reg``)
+     - 48
+     - 48
+     - ``m_xload_valid``
+   * - ``mw_seq_xload``
+     - load count (``count_reg``)
+     - 15
+     - 15
+     - ``m_xload_valid``
+   * - ``mw_seq_tbl``
+     - lane table pointer (``lane_ptr_reg``)
+     - 48
+     - 48
+     - reset
+   * - ``mw_seq_tbl``
+     - lane entry (``lane_index_reg``, ``lane_val_reg``, ``lane_idx_reg``, ``lane_str_reg``)
+     - 148
+     - 148
+     - ``lane_valid_reg``
+   * - ``mw_seq_tbl``
+     - table request (``req_addr_reg``, ``req_beats_reg``)
+     - 52
+     - 52
+     - ``req_valid_reg``
+   * - ``mw_seq_store``
+     - landing reader and beat (``land_reader_reg``, ``land_beat_reg``)
+     - --
+     - 3
+     - reset
+   * - ``mw_seq_store``
+     - output last flags (``out_last_reg``)
+     - --
+     - 1
+     - reset
+   * - ``mw_seq_store``
+     - last flags of stored entries (``last_flags_reg``)
+     - --
+     - 4
+     - ``complete_reg``
+   * - ``mw_seq_store``
+     - output entries (``out_data_reg``)
+     - --
+     - 2048
+     - ``out_valid_reg``
+   * - ``mw_fetch``
+     - x chunk address and count (``xl_addr_reg``, ``xl_left_reg``)
+     - 58
+     - 58
+     - reset
+   * - ``mw_fetch``
+     - y_old chunk address and count (``yl_addr_reg``, ``yl_left_reg``)
+     - 47
+     - 47
+     - reset
+   * - ``mw_fetch``
+     - x chunk entry (``xl_entry_reg``)
+     - 15
+     - 15
+     - ``xl_busy_reg``
+   * - ``mw_fetch_stream``
+     - request size (``req_beats_reg``, ``req_part_reg``)
+     - 60
+     - 240
+     - reset
+   * - ``mw_fetch_stream``
+     - request address (``req_addr_reg``)
+     - 516
+     - 2064
+     - ``req_valid_reg``
+   * - ``mw_fetch_stage``
+     - head beats (``head0_reg``, ``head1_reg``)
+     - 4096
+     - 16384
+     - ``head_count_reg``
+   * - ``mw_rd_mgr``
+     - R beat flags (``r_err_reg``, ``r_last_reg``)
+     - 4
+     - 16
+     - reset
+   * - ``mw_rd_mgr``
+     - AR payload (``ar_addr_reg``, ``ar_len_reg``, ``ar_cache_reg``, ``ar_prot_reg``, ``ar_qos_reg``)
+     - 114
+     - 456
+     - ``ar_valid_reg``
+   * - ``mw_rd_mgr``
+     - R beat data (``r_data_reg``)
+     - 512
+     - 2048
+     - ``r_valid_reg``
+   * - ``mw_wr_mgr``
+     - AW payload (``aw_addr_q``, ``aw_len_q``, ``aw_cache_q``, ``aw_prot_q``, ``aw_qos_q``)
+     - 62
+     - 62
+     - ``aw_valid_q``
+   * - ``mw_wr_mgr``
+     - W payload (``w_data_q``, ``w_strb_q``)
+     - 288
+     - 288
+     - ``w_valid_q``
+   * - ``mw_wr_mgr``
+     - error address (``err_addr_q``)
+     - 96
+     - 96
+     - ``err_q``
+   * - ``mw_fifo``
+     - output stage of a RAM FIFO, every instance (``ob0``, ``ob1``)
+     - 3884
+     - 10712
+     - ``ob_cnt``
+   * - ``mw_fifo``
+     - entries of a register FIFO, every instance (``mem``)
+     - 31132
+     - 102000
+     - ``cnt``
+   * - ``mw_ram_1r1w``
+     - read slice select (``rd_slice_q``)
+     - 2
+     - 1
+     - ``pend`` of the enclosing ``mw_fifo``
+   * - ``mw_ram_stack``
+     - read row (``read_row_reg``)
+     - 40
+     - 88
+     - ``read_valid_reg``
+
+The geometry, beta, walk counters and column flags of the sequencer are reset
+because the walk, the x load and the write-back compare them in every cycle
+and mask the result with a valid bit only afterwards. The same holds for the
+burst sizing registers (``lane_ptr_reg``, ``xl_addr_reg``, ``xl_left_reg``,
+``yl_addr_reg``, ``yl_left_reg``, ``req_beats_reg``, ``req_part_reg``), whose
+values enter the next state of a busy flag or a credit counter. The divider
+quotient is reset because ``cols_valid_reg`` sets itself after reset, before
+the first job, and ``cols_reg`` then holds a known value. The status of
+every record queue entry and the held descriptor's control word and status
+are reset, because the halt logic and the job offer compare them before the
+queue count or the hold state masks the result. The R beat flags of
+``mw_rd_mgr`` are reset because ``r_last_reg`` pops the burst tracker.
+
+The entries of a FIFO are never reset. When a FIFO is empty its ``m_data``
+shows an unwritten entry, and three readers compare it and mask the result
+with a valid bit afterwards: the beat count of ``u_tags`` in ``mw_seq_tbl``,
+the burst length of ``u_wo_fifo`` in ``mw_wr_mgr`` and the client of
+``u_track`` in ``mw_rd_mgr``, which ``mw_fetch`` reads under
+``m_rsp_valid``. In a gate-level simulation from unknown flops the AND masks
+the unknown value only as long as the synthesized logic keeps it as the last
+gate.
+
+Datapath units
+~~~~~~~~~~~~~~
+
+Control state in the datapath units is reset synchronously while ``rst_n`` is
+low, and no unit relies on the initial value of a flop. A register is left
+without a reset only when it holds payload, such as a value, a row, an address
+or a field that travels with its entry. Such a register reaches only data
+outputs, data multiplexers and the data and address inputs of a write whose
+enable is reset, and a valid bit that is itself reset qualifies every read.
+
+A register is reset whenever it feeds an array index, a multiplexer select, a
+compare or a valid, ready, idle, error or clock-gate term, even where the RTL
+ANDs a reset valid bit into the same expression. Synthesis can restructure that
+logic so that the valid bit no longer masks an unknown operand, and a netlist
+simulated from unknown flops would then carry X into control state. The RAM
+macros and the FIFO payload arrays hold no reset.
+
+The decoder has exceptions to this rule. Its place stage (``place_first_reg``,
+``place_len_reg`` and the placement flags), its output hold (``hold_data_reg``
+and ``hold_known_reg``) and its order fields reach compares and selects whose
+result is ANDed with their reset valid bit in the same expression. They are
+left without a reset to keep it off those wide fields, so you should check them
+first if a netlist simulated from unknown flops fails in the decoder.
+
+The table lists the payload registers of the datapath units and the tags and
+fields that are reset for the reason above, with their width in flop bits in
+each build. A row that names a valid bit is left without a reset, and that bit
+qualifies every read. The floating-point units carry the valid of each stage
+(``in_valid_reg``, ``swap_valid_reg`` and so on) beside the stage data.
+
+.. list-table:: Reset of the datapath registers
+   :header-rows: 1
+   :widths: 14 46 8 8 24
+
+   * - Unit
+     - Registers
+     - Small
+     - Large
+     - Reset or qualifying valid bit
+   * - ``mw_decode``
+     - ``str_left_reg``, ``nnz_left_reg``
+     - 256
+     - 1024
+     - reset
+   * - ``mw_decode``
+     - ``rows_reg``, ``width_reg``, ``last_col_reg``
+     - 31
+     - 31
+     - reset
+   * - ``mw_decode``
+     - ``xbase_reg``
+     - 15
+     - 15
+     - ``place_valid_reg``
+   * - ``mw_decode``
+     - ``rec_entries_reg``, ``rec_popped_reg`` and the record flags
+     - 286
+     - 1138
+     - ``rec_valid_reg``
+   * - ``mw_decode``
+     - ``place_end_reg``, ``place_total_reg``, ``place_error_reg``, ``place_tile_end_reg``
+     - 110
+     - 374
+     - reset
+   * - ``mw_decode``
+     - ``place_first_reg``, ``place_len_reg`` and the other placement flags
+     - 161
+     - 641
+     - ``place_valid_reg``
+   * - ``mw_decode_scan``
+     - ``sum_reg``, ``has_reg``, ``full_reg``, ``payload_reg`` of each level
+     - 1303
+     - 8787
+     - ``valid_reg`` of the level
+   * - ``mw_decode_item``
+     - ``item_data_reg``, ``item_known_reg``
+     - 256
+     - 1024
+     - ``item_valid_reg``
+   * - ``mw_decode_item``
+     - ``mark_upto_reg``, ``mark_set_reg``, ``mark_row_reg``, ``mark_final_reg``
+     - 80
+     - 272
+     - ``mark_valid_reg``
+   * - ``mw_decode_item``
+     - ``close_last_reg``
+     - 15
+     - 15
+     - ``close_valid_reg``
+   * - ``mw_decode_item``
+     - ``last_row_reg``
+     - 60
+     - 240
+     - ``last_row_valid_reg``
+   * - ``mw_decode_order``
+     - ``mask_reg``, ``start_reg``, ``phase_reg``, ``row_reg``, ``tile_end_reg``
+     - 73
+     - 289
+     - ``valid_reg`` and ``open_reg``
+   * - ``mw_decode_out``
+     - ``hold_data_reg``, ``hold_known_reg``
+     - 256
+     - 1024
+     - ``hold_valid_reg``
+   * - ``mw_comb``
+     - ``s2_merge_lane_reg``, ``s2_merge_ctx_reg``, ``s2_merge_slot_reg`` and the s2_load set
+     - 18
+     - 48
+     - reset
+   * - ``mw_comb``
+     - ``tag_ctx_reg`` of each adder
+     - 24
+     - 72
+     - reset
+   * - ``mw_comb``
+     - ``age_ctx_reg``
+     - 64
+     - 384
+     - reset
+   * - ``mw_comb``
+     - ``out_data_reg``, ``out_row_reg``
+     - 79
+     - 158
+     - ``out_valid_reg``
+   * - ``mw_comb``
+     - ``ctx_row_reg``, ``ctx_sum_reg``
+     - 1264
+     - 5056
+     - ``ctx_alloc_reg``
+   * - ``mw_comb_lane``
+     - ``row_reg``, ``data_reg`` of the window
+     - 2048
+     - 4096
+     - ``count_reg``, entries below the count
+   * - ``mw_comb_order``
+     - ``head_row_reg``
+     - 60
+     - 240
+     - ``head_valid_reg``
+   * - ``mw_comb_order``
+     - ``head_mask_reg``, ``head_ordinal_reg`` and the other head fields
+     - 58
+     - 304
+     - reset
+   * - ``mw_lane``
+     - ``job_end_reg``, ``job_left_reg``
+     - 64
+     - 256
+     - reset
+   * - ``mw_lane``
+     - ``job_row_reg``, ``job_first_reg``, ``job_seg_last_reg``, ``job_width_reg``, ``job_xbase_reg``
+     - 188
+     - 752
+     - ``job_valid_reg``
+   * - ``mw_lane``
+     - ``pick_index_reg``, ``pick_width_reg``, ``pick_end_reg``
+     - 128
+     - 512
+     - reset
+   * - ``mw_lane``
+     - ``pick_value_reg``, ``pick_row_reg``, ``pick_first_reg``, ``pick_last_reg``, ``pick_xbase_reg``
+     - 384
+     - 1536
+     - ``pick_valid_reg``
+   * - ``mw_lane``
+     - ``req_end_reg``
+     - 4
+     - 16
+     - reset
+   * - ``mw_lane``
+     - ``req_addr_reg``, ``req_value_reg``, ``req_row_reg``, ``req_first_reg``, ``req_last_reg``
+     - 384
+     - 1536
+     - ``req_valid_reg``
+   * - ``mw_lane``
+     - ``delay_end_reg``, ``delay_first_reg``, ``delay_last_reg``, ``delay_row_reg``
+     - 432
+     - 1728
+     - ``delay_valid_reg``
+   * - ``mw_racc``
+     - ``in_first_reg``, ``in_last_reg``, ``in_tile_end_reg``
+     - 12
+     - 48
+     - reset
+   * - ``mw_racc``
+     - ``in_data_reg``, ``in_row_reg``
+     - 316
+     - 1264
+     - ``in_valid_reg``
+   * - ``mw_racc``
+     - ``fold_tag_ctx_reg``, ``fold_tag_slot_reg``, ``tree_tag_ctx_reg``, ``tree_tag_slot_reg``, ``tree_tag_final_reg``
+     - 360
+     - 1440
+     - reset
+   * - ``mw_racc``
+     - ``fold_tag_entry_reg``
+     - 120
+     - 480
+     - ``fold_tag_valid_reg``
+   * - ``mw_racc``
+     - ``tree_tag_entry_reg``
+     - 120
+     - 480
+     - ``tree_tag_valid_reg``
+   * - ``mw_racc_pool``
+     - ``value_reg``
+     - 6144
+     - 24576
+     - ``used_reg``
+   * - ``mw_racc_rob``
+     - ``data_reg``, ``row_reg``
+     - 10112
+     - 40448
+     - ``done_reg`` of the head entry
+   * - ``mw_xbuf``
+     - ``load_count_reg``, ``load_base_reg``, ``wait_count_reg``, ``wait_base_reg``
+     - 60
+     - 60
+     - reset
+   * - ``mw_xbuf``
+     - ``m_ecc_err_entry``
+     - 12
+     - 14
+     - ``m_ecc_err_valid``
+   * - ``mw_xbuf_replica``
+     - ``read_row_reg``
+     - 72
+     - 320
+     - ``read_en_reg``
+   * - ``mw_xbuf_replica``
+     - ``write_row_reg``, ``write_data_reg``
+     - 648
+     - 2624
+     - ``write_en_reg``
+   * - ``mw_xbuf_replica``
+     - ``check_data_reg``, ``check_row_reg``
+     - 584
+     - 2368
+     - ``read_valid_reg``, then ``pipe_valid_reg`` of the lane
+   * - ``mw_xbuf_bank``
+     - ``read_row_reg``, ``rdata_reg``, ``rrow_reg``
+     - 720
+     - 2944
+     - ``read_valid_reg``
+   * - ``mw_xbuf_lane``
+     - ``queue_addr_reg``, ``queue_slot_reg``
+     - 512
+     - 2304
+     - reset
+   * - ``mw_xbuf_lane``
+     - ``pipe_bank_reg``, ``pipe_slot_reg``
+     - 224
+     - 1024
+     - reset
+   * - ``mw_xbuf_lane``
+     - ``rob_data_reg``
+     - 4096
+     - 16384
+     - ``rob_valid_reg``
+   * - ``mw_xbuf_lane``
+     - ``rsp_hold_reg``
+     - 256
+     - 1024
+     - ``rob_valid_reg``, shown while it is clear
+   * - ``mw_ybuf``
+     - ``tile_addr_reg``
+     - 48
+     - 48
+     - ``tile_active_reg``
+   * - ``mw_ybuf``
+     - ``group_read_reg``, ``group_row_reg``
+     - 9
+     - 15
+     - ``group_valid_reg``
+   * - ``mw_ybuf_flags``
+     - ``mark_set_reg``, ``mark_final_reg``
+     - 5
+     - 17
+     - reset
+   * - ``mw_ybuf_flags``
+     - ``mark_row_reg``, ``mark_upto_reg``
+     - 75
+     - 255
+     - ``mark_valid_reg``
+   * - ``mw_ybuf_flags``
+     - ``marked_row_reg``, ``taken_row_reg``
+     - 120
+     - 480
+     - reset
+   * - ``mw_ybuf_flags``
+     - ``frontier_mask``, ``frontier_banks``
+     - 6
+     - 12
+     - reset
+   * - ``mw_ybuf_upd``
+     - ``front_end_reg``, ``back_end_reg``
+     - 8
+     - 32
+     - reset
+   * - ``mw_ybuf_upd``
+     - ``front_row_reg``, ``front_data_reg``
+     - 316
+     - 1264
+     - ``front_held_reg``
+   * - ``mw_ybuf_upd``
+     - ``back_row_reg``, ``back_data_reg``
+     - 316
+     - 1264
+     - ``back_held_reg``
+   * - ``mw_ybuf_upd``
+     - ``queue_row_reg``, ``slot_row_reg``, ``slot_rmw_reg``
+     - 46
+     - 92
+     - reset
+   * - ``mw_ybuf_upd``
+     - ``queue_data_reg``
+     - 128
+     - 256
+     - ``queue_count_reg``
+   * - ``mw_ybuf_upd``
+     - ``slot_data_reg``
+     - 64
+     - 128
+     - ``slot_valid_reg``
+   * - ``mw_ybuf_upd``
+     - ``age_row_reg``
+     - 135
+     - 270
+     - reset
+   * - ``mw_ybuf_upd``
+     - ``age_rmw_reg``, ``age_data_reg``
+     - 195
+     - 390
+     - ``age_valid_reg``
+   * - ``mw_ybuf_store``
+     - ``inject_entry_reg``
+     - 15
+     - 15
+     - reset
+   * - ``mw_ybuf_store``
+     - ``inject_mask_reg``
+     - 80
+     - 80
+     - ``inject_armed_reg``, through ``inject_hit``
+   * - ``mw_ybuf_store``
+     - ``word_reg``
+     - 80
+     - 160
+     - ``cmd_we_reg``
+   * - ``mw_ybuf_store``
+     - ``cmd_row_reg`` of each bank
+     - 40
+     - 88
+     - ``cmd_en_reg``
+   * - ``mw_ybuf_store``
+     - ``m_ecc_err_entry``
+     - 12
+     - 14
+     - ``m_ecc_err_valid``
+   * - ``mw_ybuf_bank``
+     - ``out_row``, ``out_data``, ``out_used``, ``out_corrected``, ``out_failed``
+     - 308
+     - 624
+     - ``out_valid``
+   * - ``mw_ybuf_wb``
+     - ``yreq_addr_reg``, ``group_addr_reg``
+     - 96
+     - 96
+     - reset
+   * - ``mw_ybuf_wb``
+     - ``m_yold_req_addr``, ``m_yold_req_beats``
+     - 52
+     - 52
+     - ``m_yold_req_valid``
+   * - ``mw_ybuf_wb``
+     - ``ctrl_reg``, ``scale_ctrl_reg``
+     - 90
+     - 105
+     - reset
+   * - ``mw_ybuf_wb``
+     - ``yold_reg``
+     - 384
+     - 768
+     - ``ctrl_valid_reg``
+   * - ``mw_ybuf_wb``
+     - ``beat_data_reg``
+     - 256
+     - 256
+     - ``scale_valid_reg``
+   * - ``mw_fp_add``
+     - pipeline data of the stages (in, swap, align, sum, norm, out)
+     - 7908
+     - 26360
+     - ``valid_reg`` of the stage
+   * - ``mw_fp_mul``
+     - pipeline data of the stages (in, part, tree, prod, norm, out)
+     - 10400
+     - 31200
+     - ``valid_reg`` of the stage
+
 Leaf modules
 ------------
 
