@@ -210,8 +210,10 @@ block-interleaved jobs keeps its name and carries the tag as well.
      - A number, a name (``nan``, ``inf``, ``-inf``, ``-0``) or raw bits in
        hex (``0x7FF4000000000001``)
    * - ``y0``
-     - ``uniform`` (default), ``positive``, ``nan`` or ``big`` (0.75 of the
-       largest finite value)
+     - ``uniform`` (default), ``positive``, ``nan``, ``big`` (0.75 of the
+       largest finite value) or ``tiny`` (uniform in ±1 times a power of two
+       within 24 binades of the smallest normal, so that β ⊗ y_old
+       underflows for small β)
    * - ``empty_runs``
      - How runs of zero-length rows are written: ``max`` (default, runs of
        up to 16,383), ``none`` (one LENGTH 0 entry each), ``ones`` (runs of
@@ -287,6 +289,15 @@ block-interleaved jobs keeps its name and carries the tag as well.
        zeros, subnormal sums or overflowing sums into the combiner. Columns
        0 to 63 of x are +0, 64 to 127 are −0, 128 to 191 are tiny, 192 to
        194 are NaN, +inf and −inf.
+   * - ``underflow``
+     - Runs of ``rows`` as [class, count] over ``n`` columns, with every x
+       entry near the square root of the smallest normal and A chosen for
+       the exponent of each product. The classes are ``subnormal`` (1 to 24
+       products from two binades below the smallest subnormal up to the
+       smallest normal), ``wide`` (9 to 40 such products), ``single`` (one),
+       ``straddle`` (2 to 24 products of either sign within a few binades
+       of the smallest normal), ``ordinary`` (products near 1) and
+       ``empty``.
 
 Planted errors are made only in ways the specification defines, one per job,
 and placed in the last tile of the job unless ``tile`` says otherwise, so that
@@ -428,8 +439,8 @@ values, the x entries it uses, α, and β and y_old when β is not zero).
      - Rule
    * - Every input finite, Σ\|terms\| and Σ\|a\ :sub:`ij`·x\ :sub:`j`\| not
        above the largest finite value
-     - \|y − ŷ\| ≤ γ\ :sub:`n` Σ\|terms\| + n·η
-   * - Every input finite, Σ\|terms\| exactly 0
+     - \|y − ŷ\| ≤ γ\ :sub:`n` Σ\|terms\| + (1 + γ\ :sub:`n`)·c·η
+   * - Every input finite, every term exactly 0
      - y is a zero, and where every product is a signed zero its sign is the
        one IEEE 754 gives for any order
    * - Every input finite, Σ\|terms\| or Σ\|a\ :sub:`ij`·x\ :sub:`j`\|
@@ -445,20 +456,40 @@ values, the x entries it uses, α, and β and y_old when β is not zero).
        overflow can meet the infinities in either order, and a row whose y
        is not finite but of another class is counted as exempt.
 
-The terms are α·a\ :sub:`ij`·x\ :sub:`j` and β·y_old, ŷ is their exact sum, n
-is the row length plus 2, γ\ :sub:`n` = nu/(1 − nu) with u = 2\ :sup:`−53` or
-2\ :sup:`−24`, and η is half the smallest subnormal (2\ :sup:`−1075` or
-2\ :sup:`−150`). The n·η term is the underflow part of the standard error
-model, without which a subnormal product could fail a correct result.
+The terms are α·a\ :sub:`ij`·x\ :sub:`j` and β·y_old, ŷ is their exact sum, k
+is the row length, n = k + 2, γ\ :sub:`n` = nu/(1 − nu) with u = 2\ :sup:`−53`
+or 2\ :sup:`−24`, and η is half the smallest subnormal (2\ :sup:`−1075` or
+2\ :sup:`−150`). The underflow count c is k·\|α\| + 1 when β is zero and
+k·\|α\| + 2 otherwise.
+
+The bound follows the summation order of the interface specification. A
+multiplication returns p(1 + δ) + ε for the exact product p, with
+\|δ\| ≤ u, \|ε\| ≤ η and at most one of the two nonzero. An addition
+returns s(1 + δ) with no ε, because an exact sum below the smallest normal
+is a multiple of the smallest subnormal and is therefore representable,
+while a larger sum rounds with a relative error of at most u. The slot sums,
+the tree, the segment and tile sums and the final addition can therefore
+never round in the subnormal range, and only the multiplications are
+counted in c. Each of the k products loses up to η, which the writeback
+scales by \|α\|. The products α ⊗ S and β ⊗ y_old lose up to η each and are
+scaled by nothing after them. A product term passes through at most n
+roundings (its product, k − 1 additions, α ⊗ S and the final addition) and
+β·y_old through two, which gives γ\ :sub:`n` Σ\|terms\|. The additions after an
+ε can enlarge it by no more than the factor 1 + γ\ :sub:`n`.
 
 The SciPy check takes ŷ from SciPy's CSR product in binary64 and widens the
-bound by γ\ :sub:`n+1` Σ\|terms\| + n·2\ :sup:`−1075` for SciPy's own rounding.
-The exact check takes ŷ and Σ\|terms\| as ``fractions.Fraction`` and applies the
+bound by γ\ :sub:`n+1` Σ\|terms\| + (1 + γ\ :sub:`n+1`)·c·2\ :sup:`−1075` for
+SciPy's own rounding. Its underflow parts are formed with ``ldexp`` and
+rounded up, because 2\ :sup:`−1075` by itself rounds to zero in binary64. The
+exact check takes ŷ and Σ\|terms\| as ``fractions.Fraction`` and applies the
 bound as written. It runs on every job with at most 5,000 nonzeros
 (``--exact-limit``). The checks print, per job, how many rows each rule
-covered and the largest error as a fraction of its bound. The directed cases
-contain no exempt rows, whereas the random regression draws values that
-overflow and can have some.
+covered and the largest error as a fraction of the SciPy bound and of the
+exact bound. Where a binary64 job's error comes from underflow, the SciPy
+figure is low because SciPy rounds the products as the engine does, and the
+exact figure shows whether the bound is tight. The directed cases contain no
+exempt rows, whereas the random regression draws values that overflow and
+can have some.
 
 Test cases
 ----------
@@ -560,6 +591,15 @@ to the design review.
    * - ``small_scale_steps``
      - Overflow in α ⊗ S, in β ⊗ y_old and in the final sum
      - Corner case
+     -
+   * - ``underflow``
+     - Products below and around the smallest normal in rows of 1 to 40
+       nonzeros over several row and column tiles, \|α\| of 2\ :sup:`20`,
+       1.5·2\ :sup:`20` and 2\ :sup:`−20`, and \|β\| of 2\ :sup:`20`,
+       2\ :sup:`−20` and 1.5·2\ :sup:`−20` with y0 ``tiny``, so that
+       β ⊗ y_old underflows, in both precisions. The worst error of every
+       job is near its bound, so a bound that is too loose is seen.
+     - Accuracy, subnormal products
      -
    * - ``alpha_beta``
      - β = +0 and −0 with y0 all NaN, α = ±inf, NaN, −0 and subnormal,

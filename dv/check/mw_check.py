@@ -20,15 +20,28 @@ INJECTED = (ST_READ_ERROR, ST_WRITE_ERROR, ST_ECC_ERROR, ST_PRIOR_WRITE_ERROR)
 
 HEADER_BYTES = 32
 PRECISION = {
-    "b64": {"dtype": np.float64, "u": Fraction(1, 2 ** 53), "eta": Fraction(1, 2 ** 1075)},
-    "b32": {"dtype": np.float32, "u": Fraction(1, 2 ** 24), "eta": Fraction(1, 2 ** 150)},
+    "b64": {"dtype": np.float64, "u": Fraction(1, 2 ** 53), "eta_exponent": -1075},
+    "b32": {"dtype": np.float32, "u": Fraction(1, 2 ** 24), "eta_exponent": -150},
 }
 U64 = Fraction(1, 2 ** 53)
-ETA64 = Fraction(1, 2 ** 1075)
 
 
 def gamma(count, unit):
     return count * unit / (1 - count * unit)
+
+
+def underflow_steps(length, alpha, use_old):
+    """Count the roundings that can lose up to η each, scaled by what follows them.
+
+    The products are scaled by |α| at writeback, and α ⊗ S and β ⊗ y_old by nothing.
+    Every addition is exact when its result is subnormal, so none is counted.
+    """
+    return length * abs(alpha) + 1 + (1 if use_old else 0)
+
+
+def above(value):
+    """Round a float bound up by one step, so that its own rounding never tightens it."""
+    return np.nextafter(value, np.inf)
 
 
 def read_dump(path):
@@ -123,13 +136,15 @@ class JobCheck:
         self.y = y
         self.dtype = PRECISION[prec]["dtype"]
         self.unit = PRECISION[prec]["u"]
-        self.eta = PRECISION[prec]["eta"]
+        self.eta_exponent = PRECISION[prec]["eta_exponent"]
+        self.eta = Fraction(1, 2 ** -self.eta_exponent)
         self.largest = float(np.finfo(self.dtype).max)
         self.use_old = beta != 0
         self.lengths = np.diff(matrix.indptr)
         self.failures = []
         self.counts = {"bound": 0, "exact": 0, "special": 0, "zero": 0, "overflow": 0, "exempt": 0}
         self.worst = 0.0
+        self.worst_exact = 0.0
 
     def fail(self, row, text):
         if len(self.failures) < 10:
@@ -156,6 +171,13 @@ class JobCheck:
         if self.use_old:
             special |= ~np.isfinite(self.y0) | (not np.isfinite(self.beta))
         return special
+
+    def nonzero_products(self):
+        columns = self.matrix.indices
+        rows = np.repeat(np.arange(self.matrix.shape[0]), self.lengths)
+        with np.errstate(invalid="ignore"):
+            nonzero = (self.matrix.data != 0) & (self.x[columns] != 0)
+        return np.bincount(rows, weights=nonzero, minlength=self.matrix.shape[0]).astype(np.int64)
 
     def float_terms(self):
         with np.errstate(all="ignore"):
@@ -224,12 +246,12 @@ class JobCheck:
         else:
             self.counts["exempt"] += 1
 
-    def check_zero(self, row, magnitude):
+    def check_zero(self, row, nonzero):
         self.counts["zero"] += 1
         if self.y[row] != 0:
             self.fail(row, f"expected a zero, got {float(self.y[row])!r}")
             return
-        if magnitude[row] != 0:
+        if nonzero[row] != 0:
             return
 
         # Every product is a signed zero, so the sign follows from IEEE 754 alone
@@ -245,20 +267,33 @@ class JobCheck:
     def run(self, exact):
         special = self.classify()
         reference, total, magnitude = self.float_terms()
+        nonzero = self.nonzero_products()
         lengths = self.lengths + 2
         with np.errstate(invalid="ignore"):
             y = self.y.astype(np.float64)
 
         # Bound against SciPy, allowing for its own binary64 rounding
+        # The underflow parts are formed with ldexp and rounded up, because 2^-1075 is below
+        # the smallest binary64 subnormal and would round to zero on its own.
         with np.errstate(all="ignore"):
             scale = lengths * float(self.unit) / (1 - lengths * float(self.unit))
             scale64 = (lengths + 1) * float(U64) / (1 - (lengths + 1) * float(U64))
-            bound = (scale + scale64) * total + lengths * (float(self.eta) + float(ETA64))
+            steps = underflow_steps(self.lengths.astype(np.float64), float(self.alpha), self.use_old)
+            underflow = (1 + scale) * above(np.ldexp(steps, self.eta_exponent)) \
+                + (1 + scale64) * above(np.ldexp(steps, -1075))
+            bound = above((scale + scale64) * total + underflow)
             error = abs(y - reference)
+
         # S is formed before α is applied, so a row whose products alone exceed the range can overflow
         # even when α brings the terms back into it
         overflow = ~special & ~((total <= self.largest) & (magnitude <= self.largest))
-        zero = ~special & ~overflow & (total == 0)
+
+        # Take a row as zero only when every term is exactly zero, because a binary64 total of tiny terms
+        # can underflow to zero
+        zero_terms = (nonzero == 0) | (float(self.alpha) == 0)
+        if self.use_old:
+            zero_terms &= self.y0 == 0
+        zero = ~special & ~overflow & zero_terms
         normal = ~special & ~overflow & ~zero
         bad = normal & ~(error <= bound)
         for row in np.flatnonzero(bad):
@@ -273,7 +308,7 @@ class JobCheck:
         for row in np.flatnonzero(overflow):
             self.check_overflow(int(row))
         for row in np.flatnonzero(zero):
-            self.check_zero(int(row), magnitude)
+            self.check_zero(int(row), nonzero)
 
         # Exact rational check
         if exact:
@@ -282,10 +317,18 @@ class JobCheck:
                 exact_value = sum(terms, Fraction(0))
                 size = sum(abs(term) for term in terms)
                 count = int(self.lengths[row]) + 2
-                limit = gamma(count, self.unit) * size + count * self.eta
-                if not np.isfinite(self.y[row]) or abs(Fraction(float(self.y[row])) - exact_value) > limit:
-                    self.fail(int(row), f"{float(self.y[row])!r} is outside the exact bound of {float(exact_value)!r}")
+                relative = gamma(count, self.unit)
+                steps = underflow_steps(int(self.lengths[row]), Fraction(float(self.alpha)), self.use_old)
+                limit = relative * size + (1 + relative) * steps * self.eta
                 self.counts["exact"] += 1
+                if not np.isfinite(self.y[row]):
+                    self.fail(int(row), f"{float(self.y[row])!r} is outside the exact bound of {float(exact_value)!r}")
+                    continue
+                distance = abs(Fraction(float(self.y[row])) - exact_value)
+                self.worst_exact = max(self.worst_exact, float(distance / limit))
+                if distance > limit:
+                    self.fail(int(row), f"{float(self.y[row])!r} is {float(distance):.3g} from the exact "
+                                        f"{float(exact_value)!r}, bound {float(limit):.3g}")
         return [failure for failure in self.failures if failure is not None], len(self.failures)
 
 
@@ -339,7 +382,10 @@ def check_case(setup_path, dump_path, model_run, exact_limit):
             for failure in failures:
                 print(f"[check]   {failure}")
         else:
-            print(f"[check] {name} job {index}: pass ({summary}; worst error {check.worst:.3f} of the bound)")
+            worst = f"worst error {check.worst:.3f} of the SciPy bound"
+            if exact:
+                worst += f", {check.worst_exact:.3f} of the exact bound"
+            print(f"[check] {name} job {index}: pass ({summary}; {worst})")
     return passed
 
 

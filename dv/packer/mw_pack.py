@@ -395,6 +395,9 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         y0 = np.full(m, np.finfo(dtype).max * 0.75, dtype=dtype)
     elif y0_kind == "positive":
         y0 = rng.uniform(0.5, 1.0, size=m).astype(dtype)
+    elif y0_kind == "tiny":
+        exponents = rng.integers(-24, 25, size=m) + int(np.log2(np.finfo(dtype).tiny))
+        y0 = (rng.uniform(-1.0, 1.0, size=m) * np.exp2(exponents.astype(np.float64))).astype(dtype)
     else:
         y0 = draw_values(rng, m, job.get("values", "uniform"), prec)
     alpha = scalar(job.get("alpha", 1.0), prec)

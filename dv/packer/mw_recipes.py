@@ -333,6 +333,49 @@ def build_combiner_specials(rng, recipe, prec):
     return csr_from_rows(rows, len(rows), n, dtype), x
 
 
+# Products near and below the smallest normal
+
+def build_underflow(rng, recipe, prec):
+    """Runs of rows whose products fall in the subnormal range.
+
+    Every x entry is about the square root of the smallest normal, and A picks each
+    product's exponent. Classes: subnormal (1 to 24 products from two binades below
+    the smallest subnormal up to the smallest normal), wide (9 to 40 of them), single
+    (one), straddle (2 to 24 products on both sides of the smallest normal, of either
+    sign), ordinary (1 to 24 products near 1) and empty.
+    """
+    dtype = FLOAT_TYPES[prec]
+    info = np.finfo(dtype)
+    normal_exp = int(np.log2(info.tiny))
+    subnormal_exp = normal_exp - info.nmant
+    x_exp = normal_exp // 2
+    n = recipe.get("n", 256)
+    x = (rng.uniform(0.5, 1.0, size=n) * rng.choice([-1.0, 1.0], size=n) * 2.0 ** x_exp).astype(dtype)
+
+    # Draw product exponents and solve for the values of A
+    def row_of(length, low, high):
+        columns = draw_columns(rng, length, n)
+        exponents = rng.integers(low, high + 1, size=len(columns))
+        signs = rng.choice([-1.0, 1.0], size=len(columns))
+        mantissas = rng.uniform(1.0, 2.0, size=len(columns))
+        values = signs * mantissas * np.exp2((exponents - x_exp).astype(np.float64))
+        return columns, values.astype(dtype)
+
+    kinds = {
+        "subnormal": lambda: row_of(int(rng.integers(1, 25)), subnormal_exp - 2, normal_exp - 1),
+        "wide": lambda: row_of(int(rng.integers(9, 41)), subnormal_exp - 2, normal_exp - 1),
+        "single": lambda: row_of(1, subnormal_exp - 2, normal_exp - 1),
+        "straddle": lambda: row_of(int(rng.integers(2, 25)), normal_exp - 8, normal_exp + 2),
+        "ordinary": lambda: row_of(int(rng.integers(1, 25)), -1, 0),
+        "empty": lambda: (np.zeros(0, dtype=np.int64), np.zeros(0, dtype=dtype)),
+    }
+    rows = []
+    for kind, count in recipe["rows"]:
+        for _ in range(count):
+            rows.append(kinds[kind]())
+    return csr_from_rows(rows, len(rows), n, dtype), x
+
+
 # Random row classes with special values, for the random regression
 
 def special_value(rng, dtype, kind):
@@ -440,5 +483,8 @@ def build_matrix(rng, recipe, prec, build):
         return matrix, x, {}
     if kind == "mixed":
         matrix, x = build_mixed(rng, recipe, prec, build)
+        return matrix, x, {}
+    if kind == "underflow":
+        matrix, x = build_underflow(rng, recipe, prec)
         return matrix, x, {}
     raise ValueError(f"unknown recipe {kind}")
