@@ -207,23 +207,19 @@ struct Descriptor {
 };
 
 constexpr uint64_t kAddrLimit = 1ULL << 48;
-constexpr uint16_t kSeCont = 0x8000;
-constexpr uint16_t kSeEmpty = 0x4000;
-constexpr uint16_t kSeLength = 0x7FFF;
-constexpr uint16_t kSeRun = 0x3FFF;
-constexpr uint32_t kBlock = 8;
+constexpr uint32_t kBlock = MW_SE_BLOCK_MAX;
 
 bool address_ok(uint64_t addr) { return addr % 32 == 0 && addr < kAddrLimit; }
 
 bool descriptor_ok(const Descriptor &desc, int lanes, int tile_entries) {
-  bool b32 = (desc.control >> 8) & 1;
+  bool b32 = (desc.control & MW_DESC_PREC_B32) != 0;
   uint64_t size = b32 ? 4 : 8;
   auto dim_ok = [](uint32_t value) { return value != 0 && value < (1U << 31); };
   auto tile_ok = [tile_entries](uint32_t value) {
     return value != 0 && value % 32 == 0 && value <= static_cast<uint32_t>(tile_entries);
   };
-  if ((desc.control & 0xFF) != 0x01) return false;
-  if (((desc.control >> 16) & 0xFF) != static_cast<uint32_t>(lanes)) return false;
+  if ((desc.control & MW_DESC_OPCODE_MASK) != MW_OPCODE_SPMV) return false;
+  if ((desc.control & MW_DESC_LANES_MASK) != MW_DESC_LANES(lanes)) return false;
   if (!dim_ok(desc.m) || !dim_ok(desc.n)) return false;
   if (!tile_ok(desc.h) || !tile_ok(desc.w)) return false;
   for (uint64_t addr : {desc.x_addr, desc.y_addr, desc.lane_table, desc.tile_table})
@@ -245,7 +241,7 @@ template <typename T>
 MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult result,
                     std::vector<MwProduct> *products) {
   const uint64_t size = sizeof(T);
-  const bool block_format = (desc.control >> 9) & 1;
+  const bool block_format = (desc.control & MW_DESC_FMT_BLOCK) != 0;
 
   // Scalars sit in the low bits of their fields
   T alpha;
@@ -259,10 +255,10 @@ MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult r
   // Lane table
   std::vector<LaneStreams> streams(lanes);
   for (int lane = 0; lane < lanes; lane++) {
-    uint64_t entry = desc.lane_table + 32ULL * lane;
-    streams[lane].value_addr = mem.read_le(entry, 8);
-    streams[lane].index_addr = mem.read_le(entry + 8, 8);
-    streams[lane].structure_addr = mem.read_le(entry + 16, 8);
+    uint64_t entry = desc.lane_table + static_cast<uint64_t>(MW_LT_ENTRY_BYTES) * lane;
+    streams[lane].value_addr = mem.read_le(entry + MW_LT_VALUES, 8);
+    streams[lane].index_addr = mem.read_le(entry + MW_LT_INDICES, 8);
+    streams[lane].structure_addr = mem.read_le(entry + MW_LT_STRUCTURE, 8);
     for (uint64_t addr : {streams[lane].value_addr, streams[lane].index_addr, streams[lane].structure_addr}) {
       if (!address_ok(addr)) {
         result.status = MW_ST_DESC_INVALID;
@@ -298,11 +294,11 @@ MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult r
       const uint64_t width = std::min<uint64_t>(desc.n, column_start + desc.w) - column_start;
 
       // Tile table entry
-      uint64_t entry_addr = desc.tile_table + 8ULL * lanes * tile;
+      uint64_t entry_addr = desc.tile_table + static_cast<uint64_t>(MW_TT_WORD_BYTES) * lanes * tile;
       for (int lane = 0; lane < lanes; lane++) {
-        uint64_t word = mem.read_le(entry_addr + 8ULL * lane, 8);
-        tile_nnz[lane] = static_cast<uint32_t>(word);
-        tile_entries[lane] = static_cast<uint32_t>(word >> 32);
+        uint64_t word = mem.read_le(entry_addr + static_cast<uint64_t>(MW_TT_WORD_BYTES) * lane, 8);
+        tile_nnz[lane] = MW_TT_NNZ(word);
+        tile_entries[lane] = MW_TT_ENTRIES(word);
         finish[lane] = 0;
         taken[lane] = 0;
         consumed[lane] = 0;
@@ -331,8 +327,8 @@ MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult r
         taken[lane]++;
 
         // Empty run
-        if ((word & kSeCont) && (word & kSeEmpty)) {
-          uint64_t count = word & kSeRun;
+        if (MW_SE_IS_RUN(word)) {
+          uint64_t count = MW_SE_RUN_ROWS(word);
           if (count == 0 || rows_started + count > tile_rows) return fail(MW_ST_LENGTH_MISMATCH);
           close(open[lane]);
           rows_started += count;
@@ -342,8 +338,8 @@ MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult r
         }
 
         // Row start or block continuation
-        uint32_t length = word & kSeLength;
-        bool continuation = word & kSeCont;
+        uint32_t length = MW_SE_LENGTH(word);
+        bool continuation = (word & MW_SE_CONT) != 0;
         uint64_t row;
         if (continuation) {
           if (!block_format || length == 0 || length > kBlock || !previous_full || rows_started == 0)
@@ -427,21 +423,21 @@ MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult r
 MwJobResult mw_ref_run_job(MwMem &mem, uint64_t desc_addr, int lanes, int tile_entries,
                            std::vector<MwProduct> *products) {
   Descriptor desc;
-  desc.control = static_cast<uint32_t>(mem.read_le(desc_addr + 0x00, 4));
-  desc.tag = static_cast<uint32_t>(mem.read_le(desc_addr + 0x04, 4));
-  desc.m = static_cast<uint32_t>(mem.read_le(desc_addr + 0x08, 4));
-  desc.n = static_cast<uint32_t>(mem.read_le(desc_addr + 0x0C, 4));
-  desc.h = static_cast<uint32_t>(mem.read_le(desc_addr + 0x10, 4));
-  desc.w = static_cast<uint32_t>(mem.read_le(desc_addr + 0x14, 4));
-  desc.alpha = mem.read_le(desc_addr + 0x20, 8);
-  desc.beta = mem.read_le(desc_addr + 0x28, 8);
-  desc.x_addr = mem.read_le(desc_addr + 0x30, 8);
-  desc.y_addr = mem.read_le(desc_addr + 0x38, 8);
-  desc.lane_table = mem.read_le(desc_addr + 0x40, 8);
-  desc.tile_table = mem.read_le(desc_addr + 0x48, 8);
+  desc.control = static_cast<uint32_t>(mem.read_le(desc_addr + MW_DESC_CTRL, 4));
+  desc.tag = static_cast<uint32_t>(mem.read_le(desc_addr + MW_DESC_TAG, 4));
+  desc.m = static_cast<uint32_t>(mem.read_le(desc_addr + MW_DESC_M, 4));
+  desc.n = static_cast<uint32_t>(mem.read_le(desc_addr + MW_DESC_N, 4));
+  desc.h = static_cast<uint32_t>(mem.read_le(desc_addr + MW_DESC_H, 4));
+  desc.w = static_cast<uint32_t>(mem.read_le(desc_addr + MW_DESC_W, 4));
+  desc.alpha = mem.read_le(desc_addr + MW_DESC_ALPHA, 8);
+  desc.beta = mem.read_le(desc_addr + MW_DESC_BETA, 8);
+  desc.x_addr = mem.read_le(desc_addr + MW_DESC_X_ADDR, 8);
+  desc.y_addr = mem.read_le(desc_addr + MW_DESC_Y_ADDR, 8);
+  desc.lane_table = mem.read_le(desc_addr + MW_DESC_LANE_TABLE, 8);
+  desc.tile_table = mem.read_le(desc_addr + MW_DESC_TILE_TABLE, 8);
 
   MwJobResult result{};
-  result.b32 = (desc.control >> 8) & 1;
+  result.b32 = (desc.control & MW_DESC_PREC_B32) != 0;
   result.m = desc.m;
   result.y_addr = desc.y_addr;
   if (!descriptor_ok(desc, lanes, tile_entries)) {

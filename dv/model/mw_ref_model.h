@@ -9,18 +9,7 @@
 #include <unordered_map>
 #include <vector>
 
-// Status codes of the completion record
-enum MwStatus : uint8_t {
-  MW_ST_OK = 0x00,
-  MW_ST_DESC_INVALID = 0x01,
-  MW_ST_READ_ERROR = 0x02,
-  MW_ST_WRITE_ERROR = 0x03,
-  MW_ST_COLUMN_RANGE = 0x04,
-  MW_ST_LENGTH_MISMATCH = 0x05,
-  MW_ST_ECC_ERROR = 0x06,
-  MW_ST_TIMEOUT = 0x07,
-  MW_ST_PRIOR_WRITE_ERROR = 0x08,
-};
+#include "mw_spmv_regs.h"
 
 // Sparse byte memory, unwritten bytes read as zero
 struct MwMem {

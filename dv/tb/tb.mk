@@ -13,7 +13,7 @@ endif
 TB_DIR := dv/tb
 TB_SOURCES := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_sim.cpp $(TB_DIR)/tb_axi.cpp \
 	$(TB_DIR)/tb_monitor.cpp $(TB_DIR)/tb_case.cpp $(TB_DIR)/tb_util.cpp $(TB_DIR)/tb_cover.cpp dv/model/mw_ref_model.cpp
-TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/mw_ref_model.h
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/mw_ref_model.h sw/include/mw_spmv_regs.h
 TB_MODELS := $(wildcard dv/models/*.v)
 TB_CHECKERS := $(wildcard dv/chk/*.sv)
 TB_RTL_LARGE ?= -f rtl/mw_large.f
@@ -21,7 +21,7 @@ TB_RTL_SMALL ?= -f rtl/mw_small.f
 TB_RTL_DEPS ?= $(wildcard rtl/*.v rtl/*.vh rtl/*.f)
 
 # The reference model needs exact rounding, so no contraction into fused multiply-add
-TB_CFLAGS := -ffp-contract=off -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/model)
+TB_CFLAGS := -ffp-contract=off -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/model) -I$(abspath sw/include)
 
 # Optimize the per-cycle code and the harness only
 # The slow code (constructors, reset and initial blocks) runs once but is over a third

@@ -77,10 +77,10 @@ void AxiMemory::check_address(const char *channel, int port, const AxiAddress &a
   where << channel << " port " << port << " addr 0x" << std::hex << address.addr << std::dec
         << " len " << address.len << " cycle " << cycle << ": ";
   bool read = channel[0] == 'A' && channel[1] == 'R';
-  uint32_t attr = config_.expect_attr;
-  unsigned cache = read ? (attr & 0xF) : ((attr >> 4) & 0xF);
-  unsigned prot = read ? ((attr >> 8) & 0x7) : ((attr >> 12) & 0x7);
-  unsigned qos = read ? ((attr >> 16) & 0xF) : ((attr >> 20) & 0xF);
+  uint32_t fields = read ? MW_ATTR(~0U, 0, ~0U, 0, ~0U, 0) : MW_ATTR(0, ~0U, 0, ~0U, 0, ~0U);
+  uint32_t expected = config_.expect_attr & fields;
+  uint32_t issued = read ? MW_ATTR(address.cache, 0, address.prot, 0, address.qos, 0)
+                         : MW_ATTR(0, address.cache, 0, address.prot, 0, address.qos);
 
   if (address.size != 5) fail(where.str() + "size " + std::to_string(address.size) + ", expected 5");
   if (address.burst != 1) fail(where.str() + "burst type is not INCR");
@@ -90,7 +90,7 @@ void AxiMemory::check_address(const char *channel, int port, const AxiAddress &a
   if (address.addr >> 48) fail(where.str() + "address above bit 47");
   if (address.id != 0) fail(where.str() + "ID is not 0");
   if (address.lock != 0) fail(where.str() + "lock is set");
-  if (address.cache != cache || address.prot != prot || address.qos != qos)
+  if (issued != expected)
     fail(where.str() + "cache, prot or qos differ from AXI_ATTR");
 }
 

@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "mw_spmv_regs.h"
 #include "tb_util.h"
 
 static const int kBeatBytes = 32;
@@ -103,7 +104,7 @@ struct AxiConfig {
   uint64_t slow_write_bytes = 0;
   unsigned slow_write_extra = 0;
   std::vector<SlowRegion> slow_reads;
-  uint32_t expect_attr = 0x33;
+  uint32_t expect_attr = MW_ATTR_RESET;
 };
 
 // Events reported to the monitors

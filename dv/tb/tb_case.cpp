@@ -2,9 +2,38 @@
 
 #include "tb_case.h"
 
+#include <cstddef>
 #include <cstdio>
 
 #include "mw_ref_model.h"
+
+// Hold the header's structures to its offsets
+static_assert(sizeof(mw_desc) == MW_DESC_BYTES, "descriptor size");
+static_assert(offsetof(mw_desc, ctrl) == MW_DESC_CTRL, "descriptor control word");
+static_assert(offsetof(mw_desc, tag) == MW_DESC_TAG, "descriptor tag");
+static_assert(offsetof(mw_desc, m) == MW_DESC_M, "descriptor M");
+static_assert(offsetof(mw_desc, n) == MW_DESC_N, "descriptor N");
+static_assert(offsetof(mw_desc, h) == MW_DESC_H, "descriptor H");
+static_assert(offsetof(mw_desc, w) == MW_DESC_W, "descriptor W");
+static_assert(offsetof(mw_desc, alpha) == MW_DESC_ALPHA, "descriptor alpha");
+static_assert(offsetof(mw_desc, beta) == MW_DESC_BETA, "descriptor beta");
+static_assert(offsetof(mw_desc, x_addr) == MW_DESC_X_ADDR, "descriptor x address");
+static_assert(offsetof(mw_desc, y_addr) == MW_DESC_Y_ADDR, "descriptor y address");
+static_assert(offsetof(mw_desc, lane_table) == MW_DESC_LANE_TABLE, "descriptor lane table");
+static_assert(offsetof(mw_desc, tile_table) == MW_DESC_TILE_TABLE, "descriptor tile table");
+static_assert(sizeof(mw_lane_entry) == MW_LT_ENTRY_BYTES, "lane table entry size");
+static_assert(offsetof(mw_lane_entry, values) == MW_LT_VALUES, "lane table values");
+static_assert(offsetof(mw_lane_entry, indices) == MW_LT_INDICES, "lane table indices");
+static_assert(offsetof(mw_lane_entry, structure) == MW_LT_STRUCTURE, "lane table structure");
+static_assert(sizeof(mw_record) == MW_RECORD_BYTES, "record size");
+static_assert(offsetof(mw_record, tag) == MW_REC_TAG, "record tag");
+static_assert(offsetof(mw_record, status) == MW_REC_STATUS, "record status");
+static_assert(offsetof(mw_record, unit) == MW_REC_UNIT, "record unit");
+static_assert(offsetof(mw_record, flags) == MW_REC_FLAGS, "record flags");
+static_assert(offsetof(mw_record, detail) == MW_REC_DETAIL, "record detail");
+static_assert(offsetof(mw_record, cycles) == MW_REC_CYCLES, "record cycles");
+static_assert(offsetof(mw_record, nonzeros) == MW_REC_NONZEROS, "record nonzeros");
+static_assert(sizeof(MW_TT_WORD(0, 0)) == MW_TT_WORD_BYTES, "tile table word size");
 
 bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &setup,
                std::string &error) {
@@ -83,12 +112,12 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
     if (entry.has("tiles")) job.tiles = static_cast<uint64_t>(entry.at("tiles").as_int());
 
     // Descriptor fields the monitors need
-    uint32_t control = static_cast<uint32_t>(setup.image.read_le(job.desc_addr, 4));
-    job.fence = (control >> 10) & 1U;
-    job.irq = (control >> 11) & 1U;
-    job.n = static_cast<uint32_t>(setup.image.read_le(job.desc_addr + 0x0C, 4));
-    job.x_addr = setup.image.read_le(job.desc_addr + 0x30, 8);
-    job.tile_table = setup.image.read_le(job.desc_addr + 0x48, 8);
+    uint32_t control = static_cast<uint32_t>(setup.image.read_le(job.desc_addr + MW_DESC_CTRL, 4));
+    job.fence = (control & MW_DESC_FENCE) != 0;
+    job.irq = (control & MW_DESC_IRQ) != 0;
+    job.n = static_cast<uint32_t>(setup.image.read_le(job.desc_addr + MW_DESC_N, 4));
+    job.x_addr = setup.image.read_le(job.desc_addr + MW_DESC_X_ADDR, 8);
+    job.tile_table = setup.image.read_le(job.desc_addr + MW_DESC_TILE_TABLE, 8);
     setup.jobs.push_back(job);
   }
   if (setup.jobs.empty()) {
@@ -108,7 +137,7 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
     MwJobResult result = mw_ref_run_job(model_memory, job.desc_addr, lanes, tile_entries);
     job.nnz = result.nnz;
     job.model_status = result.status;
-    if (result.status == kStatusOk) {
+    if (result.status == MW_ST_OK) {
       job.expected_y.resize(job.y_bytes());
       model_memory.read(job.y_addr, job.expected_y.data(), job.expected_y.size());
     }

@@ -7,18 +7,9 @@
 #include <string>
 #include <vector>
 
+#include "mw_spmv_regs.h"
 #include "tb_axi.h"
 #include "tb_util.h"
-
-static const int kDescBytes = 128;
-static const int kRecordBytes = 32;
-static const int kStatusOk = 0x00;
-static const int kStatusDescInvalid = 0x01;
-static const int kStatusReadError = 0x02;
-static const int kStatusWriteError = 0x03;
-static const int kStatusEccError = 0x06;
-static const int kStatusTimeout = 0x07;
-static const int kStatusPriorWriteError = 0x08;
 
 // SECDED injection armed before the job is posted
 struct EccInjection {

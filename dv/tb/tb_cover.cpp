@@ -25,9 +25,34 @@ const int kLanes = Sim::kLanes;
 const int kTile = Sim::kTileEntries;
 const uint32_t kGatedIdle = 64;
 
-const char *const kStatusNames[] = {"OK",          "DESC_INVALID",    "READ_ERROR",
-                                    "WRITE_ERROR", "COLUMN_RANGE",    "LENGTH_MISMATCH",
-                                    "ECC_ERROR",   "TIMEOUT",         "PRIOR_WRITE_ERROR"};
+// Byte offset of a lane's word in the tile table
+uint64_t tile_word(uint64_t tile, int lane) {
+  return (tile * kLanes + static_cast<uint64_t>(lane)) * MW_TT_WORD_BYTES;
+}
+
+struct StatusName {
+  unsigned code;
+  const char *name;
+};
+
+const StatusName kErrorNames[] = {
+    {MW_ST_DESC_INVALID, "DESC_INVALID"},
+    {MW_ST_READ_ERROR, "READ_ERROR"},
+    {MW_ST_WRITE_ERROR, "WRITE_ERROR"},
+    {MW_ST_COLUMN_RANGE, "COLUMN_RANGE"},
+    {MW_ST_LENGTH_MISMATCH, "LENGTH_MISMATCH"},
+    {MW_ST_ECC_ERROR, "ECC_ERROR"},
+    {MW_ST_TIMEOUT, "TIMEOUT"},
+    {MW_ST_PRIOR_WRITE_ERROR, "PRIOR_WRITE_ERROR"},
+};
+
+const char *error_name(int status) {
+  for (const auto &entry : kErrorNames) {
+    if (static_cast<int>(entry.code) == status) return entry.name;
+  }
+  return nullptr;
+}
+
 const char *const kPhases[] = {"before the first nonzero", "mid-job", "during writeback"};
 const char *const kClients[] = {"descriptor", "lane table", "tile table", "value", "index", "structure", "x", "y_old"};
 const char *const kSumClasses[] = {"NaN", "infinity", "inf - inf", "sum to zero", "subnormal", "overflow"};
@@ -74,9 +99,9 @@ Bins &bins() {
     for (const char *special : kSumClasses) add(std::string(unit) + " " + special);
 
   // Record status by format and by the point the error meets the job
-  for (int status = 1; status <= 8; status++)
+  for (const auto &error : kErrorNames)
     for (const char *fmt : {"row", "block"})
-      for (const char *phase : kPhases) add(std::string("error ") + kStatusNames[status] + " " + fmt + " " + phase);
+      for (const char *phase : kPhases) add(std::string("error ") + error.name + " " + fmt + " " + phase);
 
   // Error responses per client
   for (const char *client : kClients)
@@ -253,13 +278,13 @@ struct TileRow {
 
 // Replay the dealing rule over the job's tiles and collect its row classes and special values
 void replay(const SparseMemory &mem, uint64_t desc, JobView &view, bool keep_columns) {
-  uint32_t m = static_cast<uint32_t>(mem.read_le(desc + 0x08, 4));
-  uint32_t n = static_cast<uint32_t>(mem.read_le(desc + 0x0C, 4));
-  uint32_t h = static_cast<uint32_t>(mem.read_le(desc + 0x10, 4));
-  uint32_t w = static_cast<uint32_t>(mem.read_le(desc + 0x14, 4));
-  uint64_t x_addr = mem.read_le(desc + 0x30, 8);
-  uint64_t lane_table = mem.read_le(desc + 0x40, 8);
-  uint64_t tile_table = mem.read_le(desc + 0x48, 8);
+  uint32_t m = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_M, 4));
+  uint32_t n = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_N, 4));
+  uint32_t h = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_H, 4));
+  uint32_t w = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_W, 4));
+  uint64_t x_addr = mem.read_le(desc + MW_DESC_X_ADDR, 8);
+  uint64_t lane_table = mem.read_le(desc + MW_DESC_LANE_TABLE, 8);
+  uint64_t tile_table = mem.read_le(desc + MW_DESC_TILE_TABLE, 8);
   if (m == 0 || n == 0 || h == 0 || w == 0 || h > static_cast<uint32_t>(kTile) || w > static_cast<uint32_t>(kTile))
     return;
   int bytes = view.b32 ? 4 : 8;
@@ -268,9 +293,10 @@ void replay(const SparseMemory &mem, uint64_t desc, JobView &view, bool keep_col
 
   std::vector<uint64_t> value(kLanes), index(kLanes), structure(kLanes);
   for (int l = 0; l < kLanes; l++) {
-    value[l] = mem.read_le(lane_table + 32 * l, 8);
-    index[l] = mem.read_le(lane_table + 32 * l + 8, 8);
-    structure[l] = mem.read_le(lane_table + 32 * l + 16, 8);
+    uint64_t entry = lane_table + MW_LT_ENTRY_BYTES * l;
+    value[l] = mem.read_le(entry + MW_LT_VALUES, 8);
+    index[l] = mem.read_le(entry + MW_LT_INDICES, 8);
+    structure[l] = mem.read_le(entry + MW_LT_STRUCTURE, 8);
   }
 
   std::map<uint32_t, uint32_t> row_column_tiles;
@@ -283,7 +309,7 @@ void replay(const SparseMemory &mem, uint64_t desc, JobView &view, bool keep_col
       std::vector<uint64_t> remaining(kLanes), finish(kLanes, 0);
       uint64_t total = 0;
       for (int l = 0; l < kLanes; l++) {
-        remaining[l] = mem.read_le(tile_table + 8ULL * kLanes * tile + 8 * l + 4, 4);
+        remaining[l] = MW_TT_ENTRIES(mem.read_le(tile_table + tile_word(tile, l), 8));
         total += remaining[l];
       }
 
@@ -302,14 +328,14 @@ void replay(const SparseMemory &mem, uint64_t desc, JobView &view, bool keep_col
         remaining[lane]--;
         uint32_t word = static_cast<uint32_t>(mem.read_le(structure[lane], 2));
         structure[lane] += 2;
-        if ((word & 0xC000) == 0xC000) {
+        if (MW_SE_IS_RUN(word)) {
           view.bins.insert("row empty run");
-          started_rows += word & 0x3FFF;
+          started_rows += MW_SE_RUN_ROWS(word);
           have_row = false;
           continue;
         }
-        uint32_t length = word & 0x7FFF;
-        bool continuation = (word & 0x8000) != 0;
+        uint32_t length = MW_SE_LENGTH(word);
+        bool continuation = (word & MW_SE_CONT) != 0;
         if (!continuation) {
           last_row = row_base + started_rows++;
           have_row = true;
@@ -402,36 +428,37 @@ void replay(const SparseMemory &mem, uint64_t desc, JobView &view, bool keep_col
 void view_job(const SparseMemory &mem, const JobInfo &job, size_t number) {
   JobView &view = current.jobs[number];
   uint64_t desc = job.desc_addr;
-  uint32_t control = static_cast<uint32_t>(mem.read_le(desc, 4));
-  view.tag = static_cast<uint32_t>(mem.read_le(desc + 4, 4));
-  view.b32 = (control >> 8) & 1;
-  view.block = (control >> 9) & 1;
-  add_region(desc, kDescBytes, number, kDescriptor);
-  if (job.expect_status == kStatusDescInvalid) return;
+  uint32_t control = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_CTRL, 4));
+  view.tag = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_TAG, 4));
+  view.b32 = (control & MW_DESC_PREC_B32) != 0;
+  view.block = (control & MW_DESC_FMT_BLOCK) != 0;
+  add_region(desc, MW_DESC_BYTES, number, kDescriptor);
+  if (job.expect_status == MW_ST_DESC_INVALID) return;
 
-  uint32_t m = static_cast<uint32_t>(mem.read_le(desc + 0x08, 4));
-  uint32_t n = static_cast<uint32_t>(mem.read_le(desc + 0x0C, 4));
-  uint32_t h = static_cast<uint32_t>(mem.read_le(desc + 0x10, 4));
-  uint32_t w = static_cast<uint32_t>(mem.read_le(desc + 0x14, 4));
+  uint32_t m = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_M, 4));
+  uint32_t n = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_N, 4));
+  uint32_t h = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_H, 4));
+  uint32_t w = static_cast<uint32_t>(mem.read_le(desc + MW_DESC_W, 4));
   if (h == 0 || w == 0) return;
   uint64_t bytes = view.b32 ? 4 : 8;
-  uint64_t lane_table = mem.read_le(desc + 0x40, 8);
-  uint64_t tile_table = mem.read_le(desc + 0x48, 8);
+  uint64_t lane_table = mem.read_le(desc + MW_DESC_LANE_TABLE, 8);
+  uint64_t tile_table = mem.read_le(desc + MW_DESC_TILE_TABLE, 8);
   uint64_t tiles = static_cast<uint64_t>((m + h - 1) / h) * ((n + w - 1) / w);
-  add_region(mem.read_le(desc + 0x30, 8), bytes * n, number, kX);
-  add_region(mem.read_le(desc + 0x38, 8), bytes * m, number, kY);
-  add_region(lane_table, 32ULL * kLanes, number, kLaneTable);
-  add_region(tile_table, 8ULL * kLanes * tiles, number, kTileTable);
+  add_region(mem.read_le(desc + MW_DESC_X_ADDR, 8), bytes * n, number, kX);
+  add_region(mem.read_le(desc + MW_DESC_Y_ADDR, 8), bytes * m, number, kY);
+  add_region(lane_table, static_cast<uint64_t>(MW_LT_ENTRY_BYTES) * kLanes, number, kLaneTable);
+  add_region(tile_table, static_cast<uint64_t>(MW_TT_WORD_BYTES) * kLanes * tiles, number, kTileTable);
   for (int l = 0; l < kLanes; l++) {
     uint64_t nonzeros = 0, entries = 0;
     for (uint64_t t = 0; t < tiles; t++) {
-      uint64_t word = mem.read_le(tile_table + 8ULL * kLanes * t + 8 * l, 8);
-      nonzeros += word & 0xFFFFFFFF;
-      entries += word >> 32;
+      uint64_t word = mem.read_le(tile_table + tile_word(t, l), 8);
+      nonzeros += MW_TT_NNZ(word);
+      entries += MW_TT_ENTRIES(word);
     }
-    add_region(mem.read_le(lane_table + 32 * l, 8), bytes * nonzeros, number, kValue);
-    add_region(mem.read_le(lane_table + 32 * l + 8, 8), 2 * nonzeros, number, kIndex);
-    add_region(mem.read_le(lane_table + 32 * l + 16, 8), 2 * entries, number, kStructure);
+    uint64_t entry = lane_table + MW_LT_ENTRY_BYTES * l;
+    add_region(mem.read_le(entry + MW_LT_VALUES, 8), bytes * nonzeros, number, kValue);
+    add_region(mem.read_le(entry + MW_LT_INDICES, 8), 2 * nonzeros, number, kIndex);
+    add_region(mem.read_le(entry + MW_LT_STRUCTURE, 8), 2 * entries, number, kStructure);
   }
 
   // Tile shapes
@@ -459,21 +486,21 @@ int error_phase(const JobView &view) {
 void record(JobView &view, int status) {
   view.recorded = true;
   std::string fmt = view.block ? "block" : "row";
-  if (status == kStatusOk) {
+  if (status == MW_ST_OK) {
     hit(std::string("job ") + (kLanes == 16 ? "large " : "small ") + (view.b32 ? "b32 " : "b64 ") + fmt);
     for (const auto &name : view.bins) hit(name);
     hit(view.sleep ? "SLEEP_EN on" : "SLEEP_EN off");
     if (view.narrow && view.sleep) hit("tile narrow tile with SLEEP_EN");
-  } else if (status >= 1 && status <= 8) {
-    hit(std::string("error ") + kStatusNames[status] + " " + fmt + " " + kPhases[error_phase(view)]);
+  } else if (error_name(status) != nullptr) {
+    hit(std::string("error ") + error_name(status) + " " + fmt + " " + kPhases[error_phase(view)]);
   }
 
   // A flip armed before the job was consumed by it when a single comes back OK and a double as ECC_ERROR
   if (ecc_pending == 0) return;
-  bool single = (ecc_pending & 0x5) != 0;
-  bool used = single ? status == kStatusOk : status == kStatusEccError;
+  bool single = (ecc_pending & (MW_INJ_X_SINGLE | MW_INJ_Y_SINGLE)) != 0;
+  bool used = single ? status == MW_ST_OK : status == MW_ST_ECC_ERROR;
   std::string kind = single ? "single" : "double";
-  if (used && (ecc_pending & 0x3) != 0) {
+  if (used && (ecc_pending & (MW_INJ_X_SINGLE | MW_INJ_X_DOUBLE)) != 0) {
     // The first load that writes the entry takes the flip, and the lanes that read it name the replicas
     for (const auto &entry : view.column_lanes) {
       uint32_t tile = entry.first / view.width;
@@ -532,16 +559,16 @@ void cover_case(const CaseSetup &setup) {
   current = CaseView();
   current.loaded = true;
   current.cring_base = setup.cring_base;
-  current.cring_end = setup.cring_base + static_cast<uint64_t>(kRecordBytes) * setup.cring_size;
+  current.cring_end = setup.cring_base + static_cast<uint64_t>(MW_RECORD_BYTES) * setup.cring_size;
   current.jobs.resize(setup.jobs.size());
   for (size_t j = 0; j < setup.jobs.size(); j++) view_job(setup.image, setup.jobs[j], j);
 }
 
 void cover_apb_write(uint32_t addr, uint32_t data, uint64_t) {
-  if (addr == kRegCtrl) sleep_enable = (data & kCtrlSleepEnable) != 0;
-  if (addr == kRegEccEntry) ecc_entry = data & 0x7FFF;
-  if (addr == kRegEccInject && (data & 0xF) != 0) {
-    ecc_pending = data & 0xF;
+  if (addr == MW_REG_CTRL) sleep_enable = (data & MW_CTRL_SLEEP_EN) != 0;
+  if (addr == MW_REG_ECC_ENTRY) ecc_entry = data & MW_ECC_ENTRY_MASK;
+  if (addr == MW_REG_ECC_INJECT && (data & kEccInjectKinds) != 0) {
+    ecc_pending = data & kEccInjectKinds;
     ecc_pending_entry = ecc_entry;
   }
 }
@@ -604,8 +631,8 @@ void cover_write_address(uint64_t addr, uint64_t cycle) {
 void cover_write_burst(const AxiAddress &aw, const std::vector<AxiWriteBeat> &beats, uint64_t) {
   if (!current.loaded || aw.addr < current.cring_base || aw.addr >= current.cring_end || beats.empty()) return;
   uint32_t tag = 0;
-  for (int i = 0; i < 4; i++) tag |= static_cast<uint32_t>(beats[0].data[i]) << (8 * i);
-  int status = beats[0].data[4];
+  for (int i = 0; i < 4; i++) tag |= static_cast<uint32_t>(beats[0].data[MW_REC_TAG + i]) << (8 * i);
+  int status = beats[0].data[MW_REC_STATUS];
   for (auto &view : current.jobs) {
     if (view.tag == tag && view.started && !view.recorded) {
       record(view, status);

@@ -6,6 +6,7 @@
 #include <cstring>
 #include <functional>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -93,7 +94,7 @@ AxiConfig axi_config(const Options &options, const CaseSetup *setup) {
   config.bresp_hold = options.bresp_hold;
   if (setup != nullptr && options.record_delay != 0) {
     config.slow_write_base = setup->cring_base;
-    config.slow_write_bytes = static_cast<uint64_t>(setup->cring_size) * kRecordBytes;
+    config.slow_write_bytes = static_cast<uint64_t>(setup->cring_size) * MW_RECORD_BYTES;
     config.slow_write_extra = options.record_delay;
   }
   if (setup != nullptr) {
@@ -112,24 +113,23 @@ struct RegisterValue {
 };
 
 std::vector<RegisterValue> reset_values() {
-  uint32_t build = static_cast<uint32_t>(Sim::kLanes) | (static_cast<uint32_t>(Sim::kReadPorts) << 8) |
-                   (static_cast<uint32_t>(log2_of(Sim::kTileEntries)) << 16);
+  uint32_t build = MW_BUILD(Sim::kLanes, Sim::kReadPorts, log2_of(Sim::kTileEntries));
   return {
-      {kRegId, "ID", 0x4D570100},           {kRegBuild, "BUILD", build},
-      {kRegCtrl, "CTRL", 0},                {kRegStatus, "STATUS", 0},
-      {kRegIrqStatus, "IRQ_STATUS", 0},     {kRegIrqEnable, "IRQ_ENABLE", 0},
-      {kRegDringBaseLo, "DRING_BASE_LO", 0}, {kRegDringBaseHi, "DRING_BASE_HI", 0},
-      {kRegDringSize, "DRING_SIZE", 0},     {kRegDringProd, "DRING_PROD", 0},
-      {kRegDringCons, "DRING_CONS", 0},     {kRegCringBaseLo, "CRING_BASE_LO", 0},
-      {kRegCringBaseHi, "CRING_BASE_HI", 0}, {kRegCringSize, "CRING_SIZE", 0},
-      {kRegCringWr, "CRING_WR", 0},         {kRegCringRd, "CRING_RD", 0},
-      {kRegAxiAttr, "AXI_ATTR", 0x33},      {kRegTimeout, "TIMEOUT", 0x100000},
-      {kRegEccStatus, "ECC_STATUS", 0},     {kRegEccInject, "ECC_INJECT", 0},
-      {kRegEccEntry, "ECC_ENTRY", 0},
-      {kRegFatalTag, "FATAL_TAG", 0},       {kRegFatalStatus, "FATAL_STATUS", 0},
-      {kRegCntJobs, "CNT_JOBS", 0},         {kRegCntNnzLo, "CNT_NNZ_LO", 0},
-      {kRegCntNnzHi, "CNT_NNZ_HI", 0},      {kRegCntBusyLo, "CNT_BUSY_LO", 0},
-      {kRegCntBusyHi, "CNT_BUSY_HI", 0},
+      {MW_REG_ID, "ID", MW_ID_VALUE},           {MW_REG_BUILD, "BUILD", build},
+      {MW_REG_CTRL, "CTRL", 0},                {MW_REG_STATUS, "STATUS", 0},
+      {MW_REG_IRQ_STATUS, "IRQ_STATUS", 0},     {MW_REG_IRQ_ENABLE, "IRQ_ENABLE", 0},
+      {MW_REG_DRING_BASE_LO, "DRING_BASE_LO", 0}, {MW_REG_DRING_BASE_HI, "DRING_BASE_HI", 0},
+      {MW_REG_DRING_SIZE, "DRING_SIZE", 0},     {MW_REG_DRING_PROD, "DRING_PROD", 0},
+      {MW_REG_DRING_CONS, "DRING_CONS", 0},     {MW_REG_CRING_BASE_LO, "CRING_BASE_LO", 0},
+      {MW_REG_CRING_BASE_HI, "CRING_BASE_HI", 0}, {MW_REG_CRING_SIZE, "CRING_SIZE", 0},
+      {MW_REG_CRING_WR, "CRING_WR", 0},         {MW_REG_CRING_RD, "CRING_RD", 0},
+      {MW_REG_AXI_ATTR, "AXI_ATTR", MW_ATTR_RESET}, {MW_REG_TIMEOUT, "TIMEOUT", MW_TIMEOUT_RESET},
+      {MW_REG_ECC_STATUS, "ECC_STATUS", 0},     {MW_REG_ECC_INJECT, "ECC_INJECT", 0},
+      {MW_REG_ECC_ENTRY, "ECC_ENTRY", 0},
+      {MW_REG_FATAL_TAG, "FATAL_TAG", 0},       {MW_REG_FATAL_STATUS, "FATAL_STATUS", 0},
+      {MW_REG_CNT_JOBS, "CNT_JOBS", 0},         {MW_REG_CNT_NNZ_LO, "CNT_NNZ_LO", 0},
+      {MW_REG_CNT_NNZ_HI, "CNT_NNZ_HI", 0},      {MW_REG_CNT_BUSY_LO, "CNT_BUSY_LO", 0},
+      {MW_REG_CNT_BUSY_HI, "CNT_BUSY_HI", 0},
   };
 }
 
@@ -159,7 +159,7 @@ std::unique_ptr<Sim> fresh_sim(const Options &options, const CaseSetup *setup, u
 void test_run(const Options &options, const CaseSetup &setup) {
   auto sim = fresh_sim(options, &setup);
   CaseRun run(*sim, setup, options);
-  if (options.sleep) run.set_ctrl_bits(kCtrlSleepEnable);
+  if (options.sleep) run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
   run.run_to_end(dump_path(options, setup));
 
   if (options.mode == "throughput") {
@@ -187,12 +187,12 @@ void test_run(const Options &options, const CaseSetup &setup) {
     // Sum the lane cycle classes of the job from the engine's counters
     uint64_t busy = 0, nonzero = 0, stall_x = 0, stall_stream = 0, stall_y = 0;
     for (int lane = 0; lane < Sim::kLanes; lane++) {
-      sim->write(kRegCntLaneSel, static_cast<uint32_t>(lane));
-      busy += sim->read(kRegCntLaneBusy);
-      nonzero += sim->read(kRegCntLaneNnz);
-      stall_x += sim->read(kRegCntLaneStallX);
-      stall_stream += sim->read(kRegCntLaneStallStream);
-      stall_y += sim->read(kRegCntLaneStallY);
+      sim->write(MW_REG_CNT_LANE_SEL, static_cast<uint32_t>(lane));
+      busy += sim->read(MW_REG_CNT_LANE_BUSY);
+      nonzero += sim->read(MW_REG_CNT_LANE_NNZ);
+      stall_x += sim->read(MW_REG_CNT_LANE_STALL_X);
+      stall_stream += sim->read(MW_REG_CNT_LANE_STALL_STREAM);
+      stall_y += sim->read(MW_REG_CNT_LANE_STALL_Y);
     }
     std::printf("THRU_CYCLES doorbell=%" PRIu64 " irq=%" PRIu64 "\n", run.doorbell_cycle(),
                 run.irq_rise_cycle());
@@ -231,13 +231,13 @@ void test_reset(const Options &options, const CaseSetup &setup) {
     sim->release_reset();
 
     // Access in the first cycle after reset
-    sim->apb_start(false, kRegId);
+    sim->apb_start(false, MW_REG_ID);
     sim->wait_apb(16);
     const ApbTransfer &first = sim->apb_last();
     if (first.end_cycle != first.start_cycle + 1)
       sim->fail("first access after reset took " + std::to_string(first.end_cycle - first.start_cycle) +
                 " cycles");
-    if (first.rdata != 0x4D570100 || first.slverr) sim->fail("first access after reset read " + hex(first.rdata));
+    if (first.rdata != MW_ID_VALUE || first.slverr) sim->fail("first access after reset read " + hex(first.rdata));
     check_reset_values(*sim);
     if (sim->irq() || sim->qdeny() || !sim->qaccept_n()) sim->fail("irq or Q-channel outputs not reset");
 
@@ -256,6 +256,60 @@ struct RwRegister {
   const char *name;
   uint32_t mask;
 };
+
+// Register map of the header
+struct MappedRegister {
+  uint32_t offset;
+  const char *name;
+};
+
+const MappedRegister kRegisterMap[] = {
+    {MW_REG_ID, "ID"},
+    {MW_REG_BUILD, "BUILD"},
+    {MW_REG_CTRL, "CTRL"},
+    {MW_REG_STATUS, "STATUS"},
+    {MW_REG_IRQ_STATUS, "IRQ_STATUS"},
+    {MW_REG_IRQ_ENABLE, "IRQ_ENABLE"},
+    {MW_REG_DRING_BASE_LO, "DRING_BASE_LO"},
+    {MW_REG_DRING_BASE_HI, "DRING_BASE_HI"},
+    {MW_REG_DRING_SIZE, "DRING_SIZE"},
+    {MW_REG_DRING_PROD, "DRING_PROD"},
+    {MW_REG_DRING_CONS, "DRING_CONS"},
+    {MW_REG_CRING_BASE_LO, "CRING_BASE_LO"},
+    {MW_REG_CRING_BASE_HI, "CRING_BASE_HI"},
+    {MW_REG_CRING_SIZE, "CRING_SIZE"},
+    {MW_REG_CRING_WR, "CRING_WR"},
+    {MW_REG_CRING_RD, "CRING_RD"},
+    {MW_REG_AXI_ATTR, "AXI_ATTR"},
+    {MW_REG_TIMEOUT, "TIMEOUT"},
+    {MW_REG_ECC_STATUS, "ECC_STATUS"},
+    {MW_REG_ECC_INJECT, "ECC_INJECT"},
+    {MW_REG_FATAL_TAG, "FATAL_TAG"},
+    {MW_REG_FATAL_STATUS, "FATAL_STATUS"},
+    {MW_REG_ECC_ENTRY, "ECC_ENTRY"},
+    {MW_REG_CNT_JOBS, "CNT_JOBS"},
+    {MW_REG_CNT_NNZ_LO, "CNT_NNZ_LO"},
+    {MW_REG_CNT_NNZ_HI, "CNT_NNZ_HI"},
+    {MW_REG_CNT_BUSY_LO, "CNT_BUSY_LO"},
+    {MW_REG_CNT_BUSY_HI, "CNT_BUSY_HI"},
+    {MW_REG_CNT_RD_BYTES_LO, "CNT_RD_BYTES_LO"},
+    {MW_REG_CNT_RD_BYTES_HI, "CNT_RD_BYTES_HI"},
+    {MW_REG_CNT_WR_BYTES_LO, "CNT_WR_BYTES_LO"},
+    {MW_REG_CNT_WR_BYTES_HI, "CNT_WR_BYTES_HI"},
+    {MW_REG_CNT_ECC_CORR, "CNT_ECC_CORR"},
+    {MW_REG_CNT_ECC_UNCORR, "CNT_ECC_UNCORR"},
+    {MW_REG_CNT_LANE_SEL, "CNT_LANE_SEL"},
+    {MW_REG_CNT_LANE_BUSY, "CNT_LANE_BUSY"},
+    {MW_REG_CNT_LANE_NNZ, "CNT_LANE_NNZ"},
+    {MW_REG_CNT_LANE_STALL_X, "CNT_LANE_STALL_X"},
+    {MW_REG_CNT_LANE_STALL_STREAM, "CNT_LANE_STALL_STREAM"},
+    {MW_REG_CNT_LANE_STALL_Y, "CNT_LANE_STALL_Y"},
+};
+
+// APB window and the fields of the RW registers
+const uint32_t kApbBytes = 0x1000;
+const uint32_t kAttrFields = MW_ATTR(~0U, ~0U, ~0U, ~0U, ~0U, ~0U);
+const uint32_t kEccInjectFields = kEccInjectKinds | MW_INJ_BIT0(~0U) | MW_INJ_BIT1(~0U);
 
 // Walk patterns through one RW register, then write one byte lane at a time
 void walk_register(Sim &sim, const RwRegister &reg) {
@@ -295,27 +349,32 @@ void test_registers(const Options &options) {
   check_reset_values(*sim);
 
   const RwRegister rw[] = {
-      {kRegIrqEnable, "IRQ_ENABLE", 0x7},           {kRegDringBaseLo, "DRING_BASE_LO", 0xFFFFFFE0},
-      {kRegDringBaseHi, "DRING_BASE_HI", 0xFFFF},   {kRegDringSize, "DRING_SIZE", 0xFFFF},
-      {kRegCringBaseLo, "CRING_BASE_LO", 0xFFFFFFE0}, {kRegCringBaseHi, "CRING_BASE_HI", 0xFFFF},
-      {kRegCringSize, "CRING_SIZE", 0xFFFF},        {kRegCringRd, "CRING_RD", 0xFFFF},
-      {kRegDringProd, "DRING_PROD", 0xFFFF},
-      {kRegAxiAttr, "AXI_ATTR", 0x00FF77FF},        {kRegTimeout, "TIMEOUT", 0xFFFFFFFF},
-      {kRegEccEntry, "ECC_ENTRY", 0x7FFF},
+      {MW_REG_IRQ_ENABLE, "IRQ_ENABLE", kIrqBits},
+      {MW_REG_DRING_BASE_LO, "DRING_BASE_LO", MW_RING_BASE_LO_MASK},
+      {MW_REG_DRING_BASE_HI, "DRING_BASE_HI", MW_RING_BASE_HI_MASK},
+      {MW_REG_DRING_SIZE, "DRING_SIZE", MW_RING_INDEX_MASK},
+      {MW_REG_CRING_BASE_LO, "CRING_BASE_LO", MW_RING_BASE_LO_MASK},
+      {MW_REG_CRING_BASE_HI, "CRING_BASE_HI", MW_RING_BASE_HI_MASK},
+      {MW_REG_CRING_SIZE, "CRING_SIZE", MW_RING_INDEX_MASK},
+      {MW_REG_CRING_RD, "CRING_RD", MW_RING_INDEX_MASK},
+      {MW_REG_DRING_PROD, "DRING_PROD", MW_RING_INDEX_MASK},
+      {MW_REG_AXI_ATTR, "AXI_ATTR", kAttrFields},
+      {MW_REG_TIMEOUT, "TIMEOUT", 0xFFFFFFFF},
+      {MW_REG_ECC_ENTRY, "ECC_ENTRY", MW_ECC_ENTRY_MASK},
   };
 
   sim->note("checking RW bits and byte strobes");
   for (const auto &reg : rw) walk_register(*sim, reg);
 
   // CTRL: RESUME reads 0
-  sim->write(kRegCtrl, kCtrlResume | kCtrlSleepEnable);
-  if (sim->read(kRegCtrl) != kCtrlSleepEnable) sim->fail("CTRL does not read back SLEEP_EN alone");
-  sim->write(kRegCtrl, 0);
+  sim->write(MW_REG_CTRL, MW_CTRL_RESUME | MW_CTRL_SLEEP_EN);
+  if (sim->read(MW_REG_CTRL) != MW_CTRL_SLEEP_EN) sim->fail("CTRL does not read back SLEEP_EN alone");
+  sim->write(MW_REG_CTRL, 0);
 
   // W1C with nothing pending
-  sim->write(kRegIrqStatus, 0xFFFFFFFF);
-  sim->write(kRegEccStatus, 0xFFFFFFFF);
-  if (sim->read(kRegIrqStatus) != 0 || sim->read(kRegEccStatus) != 0)
+  sim->write(MW_REG_IRQ_STATUS, 0xFFFFFFFF);
+  sim->write(MW_REG_ECC_STATUS, 0xFFFFFFFF);
+  if (sim->read(MW_REG_IRQ_STATUS) != 0 || sim->read(MW_REG_ECC_STATUS) != 0)
     sim->fail("W1C register set by a write of ones");
 
   // Ring registers ignore writes while enabled
@@ -326,59 +385,67 @@ void test_registers(const Options &options) {
     uint32_t value;
   };
   const RingSetting rings[] = {
-      {kRegDringBaseLo, "DRING_BASE_LO", 0x1000}, {kRegDringBaseHi, "DRING_BASE_HI", 0x12},
-      {kRegDringSize, "DRING_SIZE", 6},          {kRegCringBaseLo, "CRING_BASE_LO", 0x2000},
-      {kRegCringBaseHi, "CRING_BASE_HI", 0x34},  {kRegCringSize, "CRING_SIZE", 5},
+      {MW_REG_DRING_BASE_LO, "DRING_BASE_LO", 0x1000}, {MW_REG_DRING_BASE_HI, "DRING_BASE_HI", 0x12},
+      {MW_REG_DRING_SIZE, "DRING_SIZE", 6},          {MW_REG_CRING_BASE_LO, "CRING_BASE_LO", 0x2000},
+      {MW_REG_CRING_BASE_HI, "CRING_BASE_HI", 0x34},  {MW_REG_CRING_SIZE, "CRING_SIZE", 5},
   };
   for (const auto &ring : rings) sim->write(ring.offset, ring.value);
-  sim->write(kRegCtrl, kCtrlEnable);
+  sim->write(MW_REG_CTRL, MW_CTRL_ENABLE);
   for (const auto &ring : rings) sim->write(ring.offset, ~ring.value);
   for (const auto &ring : rings) {
     uint32_t value = sim->read(ring.offset);
     if (value != ring.value) sim->fail(std::string(ring.name) + " written while ENABLE is 1, reads " + hex(value));
   }
-  sim->write(kRegCtrl, 0);
+  sim->write(MW_REG_CTRL, 0);
   for (const auto &ring : rings) sim->write(ring.offset, 0);
 
   // Read-only registers ignore writes without an error
   sim->note("checking read-only and unmapped offsets");
-  const uint32_t read_only[] = {kRegId,      kRegBuild,       kRegStatus,   kRegDringCons,
-                                kRegCringWr, kRegFatalTag,    kRegFatalStatus, kRegCntJobs,
-                                kRegCntNnzLo, kRegCntNnzHi,   kRegCntBusyLo, kRegCntBusyHi};
+  const uint32_t read_only[] = {MW_REG_ID,      MW_REG_BUILD,       MW_REG_STATUS,   MW_REG_DRING_CONS,
+                                MW_REG_CRING_WR, MW_REG_FATAL_TAG,    MW_REG_FATAL_STATUS, MW_REG_CNT_JOBS,
+                                MW_REG_CNT_NNZ_LO, MW_REG_CNT_NNZ_HI,   MW_REG_CNT_BUSY_LO, MW_REG_CNT_BUSY_HI};
   for (uint32_t offset : read_only) sim->write(offset, 0xFFFFFFFF);
 
-  // Unmapped offsets fail, read zero and change nothing
-  const uint32_t unmapped[] = {0x05C, 0x0A4, 0x0C0, 0x0FC, 0x100, 0x400, 0x800, 0xFFC};
-  for (uint32_t offset : unmapped) {
+  // Map exactly the header's offsets
+  // Every other offset fails, reads zero and changes nothing.
+  std::set<uint32_t> mapped;
+  for (const auto &reg : kRegisterMap) {
+    if (!mapped.insert(reg.offset).second) sim->fail(std::string(reg.name) + " shares its offset " + hex(reg.offset));
+    sim->apb_start(false, reg.offset);
+    sim->wait_apb();
+    if (sim->apb_last().slverr) sim->fail(std::string(reg.name) + " at " + hex(reg.offset) + " is not mapped");
+  }
+  for (uint32_t offset = 0; offset < kApbBytes; offset += 4) {
+    if (mapped.count(offset) != 0) continue;
     if (sim->read(offset, true) != 0) sim->fail("unmapped offset " + hex(offset) + " reads nonzero");
     sim->write(offset, 0xFFFFFFFF, 0xF, true);
   }
   check_reset_values(*sim);
 
   // Address bits 1:0 are ignored
-  if (sim->read(kRegId | 3) != 0x4D570100) sim->fail("paddr bits 1:0 not ignored");
+  if (sim->read(MW_REG_ID | 3) != MW_ID_VALUE) sim->fail("paddr bits 1:0 not ignored");
 
   // Back-to-back transfers without idle cycles
   for (int i = 0; i < 8; i++) {
-    sim->apb_start(true, kRegTimeout, 0x1000 + i);
+    sim->apb_start(true, MW_REG_TIMEOUT, 0x1000 + i);
     sim->wait_apb(4);
     if (sim->apb_last().end_cycle != sim->apb_last().start_cycle + 1) sim->fail("APB wait state");
   }
-  if (sim->read(kRegTimeout) != 0x1007) sim->fail("TIMEOUT lost a back-to-back write");
+  if (sim->read(MW_REG_TIMEOUT) != 0x1007) sim->fail("TIMEOUT lost a back-to-back write");
 }
 
 // SECDED registers: reset values, fields, strobes and a W1C status with nothing pending
 void test_ecc_registers(const Options &options) {
   auto sim = fresh_sim(options, nullptr);
   sim->note("checking ECC_ENTRY, ECC_INJECT and ECC_STATUS");
-  if (sim->read(kRegEccEntry) != 0) sim->fail("ECC_ENTRY does not reset to 0");
-  if (sim->read(kRegEccInject) != 0) sim->fail("ECC_INJECT does not reset to 0");
-  if (sim->read(kRegEccStatus) != 0) sim->fail("ECC_STATUS does not reset to 0");
-  walk_register(*sim, {kRegEccEntry, "ECC_ENTRY", 0x7FFF});
-  walk_register(*sim, {kRegEccInject, "ECC_INJECT", 0x007F7F0F});
-  sim->write(kRegEccInject, 0);
-  sim->write(kRegEccStatus, 0xFFFFFFFF);
-  if (sim->read(kRegEccStatus) != 0) sim->fail("ECC_STATUS set by a write of ones");
+  if (sim->read(MW_REG_ECC_ENTRY) != 0) sim->fail("ECC_ENTRY does not reset to 0");
+  if (sim->read(MW_REG_ECC_INJECT) != 0) sim->fail("ECC_INJECT does not reset to 0");
+  if (sim->read(MW_REG_ECC_STATUS) != 0) sim->fail("ECC_STATUS does not reset to 0");
+  walk_register(*sim, {MW_REG_ECC_ENTRY, "ECC_ENTRY", MW_ECC_ENTRY_MASK});
+  walk_register(*sim, {MW_REG_ECC_INJECT, "ECC_INJECT", kEccInjectFields});
+  sim->write(MW_REG_ECC_INJECT, 0);
+  sim->write(MW_REG_ECC_STATUS, 0xFFFFFFFF);
+  if (sim->read(MW_REG_ECC_STATUS) != 0) sim->fail("ECC_STATUS set by a write of ones");
 }
 
 // Idle cycles before a power test acts, well past the 32 cycles in which every enable must fall
@@ -404,14 +471,14 @@ void test_qchannel(const Options &options, const CaseSetup &setup) {
     if (sim->qdeny()) sim->fail("request denied while idle");
 
     // An access while accepted waits until the request is withdrawn
-    sim->apb_start(true, kRegIrqEnable, 0x5);
+    sim->apb_start(true, MW_REG_IRQ_ENABLE, MW_IRQ_DONE | MW_IRQ_FATAL);
     sim->steps(100);
     if (!sim->apb_busy()) sim->fail("APB write completed while the Q-channel was accepted");
     sim->set_qreq_n(true);
     sim->wait_apb(200);
     if (!wait_for(*sim, [&]() { return sim->qaccept_n(); }, 64)) sim->fail("qaccept_n stays low");
-    if (sim->read(kRegIrqEnable) != 0x5) sim->fail("write made while accepted was lost");
-    if (sim->read(kRegStatus) & kStatusUnused) sim->fail("STATUS unused bits set after the exit");
+    if (sim->read(MW_REG_IRQ_ENABLE) != (MW_IRQ_DONE | MW_IRQ_FATAL)) sim->fail("write made while accepted was lost");
+    if (sim->read(MW_REG_STATUS) & kStatusUnused) sim->fail("STATUS unused bits set after the exit");
   }
 
   {
@@ -439,7 +506,7 @@ void test_qchannel(const Options &options, const CaseSetup &setup) {
     CaseRun run(*sim, setup, options);
     run.program();
     run.stage();
-    write_with_request(*sim, kRegDringProd, run.producer_index(), offset, "doorbell");
+    write_with_request(*sim, MW_REG_DRING_PROD, run.producer_index(), offset, "doorbell");
     run.doorbell_written();
     run.finish();
   }
@@ -447,7 +514,7 @@ void test_qchannel(const Options &options, const CaseSetup &setup) {
   // Sweep the request around the resume write after an error
   bool resumes = false;
   for (size_t j = 0; j + 1 < setup.jobs.size(); j++) {
-    if (setup.jobs[j].expect_status != kStatusOk) resumes = true;
+    if (setup.jobs[j].expect_status != MW_ST_OK) resumes = true;
   }
   if (!resumes) return;
   for (int offset = -8; offset <= 4; offset++) {
@@ -483,12 +550,12 @@ CaseSetup without_injections(const CaseSetup &setup) {
 
 // Access in the first cycle after reset, then the reset state
 void check_first_access(Sim &sim) {
-  sim.apb_start(false, kRegId);
+  sim.apb_start(false, MW_REG_ID);
   sim.wait_apb(16);
   const ApbTransfer &first = sim.apb_last();
   if (first.end_cycle != first.start_cycle + 1)
     sim.fail("first access after reset took " + std::to_string(first.end_cycle - first.start_cycle) + " cycles");
-  if (first.rdata != 0x4D570100 || first.slverr) sim.fail("first access after reset read " + hex(first.rdata));
+  if (first.rdata != MW_ID_VALUE || first.slverr) sim.fail("first access after reset read " + hex(first.rdata));
   check_reset_values(sim);
   if (sim.irq() || sim.qdeny() || !sim.qaccept_n()) sim.fail("irq or Q-channel outputs not reset");
 }
@@ -499,9 +566,9 @@ void test_lost(const Options &options, const CaseSetup &setup) {
   size_t index = read_error_job(setup, &addr);
   CaseSetup lost = without_injections(setup);
   const JobInfo &job = lost.jobs[index];
-  uint64_t slot = lost.cring_base + (index % lost.cring_size) * kRecordBytes;
+  uint64_t slot = lost.cring_base + (index % lost.cring_size) * MW_RECORD_BYTES;
   auto sim = fresh_sim(options, &lost);
-  sim->write(kRegTimeout, options.timeout);
+  sim->write(MW_REG_TIMEOUT, options.timeout);
   sim->axi.set_stall(addr);
 
   {
@@ -519,13 +586,13 @@ void test_lost(const Options &options, const CaseSetup &setup) {
       sim->fail(std::to_string(run.records_read()) + " records before the fatal stop, expected " +
                 std::to_string(index));
     if (!run.fatal_irq_pin()) sim->fail("irq low while IRQ_STATUS.FATAL is set and enabled");
-    uint32_t status = sim->read(kRegStatus);
-    uint32_t tag = sim->read(kRegFatalTag);
-    uint32_t fatal_status = sim->read(kRegFatalStatus);
-    if (!(status & kStatusFatal)) sim->fail("STATUS.FATAL clear after the fatal stop (STATUS " + hex(status) + ")");
+    uint32_t status = sim->read(MW_REG_STATUS);
+    uint32_t tag = sim->read(MW_REG_FATAL_TAG);
+    uint32_t fatal_status = sim->read(MW_REG_FATAL_STATUS);
+    if (!(status & MW_STATUS_FATAL)) sim->fail("STATUS.FATAL clear after the fatal stop (STATUS " + hex(status) + ")");
     if (tag != job.tag) sim->fail("FATAL_TAG " + hex(tag) + ", expected " + hex(job.tag));
-    if ((fatal_status & 0xFF) != kStatusTimeout)
-      sim->fail("FATAL_STATUS " + hex(fatal_status) + ", expected " + hex(kStatusTimeout));
+    if (fatal_status != MW_ST_TIMEOUT)
+      sim->fail("FATAL_STATUS " + hex(fatal_status) + ", expected " + hex(MW_ST_TIMEOUT));
 
     // Nothing more is written, least of all the job's record
     uint64_t y_before = run.monitor().y_bursts();
@@ -533,12 +600,12 @@ void test_lost(const Options &options, const CaseSetup &setup) {
     if (run.monitor().y_bursts() != y_before) sim->fail("y written after the fatal stop");
     if (run.monitor().records_issued() != index || run.monitor().trace(index).record_issued)
       sim->fail("record written for the job that stopped the engine");
-    for (int i = 0; i < kRecordBytes; i++) {
+    for (unsigned i = 0; i < MW_RECORD_BYTES; i++) {
       if (sim->memory.read(slot + i) != lost.image.read(slot + i))
         sim->fail("completion slot " + hex(slot) + " changed after the fatal stop");
     }
-    if ((sim->read(kRegCringWr) & 0xFFFF) != index % lost.cring_size) sim->fail("CRING_WR moved past the stopped job");
-    if (!(sim->read(kRegStatus) & kStatusFatal)) sim->fail("STATUS.FATAL cleared without a reset");
+    if ((sim->read(MW_REG_CRING_WR) & MW_RING_INDEX_MASK) != index % lost.cring_size) sim->fail("CRING_WR moved past the stopped job");
+    if (!(sim->read(MW_REG_STATUS) & MW_STATUS_FATAL)) sim->fail("STATUS.FATAL cleared without a reset");
   }
 
   // Reset the engine and the memory model together
@@ -547,7 +614,7 @@ void test_lost(const Options &options, const CaseSetup &setup) {
   sim->hold_reset(5);
   sim->release_reset();
   check_first_access(*sim);
-  if (sim->read(kRegFatalTag) != 0 || sim->read(kRegFatalStatus) != 0) sim->fail("fatal registers not reset");
+  if (sim->read(MW_REG_FATAL_TAG) != 0 || sim->read(MW_REG_FATAL_STATUS) != 0) sim->fail("fatal registers not reset");
 
   // Run the case again on a clean image
   sim->note("fresh run after reset");
@@ -561,9 +628,9 @@ void test_delay(const Options &options, const CaseSetup &setup) {
   uint64_t addr = 0;
   size_t index = read_error_job(setup, &addr);
   CaseSetup delayed = without_injections(setup);
-  delayed.jobs[index].expect_status = kStatusTimeout;
+  delayed.jobs[index].expect_status = MW_ST_TIMEOUT;
   auto sim = fresh_sim(options, &delayed);
-  sim->write(kRegTimeout, options.timeout);
+  sim->write(MW_REG_TIMEOUT, options.timeout);
   sim->axi.set_stall(addr);
 
   CaseRun run(*sim, delayed, options);
@@ -583,14 +650,14 @@ void test_delay(const Options &options, const CaseSetup &setup) {
   uint32_t last_status = 0xFFFFFFFF;
   bool halted = false;
   while (true) {
-    uint32_t status = sim->read(kRegStatus);
+    uint32_t status = sim->read(MW_REG_STATUS);
     if (status != last_status) sim->note("STATUS " + hex(status));
     last_status = status;
-    if (status & kStatusFatal)
+    if (status & MW_STATUS_FATAL)
       sim->fail("fatal stop while the read was held since cycle " + std::to_string(sim->axi.stall_ready_cycle()) +
                 ", last AXI handshake at cycle " + std::to_string(sim->axi.last_handshake()) + " (FATAL_STATUS " +
-                hex(sim->read(kRegFatalStatus)) + ")");
-    halted = (status & kStatusHalted) != 0;
+                hex(sim->read(MW_REG_FATAL_STATUS)) + ")");
+    halted = (status & MW_STATUS_HALTED) != 0;
     if (halted) break;
     if (sim->cycle() > sim->axi.last_handshake() + options.timeout * 3ULL / 2) break;
     sim->steps(16);
@@ -616,7 +683,7 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
   if (index >= setup.jobs.size()) throw TestFailure{setup.name + " has no job after the failing one"};
   CaseSetup rewritten = setup;
   JobInfo &job = rewritten.jobs[index];
-  uint64_t entry = setup.dring_base + (index % setup.dring_size) * kDescBytes;
+  uint64_t entry = setup.dring_base + (index % setup.dring_size) * MW_DESC_BYTES;
   uint64_t old_y = job.y_addr;
   uint64_t y_span = (job.y_bytes() + kBeatBytes - 1) / kBeatBytes * kBeatBytes;
 
@@ -629,11 +696,11 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
     if (new_y < other.y_addr + other.y_bytes() && new_y + y_span > other.y_addr)
       throw TestFailure{"new y region overlaps the y of another job"};
   }
-  uint8_t descriptor[kDescBytes];
-  for (int i = 0; i < kDescBytes; i++) descriptor[i] = setup.image.read(job.desc_addr + i);
+  uint8_t descriptor[MW_DESC_BYTES];
+  for (unsigned i = 0; i < MW_DESC_BYTES; i++) descriptor[i] = setup.image.read(job.desc_addr + i);
   uint32_t new_tag = job.tag ^ 0x5A000000U;
   uint64_t alpha = 0;
-  std::memcpy(&alpha, descriptor + 0x20, 8);
+  std::memcpy(&alpha, descriptor + MW_DESC_ALPHA, 8);
   if (job.b32) {
     float value = 0.0f;
     uint32_t bits = static_cast<uint32_t>(alpha);
@@ -647,9 +714,9 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
     value *= 2.0;
     std::memcpy(&alpha, &value, 8);
   }
-  std::memcpy(descriptor + 0x04, &new_tag, 4);
-  std::memcpy(descriptor + 0x20, &alpha, 8);
-  std::memcpy(descriptor + 0x38, &new_y, 8);
+  std::memcpy(descriptor + MW_DESC_TAG, &new_tag, 4);
+  std::memcpy(descriptor + MW_DESC_ALPHA, &alpha, 8);
+  std::memcpy(descriptor + MW_DESC_Y_ADDR, &new_y, 8);
 
   // Model the rewritten job on the packed image with old y copied to the new region
   MwMem model;
@@ -658,9 +725,9 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
   std::vector<uint8_t> y_old(y_span);
   model.read(old_y, y_old.data(), y_span);
   model.write(new_y, y_old.data(), y_span);
-  model.write(job.desc_addr, descriptor, kDescBytes);
+  model.write(job.desc_addr, descriptor, MW_DESC_BYTES);
   MwJobResult result = mw_ref_run_job(model, job.desc_addr, Sim::kLanes, Sim::kTileEntries);
-  if (result.status != kStatusOk)
+  if (result.status != MW_ST_OK)
     throw TestFailure{"reference model fails the rewritten job with status " + std::to_string(result.status)};
   job.tag = new_tag;
   job.y_addr = new_y;
@@ -674,14 +741,14 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
   run.set_before_resume([&]() {
     if (done) return;
     done = true;
-    uint32_t consumer = sim->read(kRegDringCons) & 0xFFFF;
+    uint32_t consumer = sim->read(MW_REG_DRING_CONS) & MW_RING_INDEX_MASK;
     if (consumer != index % setup.dring_size)
       sim->fail("halted with DRING_CONS " + std::to_string(consumer) + ", expected " +
                 std::to_string(index % setup.dring_size));
     sim->note("rewriting descriptor " + std::to_string(index) + ": tag " + hex(new_tag) + ", y " + hex(new_y) +
               ", alpha doubled");
     for (uint64_t i = 0; i < y_span; i++) sim->memory.write(new_y + i, sim->memory.read(old_y + i));
-    for (int i = 0; i < kDescBytes; i++) sim->memory.write(entry + i, descriptor[i]);
+    for (unsigned i = 0; i < MW_DESC_BYTES; i++) sim->memory.write(entry + i, descriptor[i]);
   });
   run.run_to_end();
   if (!done) sim->fail("the ring never halted for the rewrite");
@@ -699,12 +766,12 @@ void test_sleep(const Options &options, const CaseSetup &setup) {
   {
     sim->note("run with CTRL.SLEEP_EN set");
     CaseRun run(*sim, setup, options);
-    run.set_ctrl_bits(kCtrlSleepEnable);
+    run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
     run.run_to_end(dump_path(options, setup));
   }
 
   // Disable the ring so that programming it again starts from index 0
-  sim->write(kRegCtrl, 0);
+  sim->write(MW_REG_CTRL, 0);
   sim->memory = setup.image;
   sim->note("run with CTRL.SLEEP_EN clear");
   CaseRun run(*sim, setup, options);
@@ -714,7 +781,7 @@ void test_sleep(const Options &options, const CaseSetup &setup) {
 // Wait for the engine to finish every transaction and clear STATUS.BUSY
 void wait_engine_idle(Sim &sim, const std::string &where) {
   uint64_t start = sim.cycle();
-  while ((sim.read(kRegStatus) & kStatusBusy) || sim.axi.outstanding() != 0) {
+  while ((sim.read(MW_REG_STATUS) & MW_STATUS_BUSY) || sim.axi.outstanding() != 0) {
     if (sim.cycle() - start > 5000)
       sim.fail("engine not idle 5000 cycles " + where + " (" + std::to_string(sim.axi.outstanding()) +
                " bursts outstanding)");
@@ -736,14 +803,14 @@ void accept_when_idle(Sim &sim, unsigned idle_cycles) {
 
   // An access while accepted waits for the exit
   sim.steps(200);
-  sim.apb_start(true, kRegIrqEnable, kIrqDone | kIrqError | kIrqFatal);
+  sim.apb_start(true, MW_REG_IRQ_ENABLE, kIrqBits);
   sim.steps(100);
   if (!sim.apb_busy()) sim.fail("APB write completed while the Q-channel was accepted");
   if (sim.axi.read_bursts() != reads) sim.fail("reads issued while accepted");
   sim.set_qreq_n(true);
   sim.wait_apb(200);
   if (!wait_for(sim, [&]() { return sim.qaccept_n(); }, 64)) sim.fail("qaccept_n stays low after qreq_n rose");
-  if (sim.read(kRegStatus) & kStatusUnused) sim.fail("STATUS unused bits set after the exit");
+  if (sim.read(MW_REG_STATUS) & kStatusUnused) sim.fail("STATUS unused bits set after the exit");
   sim.note("released");
 }
 
@@ -752,18 +819,18 @@ void test_qchannel_idle(const Options &options, const CaseSetup &setup) {
   auto sim = fresh_sim(options, &setup);
   {
     CaseRun run(*sim, setup, options);
-    run.set_ctrl_bits(kCtrlSleepEnable);
+    run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
     run.run_to_end();
   }
   accept_when_idle(*sim, kGatedIdleCycles);
 
   // Run again after the exit, with a request in mid-job that must be denied
-  sim->write(kRegCtrl, 0);
+  sim->write(MW_REG_CTRL, 0);
   sim->memory = setup.image;
   {
     sim->note("run after the exit, request during the job");
     CaseRun run(*sim, setup, options);
-    run.set_ctrl_bits(kCtrlSleepEnable);
+    run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
     uint64_t reads_before = sim->axi.read_bursts();
     run.start();
     if (!wait_for(*sim, [&]() { return sim->axi.read_bursts() >= reads_before + 8 && sim->axi.outstanding() > 0; },
@@ -787,7 +854,7 @@ void test_reset_idle(const Options &options, const CaseSetup &setup) {
   auto sim = fresh_sim(options, &setup);
   {
     CaseRun run(*sim, setup, options);
-    run.set_ctrl_bits(kCtrlSleepEnable);
+    run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
     run.run_to_end();
   }
   wait_engine_idle(*sim, "after the last record");
@@ -802,7 +869,7 @@ void test_reset_idle(const Options &options, const CaseSetup &setup) {
     sim->note("run after the idle reset, then reset once " + std::to_string(options.reset_reads) +
               " read bursts are in flight");
     CaseRun run(*sim, setup, options);
-    run.set_ctrl_bits(kCtrlSleepEnable);
+    run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
     uint64_t reads_before = sim->axi.read_bursts();
     run.start();
     if (!wait_for(*sim,
@@ -820,17 +887,17 @@ void test_reset_idle(const Options &options, const CaseSetup &setup) {
   sim->memory = setup.image;
   sim->note("fresh run after the reset in mid-traffic");
   CaseRun run(*sim, setup, options);
-  run.set_ctrl_bits(kCtrlSleepEnable);
+  run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
   run.run_to_end();
 }
 
 // Write ECC_ENTRY a few times, which opens the x and y buffers' clocks for some cycles each
 void open_buffer_clocks(Sim &sim) {
   for (uint32_t entry = 1; entry <= 4; entry++) {
-    sim.write(kRegEccEntry, entry * 0x111);
+    sim.write(MW_REG_ECC_ENTRY, entry * 0x111);
     sim.steps(16);
   }
-  sim.write(kRegEccEntry, 0);
+  sim.write(MW_REG_ECC_ENTRY, 0);
   sim.steps(16);
 }
 
@@ -842,7 +909,7 @@ void test_sleep_write(const Options &options, const CaseSetup &setup) {
   auto sim = fresh_sim(options, &setup);
   sim->steps(kGatedIdleCycles);
   sim->note("setting CTRL.SLEEP_EN before the first job, then writing ECC_ENTRY");
-  sim->write(kRegCtrl, kCtrlSleepEnable);
+  sim->write(MW_REG_CTRL, MW_CTRL_SLEEP_EN);
   open_buffer_clocks(*sim);
 
   {
@@ -852,8 +919,8 @@ void test_sleep_write(const Options &options, const CaseSetup &setup) {
     run.start();
     if (!wait_for(*sim, [&]() { return sim->axi.read_bursts() >= reads_before + 8; }, 200000))
       sim->fail("job made no stream reads");
-    sim->write(kRegCtrl, kCtrlEnable | kCtrlSleepEnable);
-    run.set_ctrl_bits(kCtrlSleepEnable);
+    sim->write(MW_REG_CTRL, MW_CTRL_ENABLE | MW_CTRL_SLEEP_EN);
+    run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
     run.finish();
   }
 
@@ -863,11 +930,11 @@ void test_sleep_write(const Options &options, const CaseSetup &setup) {
   sim->note("writing ECC_ENTRY between jobs, CTRL.SLEEP_EN set since the job started");
   open_buffer_clocks(*sim);
 
-  sim->write(kRegCtrl, 0);
+  sim->write(MW_REG_CTRL, 0);
   sim->memory = setup.image;
   sim->note("run with CTRL.SLEEP_EN set");
   CaseRun run(*sim, setup, options);
-  run.set_ctrl_bits(kCtrlSleepEnable);
+  run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
   run.run_to_end(dump_path(options, setup));
 }
 
@@ -902,13 +969,13 @@ uint64_t read_pair(Sim &sim, uint32_t low) {
 }
 
 LaneCounters read_lane(Sim &sim, uint32_t select) {
-  sim.write(kRegCntLaneSel, select);
+  sim.write(MW_REG_CNT_LANE_SEL, select);
   LaneCounters lane;
-  lane.busy = sim.read(kRegCntLaneBusy);
-  lane.nnz = sim.read(kRegCntLaneNnz);
-  lane.stall_x = sim.read(kRegCntLaneStallX);
-  lane.stall_stream = sim.read(kRegCntLaneStallStream);
-  lane.stall_y = sim.read(kRegCntLaneStallY);
+  lane.busy = sim.read(MW_REG_CNT_LANE_BUSY);
+  lane.nnz = sim.read(MW_REG_CNT_LANE_NNZ);
+  lane.stall_x = sim.read(MW_REG_CNT_LANE_STALL_X);
+  lane.stall_stream = sim.read(MW_REG_CNT_LANE_STALL_STREAM);
+  lane.stall_y = sim.read(MW_REG_CNT_LANE_STALL_Y);
   return lane;
 }
 
@@ -917,14 +984,14 @@ CounterSnapshot snapshot(Sim &sim) {
   counters.cycle = sim.cycle();
   counters.read_beats = sim.axi.read_beats();
   counters.write_beats = sim.axi.write_beats();
-  counters.jobs = sim.read(kRegCntJobs);
-  counters.nnz = read_pair(sim, kRegCntNnzLo);
-  counters.busy = read_pair(sim, kRegCntBusyLo);
-  counters.read_bytes = read_pair(sim, kRegCntRdBytesLo);
-  counters.write_bytes = read_pair(sim, kRegCntWrBytesLo);
-  counters.ecc_corrected = sim.read(kRegCntEccCorr);
-  counters.ecc_uncorrectable = sim.read(kRegCntEccUncorr);
-  counters.ecc_status = sim.read(kRegEccStatus);
+  counters.jobs = sim.read(MW_REG_CNT_JOBS);
+  counters.nnz = read_pair(sim, MW_REG_CNT_NNZ_LO);
+  counters.busy = read_pair(sim, MW_REG_CNT_BUSY_LO);
+  counters.read_bytes = read_pair(sim, MW_REG_CNT_RD_BYTES_LO);
+  counters.write_bytes = read_pair(sim, MW_REG_CNT_WR_BYTES_LO);
+  counters.ecc_corrected = sim.read(MW_REG_CNT_ECC_CORR);
+  counters.ecc_uncorrectable = sim.read(MW_REG_CNT_ECC_UNCORR);
+  counters.ecc_status = sim.read(MW_REG_ECC_STATUS);
   for (int lane = 0; lane < Sim::kLanes; lane++) counters.lanes.push_back(read_lane(sim, lane));
   if (sim.axi.read_beats() != counters.read_beats || sim.axi.write_beats() != counters.write_beats)
     sim.fail("AXI beats while the counters were read from an idle engine");
@@ -966,7 +1033,7 @@ void check_job_counters(Sim &sim, const JobInfo &job, const std::string &name, i
   uint64_t busy = after.busy - before.busy;
   uint32_t corrected = after.ecc_corrected - before.ecc_corrected;
   uint32_t uncorrectable = after.ecc_uncorrectable - before.ecc_uncorrectable;
-  uint32_t status_count = (after.ecc_status & 0xFFFF) - (before.ecc_status & 0xFFFF);
+  uint32_t status_count = MW_ECC_STAT_COUNT(after.ecc_status) - MW_ECC_STAT_COUNT(before.ecc_status);
   sim.note(name + ": " + std::to_string(read_beats) + " R beats, " + std::to_string(write_beats) +
            " W beats, CNT_BUSY " + std::to_string(busy) + ", CNT_ECC_CORR " + std::to_string(corrected) +
            ", CNT_ECC_UNCORR " + std::to_string(uncorrectable));
@@ -1011,12 +1078,12 @@ void check_job_counters(Sim &sim, const JobInfo &job, const std::string &name, i
                std::to_string(last.stall_y - first.stall_y) + ")");
     if (lane_busy > busy)
       sim.fail(lane_name + " CNT_LANE_BUSY " + std::to_string(lane_busy) + " exceeds CNT_BUSY " + std::to_string(busy));
-    if (status == kStatusOk && lane < static_cast<int>(job.lane_nnz.size()) && lane_nnz != job.lane_nnz[lane])
+    if (status == MW_ST_OK && lane < static_cast<int>(job.lane_nnz.size()) && lane_nnz != job.lane_nnz[lane])
       sim.fail(lane_name + " " + compare_text("CNT_LANE_NNZ counts", lane_nnz, job.lane_nnz[lane]) +
                " nonzeros dealt to it");
     lane_total += lane_nnz;
   }
-  if (status == kStatusOk) {
+  if (status == MW_ST_OK) {
     if (job.lane_nnz.size() != static_cast<size_t>(Sim::kLanes)) sim.fail(name + ": the case file gives no lane_nnz");
     if (after.nnz - before.nnz != job.nnz) sim.fail(name + ": " + compare_text("CNT_NNZ counts", after.nnz - before.nnz, job.nnz));
     if (lane_total != job.nnz) sim.fail(name + ": " + compare_text("lane nonzero counters add up to", lane_total, job.nnz));
@@ -1031,7 +1098,7 @@ void check_unused_selects(Sim &sim) {
   }
   for (uint32_t select : {static_cast<uint32_t>(Sim::kLanes), static_cast<uint32_t>(Sim::kLanes + 1), 15U}) {
     LaneCounters lane = read_lane(sim, select);
-    if ((sim.read(kRegCntLaneSel) & 0xF) != select) sim.fail("CNT_LANE_SEL does not read back " + std::to_string(select));
+    if ((sim.read(MW_REG_CNT_LANE_SEL) & MW_CNT_LANE_SEL_MASK) != select) sim.fail("CNT_LANE_SEL does not read back " + std::to_string(select));
     if (lane.busy || lane.nnz || lane.stall_x || lane.stall_stream || lane.stall_y)
       sim.fail("CNT_LANE_SEL " + std::to_string(select) + " reads nonzero lane counters");
   }
@@ -1053,9 +1120,9 @@ void test_counters(const Options &options, const CaseSetup &setup) {
   uint64_t samples = 0;
   run.set_sampler(
       [&]() {
-        uint64_t busy = read_pair(*sim, kRegCntBusyLo);
-        uint64_t read_bytes = read_pair(*sim, kRegCntRdBytesLo);
-        uint64_t write_bytes = read_pair(*sim, kRegCntWrBytesLo);
+        uint64_t busy = read_pair(*sim, MW_REG_CNT_BUSY_LO);
+        uint64_t read_bytes = read_pair(*sim, MW_REG_CNT_RD_BYTES_LO);
+        uint64_t write_bytes = read_pair(*sim, MW_REG_CNT_WR_BYTES_LO);
         if (busy < last_busy || read_bytes < last_read_bytes || write_bytes < last_write_bytes)
           sim->fail("a 64-bit counter read low half first went down (CNT_BUSY " + std::to_string(busy) +
                     ", CNT_RD_BYTES " + std::to_string(read_bytes) + ", CNT_WR_BYTES " + std::to_string(write_bytes) + ")");
@@ -1086,9 +1153,9 @@ void test_counters(const Options &options, const CaseSetup &setup) {
     // Clear before the last job, so that its counts are also checked from zero
     if (index + 1 == setup.jobs.size() && index > 0) {
       sim->note("writing CTRL.CNT_CLEAR before job " + std::to_string(index));
-      sim->write(kRegCtrl, kCtrlEnable | run.ctrl_bits() | kCtrlCntClear);
-      uint32_t ctrl = sim->read(kRegCtrl);
-      if (ctrl != (kCtrlEnable | run.ctrl_bits())) sim->fail("CTRL reads " + hex(ctrl) + " after CNT_CLEAR");
+      sim->write(MW_REG_CTRL, MW_CTRL_ENABLE | run.ctrl_bits() | MW_CTRL_CNT_CLEAR);
+      uint32_t ctrl = sim->read(MW_REG_CTRL);
+      if (ctrl != (MW_CTRL_ENABLE | run.ctrl_bits())) sim->fail("CTRL reads " + hex(ctrl) + " after CNT_CLEAR");
       before = snapshot(*sim);
       check_cleared(*sim, before, "after CNT_CLEAR");
       run.counters_cleared();
@@ -1123,33 +1190,33 @@ void test_counters(const Options &options, const CaseSetup &setup) {
 void test_counter_registers(const Options &options) {
   auto sim = fresh_sim(options, nullptr);
   sim->note("checking counter reset values");
-  if (sim->read(kRegCntLaneSel) != 0) sim->fail("CNT_LANE_SEL does not reset to 0");
+  if (sim->read(MW_REG_CNT_LANE_SEL) != 0) sim->fail("CNT_LANE_SEL does not reset to 0");
   CounterSnapshot counters = snapshot(*sim);
   check_cleared(*sim, counters, "after reset");
 
   sim->note("checking CNT_LANE_SEL bits and byte strobes");
-  walk_register(*sim, {kRegCntLaneSel, "CNT_LANE_SEL", 0xF});
-  sim->write(kRegCntLaneSel, 0xFFFFFFFF);
-  if (sim->read(kRegCntLaneSel) != 0xF) sim->fail("CNT_LANE_SEL keeps bits outside [3:0]");
+  walk_register(*sim, {MW_REG_CNT_LANE_SEL, "CNT_LANE_SEL", MW_CNT_LANE_SEL_MASK});
+  sim->write(MW_REG_CNT_LANE_SEL, 0xFFFFFFFF);
+  if (sim->read(MW_REG_CNT_LANE_SEL) != MW_CNT_LANE_SEL_MASK) sim->fail("CNT_LANE_SEL keeps bits outside its field");
   check_unused_selects(*sim);
-  sim->write(kRegCntLaneSel, 0);
+  sim->write(MW_REG_CNT_LANE_SEL, 0);
 
   sim->note("checking that counters ignore writes");
-  const uint32_t read_only[] = {kRegCntRdBytesLo, kRegCntRdBytesHi, kRegCntWrBytesLo, kRegCntWrBytesHi,
-                                kRegCntEccCorr,   kRegCntEccUncorr, kRegCntLaneBusy,  kRegCntLaneNnz,
-                                kRegCntLaneStallX, kRegCntLaneStallStream, kRegCntLaneStallY};
+  const uint32_t read_only[] = {MW_REG_CNT_RD_BYTES_LO, MW_REG_CNT_RD_BYTES_HI, MW_REG_CNT_WR_BYTES_LO, MW_REG_CNT_WR_BYTES_HI,
+                                MW_REG_CNT_ECC_CORR,   MW_REG_CNT_ECC_UNCORR, MW_REG_CNT_LANE_BUSY,  MW_REG_CNT_LANE_NNZ,
+                                MW_REG_CNT_LANE_STALL_X, MW_REG_CNT_LANE_STALL_STREAM, MW_REG_CNT_LANE_STALL_Y};
   for (uint32_t offset : read_only) {
     sim->write(offset, 0xFFFFFFFF);
     if (sim->read(offset) != 0) sim->fail("counter at " + hex(offset) + " took a write");
   }
 
   sim->note("checking CTRL.CNT_CLEAR");
-  sim->write(kRegCtrl, kCtrlCntClear | kCtrlSleepEnable);
-  if (sim->read(kRegCtrl) != kCtrlSleepEnable) sim->fail("CTRL does not read back SLEEP_EN alone after CNT_CLEAR");
-  sim->write(kRegCtrl, 0);
+  sim->write(MW_REG_CTRL, MW_CTRL_CNT_CLEAR | MW_CTRL_SLEEP_EN);
+  if (sim->read(MW_REG_CTRL) != MW_CTRL_SLEEP_EN) sim->fail("CTRL does not read back SLEEP_EN alone after CNT_CLEAR");
+  sim->write(MW_REG_CTRL, 0);
 
   // The offsets past the lane counters stay unmapped
-  for (uint32_t offset : {0x0A4U, 0x0FCU}) {
+  for (uint32_t offset : {MW_REG_CNT_LANE_STALL_Y + 4, 0x0FCU}) {
     if (sim->read(offset, true) != 0) sim->fail("unmapped offset " + hex(offset) + " reads nonzero");
   }
 }

@@ -62,7 +62,7 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
   for (size_t j = 0; j < setup_.jobs.size() && j < posted_; j++) {
     const JobInfo &job = setup_.jobs[j];
     bool read_failed = entry_read(j).any_failed && j + setup_.dring_size >= posted_;
-    if (job.expect_status != kStatusDescInvalid && !read_failed) continue;
+    if (job.expect_status != MW_ST_DESC_INVALID && !read_failed) continue;
     uint64_t data_start = job.x_addr - job.x_addr % kBeatBytes;
     uint64_t data_end = job.y_addr + job.y_bytes();
     if (ar.addr < data_end && end > data_start)
@@ -75,7 +75,7 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
   // lane table may be read during validation while earlier jobs run
   for (size_t j = 0; j < setup_.jobs.size() && j < posted_; j++) {
     const JobInfo &job = setup_.jobs[j];
-    if (!job.fence || traces_[j].fence_checked || job.expect_status == kStatusDescInvalid) continue;
+    if (!job.fence || traces_[j].fence_checked || job.expect_status == MW_ST_DESC_INVALID) continue;
     uint64_t table_end = job.tile_table + Sim::kLanes * 8;
     uint64_t x_end = job.x_addr + static_cast<uint64_t>(job.n) * job.element_bytes();
     bool table = ar.addr < table_end && end > job.tile_table;
@@ -103,12 +103,12 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
 
 // Follow the reads of every descriptor ring entry, the first beat holding the tag
 void JobMonitor::on_read_beat(uint64_t addr, unsigned resp) {
-  uint64_t ring_bytes = static_cast<uint64_t>(setup_.dring_size) * kDescBytes;
+  uint64_t ring_bytes = static_cast<uint64_t>(setup_.dring_size) * MW_DESC_BYTES;
   if (addr < setup_.dring_base || addr >= setup_.dring_base + ring_bytes) return;
   uint64_t offset = addr - setup_.dring_base;
-  EntryRead &entry = entries_[offset / kDescBytes];
+  EntryRead &entry = entries_[offset / MW_DESC_BYTES];
   bool failed = resp != kRespOkay;
-  if (offset % kDescBytes == 0) {
+  if (offset % MW_DESC_BYTES == 0) {
     entry.tag_failed = failed;
     entry.any_failed = failed;
   } else {
@@ -145,12 +145,12 @@ void JobMonitor::check_after_error(size_t job, uint64_t addr, uint64_t valid_sin
 }
 
 void JobMonitor::on_write_address(const AxiAddress &aw, uint64_t valid_since, uint64_t cycle) {
-  uint64_t ring_bytes = static_cast<uint64_t>(setup_.cring_size) * kRecordBytes;
+  uint64_t ring_bytes = static_cast<uint64_t>(setup_.cring_size) * MW_RECORD_BYTES;
 
   // Completion records
   if (aw.addr >= setup_.cring_base && aw.addr < setup_.cring_base + ring_bytes) {
     size_t job = records_issued_;
-    uint64_t slot_addr = setup_.cring_base + (job % setup_.cring_size) * kRecordBytes;
+    uint64_t slot_addr = setup_.cring_base + (job % setup_.cring_size) * MW_RECORD_BYTES;
     if (job >= posted_)
       sim_.fail("record written at " + hex(aw.addr) + " with no descriptor posted for it");
     if (aw.addr != slot_addr || aw.len != 0)
@@ -196,7 +196,7 @@ void JobMonitor::on_write_burst(const AxiAddress &aw, const std::vector<AxiWrite
   if (owner.kind == kBurstRecord) {
     if (beats[0].strb != 0xFFFFFFFFU)
       sim_.fail("record of job " + std::to_string(owner.job) + " written with partial strobes");
-    std::copy(beats[0].data, beats[0].data + kRecordBytes, traces_[owner.job].record);
+    std::copy(beats[0].data, beats[0].data + MW_RECORD_BYTES, traces_[owner.job].record);
     return;
   }
 

@@ -111,16 +111,16 @@ class CaseRun {
     sim_.note("programming rings: " + std::to_string(setup_.jobs.size()) + " jobs, dring " +
               std::to_string(setup_.dring_size) + " entries, cring " +
               std::to_string(setup_.cring_size) + " slots");
-    sim_.write(kRegDringBaseLo, static_cast<uint32_t>(setup_.dring_base));
-    sim_.write(kRegDringBaseHi, static_cast<uint32_t>(setup_.dring_base >> 32));
-    sim_.write(kRegDringSize, setup_.dring_size);
-    sim_.write(kRegCringBaseLo, static_cast<uint32_t>(setup_.cring_base));
-    sim_.write(kRegCringBaseHi, static_cast<uint32_t>(setup_.cring_base >> 32));
-    sim_.write(kRegCringSize, setup_.cring_size);
-    sim_.write(kRegIrqEnable, kIrqDone | kIrqError | kIrqFatal);
-    sim_.write(kRegCtrl, kCtrlEnable | ctrl_bits_);
-    jobs_counted_ = sim_.read(kRegCntJobs);
-    if (sim_.read(kRegDringSize) != setup_.dring_size || sim_.read(kRegCringSize) != setup_.cring_size)
+    sim_.write(MW_REG_DRING_BASE_LO, static_cast<uint32_t>(setup_.dring_base));
+    sim_.write(MW_REG_DRING_BASE_HI, static_cast<uint32_t>(setup_.dring_base >> 32));
+    sim_.write(MW_REG_DRING_SIZE, setup_.dring_size);
+    sim_.write(MW_REG_CRING_BASE_LO, static_cast<uint32_t>(setup_.cring_base));
+    sim_.write(MW_REG_CRING_BASE_HI, static_cast<uint32_t>(setup_.cring_base >> 32));
+    sim_.write(MW_REG_CRING_SIZE, setup_.cring_size);
+    sim_.write(MW_REG_IRQ_ENABLE, kIrqBits);
+    sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | ctrl_bits_);
+    jobs_counted_ = sim_.read(MW_REG_CNT_JOBS);
+    if (sim_.read(MW_REG_DRING_SIZE) != setup_.dring_size || sim_.read(MW_REG_CRING_SIZE) != setup_.cring_size)
       sim_.fail("ring size registers do not hold the programmed values");
   }
 
@@ -135,9 +135,9 @@ class CaseRun {
       if (alone && posted_ > records_read_) break;
       if (before_post_) before_post_(posted_);
       if (job.ecc.present) arm_ecc(posted_);
-      uint64_t entry = setup_.dring_base + (posted_ % setup_.dring_size) * kDescBytes;
+      uint64_t entry = setup_.dring_base + (posted_ % setup_.dring_size) * MW_DESC_BYTES;
       if (entry != job.desc_addr) {
-        for (int i = 0; i < kDescBytes; i++) sim_.memory.write(entry + i, setup_.image.read(job.desc_addr + i));
+        for (unsigned i = 0; i < MW_DESC_BYTES; i++) sim_.memory.write(entry + i, setup_.image.read(job.desc_addr + i));
       }
       posted_++;
     }
@@ -156,7 +156,7 @@ class CaseRun {
   // Post descriptors and ring the doorbell
   void post() {
     if (!stage()) return;
-    sim_.write(kRegDringProd, producer_index());
+    sim_.write(MW_REG_DRING_PROD, producer_index());
     doorbell_written();
   }
 
@@ -185,9 +185,9 @@ class CaseRun {
     while (records_read_ < setup_.jobs.size() && !fatal_seen_) {
       if (options_.spec_bound) check_bounds();
       if (sim_.cycle() - job_start_ > job_bound(records_read_)) {
-        std::string state = "STATUS " + hex(sim_.read(kRegStatus)) + ", DRING_CONS " +
-                            std::to_string(sim_.read(kRegDringCons)) + ", CRING_WR " +
-                            std::to_string(sim_.read(kRegCringWr)) + ", " +
+        std::string state = "STATUS " + hex(sim_.read(MW_REG_STATUS)) + ", DRING_CONS " +
+                            std::to_string(sim_.read(MW_REG_DRING_CONS)) + ", CRING_WR " +
+                            std::to_string(sim_.read(MW_REG_CRING_WR)) + ", " +
                             std::to_string(sim_.axi.outstanding()) + " bursts outstanding, last AXI handshake at cycle " +
                             std::to_string(sim_.axi.last_handshake());
         sim_.fail("watchdog: job " + std::to_string(records_read_) + " (tag " +
@@ -223,7 +223,7 @@ class CaseRun {
     std::ofstream file(path, std::ios::binary);
     for (size_t index = 0; index < setup_.jobs.size(); index++) {
       const JobInfo &job = setup_.jobs[index];
-      uint32_t count = statuses_[index] == kStatusOk ? job.m : 0;
+      uint32_t count = statuses_[index] == MW_ST_OK ? job.m : 0;
       uint8_t header[32] = {'M', 'W', 'Y', '1'};
       uint32_t job_index = static_cast<uint32_t>(index);
       std::memcpy(header + 4, &job_index, 4);
@@ -333,18 +333,18 @@ class CaseRun {
 
   // Interrupt handler
   void service() {
-    uint32_t irq_status = sim_.read(kRegIrqStatus);
+    uint32_t irq_status = sim_.read(MW_REG_IRQ_STATUS);
     bool irq_pin = sim_.irq();
     if (irq_status != 0) {
       irq_seen_ |= irq_status;
-      sim_.write(kRegIrqStatus, irq_status);
+      sim_.write(MW_REG_IRQ_STATUS, irq_status);
     }
-    if ((irq_status & kIrqFatal) && !fatal_expected_) {
-      sim_.fail("fatal stop: FATAL_TAG " + hex(sim_.read(kRegFatalTag)) + ", FATAL_STATUS " +
-                hex(sim_.read(kRegFatalStatus)));
+    if ((irq_status & MW_IRQ_FATAL) && !fatal_expected_) {
+      sim_.fail("fatal stop: FATAL_TAG " + hex(sim_.read(MW_REG_FATAL_TAG)) + ", FATAL_STATUS " +
+                hex(sim_.read(MW_REG_FATAL_STATUS)));
     }
 
-    uint32_t write_index = sim_.read(kRegCringWr) & 0xFFFF;
+    uint32_t write_index = sim_.read(MW_REG_CRING_WR) & MW_RING_INDEX_MASK;
     uint64_t available = (write_index + setup_.cring_size - records_read_ % setup_.cring_size) %
                          setup_.cring_size;
     if (records_read_ + available > monitor_.records_done())
@@ -357,14 +357,14 @@ class CaseRun {
       restart_watchdog();
       if (options_.slow_reader != 0 || i + 1 == available) {
         sim_.steps(options_.slow_reader);
-        sim_.write(kRegCringRd, static_cast<uint32_t>(records_read_ % setup_.cring_size));
+        sim_.write(MW_REG_CRING_RD, static_cast<uint32_t>(records_read_ % setup_.cring_size));
         monitor_.set_freed(records_read_);
         freed_cycles_.resize(records_read_, sim_.cycle());
       }
     }
 
     // Collect the records written before an expected fatal stop, then stop servicing
-    if (irq_status & kIrqFatal) {
+    if (irq_status & MW_IRQ_FATAL) {
       fatal_seen_ = true;
       fatal_irq_pin_ = irq_pin;
       return;
@@ -380,16 +380,16 @@ class CaseRun {
     const EccInjection &ecc = setup_.jobs[index].ecc;
     sim_.note("job " + std::to_string(index) + ": ECC_ENTRY " + std::to_string(ecc.entry) + ", ECC_INJECT " +
               hex(ecc.inject));
-    sim_.write(kRegEccEntry, ecc.entry);
-    sim_.write(kRegEccInject, ecc.inject);
+    sim_.write(MW_REG_ECC_ENTRY, ecc.entry);
+    sim_.write(MW_REG_ECC_INJECT, ecc.inject);
   }
 
   // Corrected count and uncorrectable flag of one job, then clear them
   void check_ecc_status(size_t index, const std::string &name) {
     const EccInjection &ecc = setup_.jobs[index].ecc;
-    uint32_t value = sim_.read(kRegEccStatus);
-    uint32_t corrected = value & 0xFFFF;
-    bool seen = (value >> 16) & 1U;
+    uint32_t value = sim_.read(MW_REG_ECC_STATUS);
+    uint32_t corrected = MW_ECC_STAT_COUNT(value);
+    bool seen = (value & MW_ECC_STAT_FAIL) != 0;
     bool expect_seen = ecc.present && ecc.uncorrectable;
     uint32_t low = ecc.present ? ecc.corrected_min : 0;
     uint32_t high = ecc.present ? ecc.corrected_max : 0;
@@ -400,24 +400,24 @@ class CaseRun {
     if (seen != expect_seen)
       sim_.fail(name + ": ECC_STATUS[16] is " + std::to_string(seen) + ", expected " + std::to_string(expect_seen));
     if (ecc.present) {
-      uint32_t inject = sim_.read(kRegEccInject);
-      if (inject & 0xFU) sim_.fail(name + ": ECC_INJECT still reads " + hex(inject) + " after the job");
+      uint32_t inject = sim_.read(MW_REG_ECC_INJECT);
+      if (inject & kEccInjectKinds) sim_.fail(name + ": ECC_INJECT still reads " + hex(inject) + " after the job");
     }
-    sim_.write(kRegEccStatus, 0x1FFFF);
-    if (sim_.read(kRegEccStatus) != 0) sim_.fail(name + ": ECC_STATUS not cleared by writing ones");
+    sim_.write(MW_REG_ECC_STATUS, MW_ECC_STAT_COUNT_MASK | MW_ECC_STAT_FAIL);
+    if (sim_.read(MW_REG_ECC_STATUS) != 0) sim_.fail(name + ": ECC_STATUS not cleared by writing ones");
   }
 
   // Detail of the record: a given value, or the address of the first failing y burst
   void check_detail(size_t index, int status, const std::string &name) {
     const JobInfo &job = setup_.jobs[index];
-    uint64_t slot = setup_.cring_base + (index % setup_.cring_size) * kRecordBytes;
-    uint64_t detail = sim_.memory.read_le(slot + 0x08, 8);
+    uint64_t slot = setup_.cring_base + (index % setup_.cring_size) * MW_RECORD_BYTES;
+    uint64_t detail = sim_.memory.read_le(slot + MW_REC_DETAIL, 8);
     if (job.has_detail && status == job.expect_status && detail != job.expect_detail)
       sim_.fail(name + ": record detail " + hex(detail) + ", expected " + hex(job.expect_detail));
-    unsigned unit = sim_.memory.read(slot + 0x05);
+    unsigned unit = sim_.memory.read(slot + MW_REC_UNIT);
     if (job.has_unit && status == job.expect_status && unit != job.expect_unit)
       sim_.fail(name + ": record unit " + std::to_string(unit) + ", expected lane " + std::to_string(job.expect_unit));
-    if (!job.write_detail || status != kStatusWriteError) return;
+    if (!job.write_detail || status != MW_ST_WRITE_ERROR) return;
     const AxiInjection *first = nullptr;
     for (const auto &injection : sim_.axi.injections()) {
       if (!injection.write || injection.job != static_cast<int>(index) || injection.fired_cycle == 0) continue;
@@ -431,18 +431,18 @@ class CaseRun {
 
   // Record of a descriptor that was read with an error and never started
   void check_descriptor_error(size_t index, const uint8_t *record, const std::string &name) {
-    uint64_t entry = setup_.dring_base + (index % setup_.dring_size) * kDescBytes;
+    uint64_t entry = setup_.dring_base + (index % setup_.dring_size) * MW_DESC_BYTES;
     uint64_t detail = 0;
     uint64_t cycles = 0;
     uint64_t nnz = 0;
-    std::memcpy(&detail, record + 0x08, 8);
-    std::memcpy(&cycles, record + 0x10, 8);
-    std::memcpy(&nnz, record + 0x18, 8);
-    if (record[4] != kStatusReadError)
-      sim_.fail(name + ": status " + std::to_string(record[4]) + " after a descriptor read error, expected " +
-                std::to_string(kStatusReadError));
-    if (record[5] != 0)
-      sim_.fail(name + ": record unit " + std::to_string(record[5]) + " after a descriptor read error");
+    std::memcpy(&detail, record + MW_REC_DETAIL, 8);
+    std::memcpy(&cycles, record + MW_REC_CYCLES, 8);
+    std::memcpy(&nnz, record + MW_REC_NONZEROS, 8);
+    if (record[MW_REC_STATUS] != MW_ST_READ_ERROR)
+      sim_.fail(name + ": status " + std::to_string(record[MW_REC_STATUS]) +
+                " after a descriptor read error, expected " + std::to_string(MW_ST_READ_ERROR));
+    if (record[MW_REC_UNIT] != 0)
+      sim_.fail(name + ": record unit " + std::to_string(record[MW_REC_UNIT]) + " after a descriptor read error");
     if (detail != entry)
       sim_.fail(name + ": record detail " + hex(detail) + ", expected the descriptor entry " + hex(entry));
     if (cycles != 0 || nnz != 0)
@@ -454,20 +454,20 @@ class CaseRun {
   bool process_record(size_t index) {
     const JobInfo &job = setup_.jobs[index];
     const JobTrace &trace = monitor_.trace(index);
-    uint64_t slot = setup_.cring_base + (index % setup_.cring_size) * kRecordBytes;
-    uint8_t record[kRecordBytes];
-    for (int i = 0; i < kRecordBytes; i++) record[i] = sim_.memory.read(slot + i);
+    uint64_t slot = setup_.cring_base + (index % setup_.cring_size) * MW_RECORD_BYTES;
+    uint8_t record[MW_RECORD_BYTES];
+    for (unsigned i = 0; i < MW_RECORD_BYTES; i++) record[i] = sim_.memory.read(slot + i);
     std::string name = setup_.name + " job " + std::to_string(index);
 
     if (!trace.record_done) sim_.fail(name + ": record counted by CRING_WR but never written");
-    if (std::memcmp(record, trace.record, kRecordBytes) != 0)
+    if (std::memcmp(record, trace.record, MW_RECORD_BYTES) != 0)
       sim_.fail(name + ": record in memory differs from the record written on the bus");
 
-    uint32_t tag = static_cast<uint32_t>(sim_.memory.read_le(slot, 4));
-    int status = record[4];
-    uint16_t flags = static_cast<uint16_t>(sim_.memory.read_le(slot + 6, 2));
-    uint64_t cycles = sim_.memory.read_le(slot + 0x10, 8);
-    uint64_t nnz = sim_.memory.read_le(slot + 0x18, 8);
+    uint32_t tag = static_cast<uint32_t>(sim_.memory.read_le(slot + MW_REC_TAG, 4));
+    int status = record[MW_REC_STATUS];
+    uint16_t flags = static_cast<uint16_t>(sim_.memory.read_le(slot + MW_REC_FLAGS, 2));
+    uint64_t cycles = sim_.memory.read_le(slot + MW_REC_CYCLES, 8);
+    uint64_t nnz = sim_.memory.read_le(slot + MW_REC_NONZEROS, 8);
     sim_.note(name + ": record tag " + hex(tag) + " status " + std::to_string(status) + " nnz " +
               std::to_string(nnz) + " cycles " + std::to_string(cycles));
 
@@ -476,11 +476,12 @@ class CaseRun {
     uint32_t expect_tag = entry.tag_failed ? 0 : job.tag;
     if (tag != expect_tag) sim_.fail(name + ": record tag " + hex(tag) + ", expected " + hex(expect_tag));
     if (entry.any_failed) check_descriptor_error(index, record, name);
-    if (flags != 0x8000) sim_.fail(name + ": record bytes 6-7 read " + hex(flags) + ", expected 0x8000");
+    if (flags != MW_RECORD_VALID)
+      sim_.fail(name + ": record flags read " + hex(flags) + ", expected " + hex(MW_RECORD_VALID));
     // A job that started before its predecessor's write error was reported is aborted with
     // PRIOR_WRITE_ERROR, and one that had not started runs after the resume, so either is legal.
-    bool discarded_ok = job.or_discarded && status == kStatusOk;
-    bool prior_ok = status == kStatusPriorWriteError && index > 0 && statuses_[index - 1] == kStatusWriteError;
+    bool discarded_ok = job.or_discarded && status == MW_ST_OK;
+    bool prior_ok = status == MW_ST_PRIOR_WRITE_ERROR && index > 0 && statuses_[index - 1] == MW_ST_WRITE_ERROR;
     if (status != job.expect_status && !discarded_ok && !prior_ok)
       sim_.fail(name + ": status " + std::to_string(status) + ", expected " +
                 std::to_string(job.expect_status));
@@ -489,7 +490,7 @@ class CaseRun {
     check_detail(index, status, name);
     if (after_record_) after_record_(index, status);
     if (setup_.any_ecc()) check_ecc_status(index, name);
-    if (status != kStatusOk) return true;
+    if (status != MW_ST_OK) return true;
 
     if (nnz != job.nnz)
       sim_.fail(name + ": record counts " + std::to_string(nnz) + " nonzeros, expected " +
@@ -543,9 +544,9 @@ class CaseRun {
 
   // Wait for every started job's record, check the ring stays halted, then resume
   void resume_after_halt() {
-    uint32_t status = sim_.read(kRegStatus);
-    if (!(status & kStatusHalted)) return;
-    uint32_t consumer = sim_.read(kRegDringCons) & 0xFFFF;
+    uint32_t status = sim_.read(MW_REG_STATUS);
+    if (!(status & MW_STATUS_HALTED)) return;
+    uint32_t consumer = sim_.read(MW_REG_DRING_CONS) & MW_RING_INDEX_MASK;
     uint64_t in_ring = (posted_ % setup_.dring_size + setup_.dring_size - consumer) % setup_.dring_size;
     uint64_t started = posted_ - in_ring;
     if (records_read_ < started) return;
@@ -556,20 +557,20 @@ class CaseRun {
     sim_.steps(500);
     monitor_.set_quiet(false);
     if (monitor_.y_bursts() != writes_before) sim_.fail("y written while the ring is halted");
-    if ((sim_.read(kRegDringCons) & 0xFFFF) != consumer) sim_.fail("DRING_CONS moved while halted");
-    if (!(sim_.read(kRegStatus) & kStatusHalted)) sim_.fail("STATUS.HALTED cleared without a resume");
+    if ((sim_.read(MW_REG_DRING_CONS) & MW_RING_INDEX_MASK) != consumer) sim_.fail("DRING_CONS moved while halted");
+    if (!(sim_.read(MW_REG_STATUS) & MW_STATUS_HALTED)) sim_.fail("STATUS.HALTED cleared without a resume");
 
     if (before_resume_) before_resume_();
     sim_.note("resuming");
     if (resume_request_ == kNoRequest) {
-      sim_.write(kRegCtrl, kCtrlEnable | kCtrlResume | ctrl_bits_);
+      sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | MW_CTRL_RESUME | ctrl_bits_);
     } else {
-      write_with_request(sim_, kRegCtrl, kCtrlEnable | kCtrlResume | ctrl_bits_, resume_request_, "resume");
+      write_with_request(sim_, MW_REG_CTRL, MW_CTRL_ENABLE | MW_CTRL_RESUME | ctrl_bits_, resume_request_, "resume");
       resume_request_ = kNoRequest;
     }
     monitor_.resumed(sim_.cycle());
     resume_cycles_.push_back(sim_.cycle());
-    if (sim_.read(kRegCtrl) & kCtrlResume) sim_.fail("CTRL.RESUME reads 1");
+    if (sim_.read(MW_REG_CTRL) & MW_CTRL_RESUME) sim_.fail("CTRL.RESUME reads 1");
     halted_ = false;
     restart_watchdog();
   }
@@ -577,19 +578,19 @@ class CaseRun {
   // Final state: ring drained, engine idle, counters agree, halted after a final error
   void check_idle() {
     uint64_t start = sim_.cycle();
-    while (sim_.read(kRegStatus) & kStatusBusy) {
+    while (sim_.read(MW_REG_STATUS) & MW_STATUS_BUSY) {
       if (sim_.cycle() - start > 1000) sim_.fail("STATUS.BUSY still set 1000 cycles after the last record");
     }
-    uint32_t status = sim_.read(kRegStatus);
-    if (((status >> 8) & 0xFF) != static_cast<uint32_t>(statuses_.back()))
-      sim_.fail("STATUS[15:8] reads " + hex((status >> 8) & 0xFF) + ", last record status " +
+    uint32_t status = sim_.read(MW_REG_STATUS);
+    if (MW_STATUS_LAST(status) != static_cast<uint32_t>(statuses_.back()))
+      sim_.fail("STATUS[15:8] reads " + hex(MW_STATUS_LAST(status)) + ", last record status " +
                 hex(static_cast<uint64_t>(statuses_.back())));
-    if ((sim_.read(kRegDringCons) & 0xFFFF) != posted_ % setup_.dring_size)
+    if ((sim_.read(MW_REG_DRING_CONS) & MW_RING_INDEX_MASK) != posted_ % setup_.dring_size)
       sim_.fail("DRING_CONS does not reach DRING_PROD");
-    if ((sim_.read(kRegCntJobs) - jobs_counted_) != setup_.jobs.size())
+    if ((sim_.read(MW_REG_CNT_JOBS) - jobs_counted_) != setup_.jobs.size())
       sim_.fail("CNT_JOBS did not count every record");
     if (halted_) {
-      if (!(status & kStatusHalted)) sim_.fail("STATUS.HALTED not set after the final error record");
+      if (!(status & MW_STATUS_HALTED)) sim_.fail("STATUS.HALTED not set after the final error record");
       monitor_.set_quiet(true);
       sim_.steps(500);
       monitor_.set_quiet(false);
@@ -600,11 +601,11 @@ class CaseRun {
     bool any_error = false;
     bool any_done = false;
     for (size_t j = 0; j < setup_.jobs.size(); j++) {
-      any_error = any_error || setup_.jobs[j].expect_status != kStatusOk;
-      any_done = any_done || (setup_.jobs[j].irq && setup_.jobs[j].expect_status == kStatusOk);
+      any_error = any_error || setup_.jobs[j].expect_status != MW_ST_OK;
+      any_done = any_done || (setup_.jobs[j].irq && setup_.jobs[j].expect_status == MW_ST_OK);
     }
-    if (any_done && !(irq_seen_ & kIrqDone)) sim_.fail("IRQ_STATUS.DONE never set");
-    if (any_error && !(irq_seen_ & kIrqError)) sim_.fail("IRQ_STATUS.ERROR never set");
+    if (any_done && !(irq_seen_ & MW_IRQ_DONE)) sim_.fail("IRQ_STATUS.DONE never set");
+    if (any_error && !(irq_seen_ & MW_IRQ_ERROR)) sim_.fail("IRQ_STATUS.ERROR never set");
   }
 
   Sim &sim_;

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vmw_spmv_top.h"
+#include "mw_spmv_regs.h"
 #include "tb_axi.h"
 #include "tb_util.h"
 #include "verilated.h"
@@ -20,61 +21,11 @@
 #define TB_TILE_ENTRIES 16384
 #endif
 
-// Register offsets
-enum RegisterOffset : uint32_t {
-  kRegId = 0x000,
-  kRegBuild = 0x004,
-  kRegCtrl = 0x008,
-  kRegStatus = 0x00C,
-  kRegIrqStatus = 0x010,
-  kRegIrqEnable = 0x014,
-  kRegDringBaseLo = 0x018,
-  kRegDringBaseHi = 0x01C,
-  kRegDringSize = 0x020,
-  kRegDringProd = 0x024,
-  kRegDringCons = 0x028,
-  kRegCringBaseLo = 0x02C,
-  kRegCringBaseHi = 0x030,
-  kRegCringSize = 0x034,
-  kRegCringWr = 0x038,
-  kRegCringRd = 0x03C,
-  kRegAxiAttr = 0x040,
-  kRegTimeout = 0x044,
-  kRegEccStatus = 0x048,
-  kRegEccInject = 0x04C,
-  kRegFatalTag = 0x050,
-  kRegFatalStatus = 0x054,
-  kRegEccEntry = 0x058,
-  kRegCntJobs = 0x060,
-  kRegCntNnzLo = 0x064,
-  kRegCntNnzHi = 0x068,
-  kRegCntBusyLo = 0x06C,
-  kRegCntBusyHi = 0x070,
-  kRegCntRdBytesLo = 0x074,
-  kRegCntRdBytesHi = 0x078,
-  kRegCntWrBytesLo = 0x07C,
-  kRegCntWrBytesHi = 0x080,
-  kRegCntEccCorr = 0x084,
-  kRegCntEccUncorr = 0x088,
-  kRegCntLaneSel = 0x08C,
-  kRegCntLaneBusy = 0x090,
-  kRegCntLaneNnz = 0x094,
-  kRegCntLaneStallX = 0x098,
-  kRegCntLaneStallStream = 0x09C,
-  kRegCntLaneStallY = 0x0A0,
-};
-
-static const uint32_t kCtrlEnable = 1U << 0;
-static const uint32_t kCtrlResume = 1U << 1;
-static const uint32_t kCtrlSleepEnable = 1U << 2;
-static const uint32_t kCtrlCntClear = 1U << 3;
-static const uint32_t kStatusBusy = 1U << 0;
-static const uint32_t kStatusHalted = 1U << 1;
-static const uint32_t kStatusFatal = 1U << 2;
-static const uint32_t kStatusUnused = 0xFFFF00F8U;
-static const uint32_t kIrqDone = 1U << 0;
-static const uint32_t kIrqError = 1U << 1;
-static const uint32_t kIrqFatal = 1U << 2;
+// Field groups of the header
+static const uint32_t kStatusUnused =
+    ~(MW_STATUS_BUSY | MW_STATUS_HALTED | MW_STATUS_FATAL | MW_STATUS_LAST_MASK);
+static const uint32_t kIrqBits = MW_IRQ_DONE | MW_IRQ_ERROR | MW_IRQ_FATAL;
+static const uint32_t kEccInjectKinds = MW_INJ_X_SINGLE | MW_INJ_X_DOUBLE | MW_INJ_Y_SINGLE | MW_INJ_Y_DOUBLE;
 
 // One APB transfer
 struct ApbTransfer {

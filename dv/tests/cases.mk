@@ -9,8 +9,8 @@ MW_PACK := dv/packer/mw_pack.py
 MW_PACK_SRC := $(MW_PACK) dv/packer/mw_recipes.py
 MW_CASE_OUT := $(BUILD)/cases
 MW_MODEL := $(BUILD)/model/mw_ref_main
-MW_MODEL_SRC := dv/model/mw_ref_model.h dv/model/mw_ref_model.cpp dv/model/mw_ref_main.cpp
-MW_MODEL_FLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
+MW_MODEL_SRC := dv/model/mw_ref_model.h dv/model/mw_ref_model.cpp dv/model/mw_ref_main.cpp sw/include/mw_spmv_regs.h
+MW_MODEL_FLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off -Isw/include
 
 MW_CASES := $(shell $(PYTHON) $(MW_PACK) --list --skip-tag throughput)
 MW_THROUGHPUT_CASES := $(shell $(PYTHON) $(MW_PACK) --list --tag throughput)
