@@ -22,14 +22,49 @@ ST_COLUMN_RANGE = 0x04
 ST_LENGTH_MISMATCH = 0x05
 ST_ECC_ERROR = 0x06
 
-DESC_BYTES = 128
-LANE_ENTRY_BYTES = 32
 BEAT = 32
-RUN_MAX = 16383
-BLOCK = 8
+
+# Memory formats, which make model-check compares with the register header
+OPCODE_SPMV = 0x01
+DESC_PREC_B32 = 1 << 8
+DESC_FMT_BLOCK = 1 << 9
+DESC_FENCE = 1 << 10
+DESC_IRQ = 1 << 11
+DESC_LANES_SHIFT = 16
+DESC_LANES_MASK = 0xFF << DESC_LANES_SHIFT
+
+DESC_BYTES = 128
+DESC_CTRL = 0x00
+DESC_TAG = 0x04
+DESC_M = 0x08
+DESC_N = 0x0C
+DESC_H = 0x10
+DESC_W = 0x14
+DESC_ALPHA = 0x20
+DESC_BETA = 0x28
+DESC_X_ADDR = 0x30
+DESC_Y_ADDR = 0x38
+DESC_LANE_TABLE = 0x40
+DESC_TILE_TABLE = 0x48
+
+LANE_ENTRY_BYTES = 32
+LT_VALUES = 0x00
+LT_INDICES = 0x08
+LT_STRUCTURE = 0x10
+
+TT_WORD_BYTES = 8
+TT_NNZ_MASK = 0xFFFFFFFF
+TT_ENTRIES_SHIFT = 32
 
 SE_CONT = 0x8000
 SE_EMPTY = 0xC000
+SE_LENGTH_MASK = 0x7FFF
+RUN_MAX = 16383
+BLOCK = 8
+
+INJ_BIT0_SHIFT = 8
+INJ_BIT1_SHIFT = 16
+ECC_DETAIL_Y = 1 << 16
 
 PLANT_STATUS = {
     "column_range": ST_COLUMN_RANGE,
@@ -136,10 +171,18 @@ def merge_empty(entries, policy, rng):
     return merged
 
 
+def is_run(word):
+    return word & SE_EMPTY == SE_EMPTY
+
+
 def entry_length(word):
-    if word & SE_CONT and word & 0x4000:
+    if is_run(word):
         return 0
-    return word & 0x7FFF
+    return word & SE_LENGTH_MASK
+
+
+def tt_word(nonzeros, entries):
+    return nonzeros | (entries << TT_ENTRIES_SHIFT)
 
 
 def deal(entries, lanes):
@@ -199,7 +242,7 @@ def double_step_events(entries, lanes, events):
         for lane, words in phase1.items():
             if lane < top0:
                 events["swaps"] += 1
-            if any(word & SE_CONT and not word & 0x4000 for word in words):
+            if any(word & SE_CONT and not is_run(word) for word in words):
                 events["continuations"] += 1
             if nonzero0 and lane < max(nonzero0) and any(entry_length(word) for word in words):
                 events["marks"] += 1
@@ -244,7 +287,7 @@ def plant_entries(entries, plant, tile, width, tile_width, fmt, value_dtype):
     elif kind == "rows_extra":
         entries.append((0, np.zeros(0, dtype=np.int64), np.zeros(0, dtype=value_dtype)))
     elif kind == "rows_missing":
-        while entries and entries[-1][0] & SE_CONT and not entries[-1][0] & 0x4000:
+        while entries and entries[-1][0] & SE_CONT and not is_run(entries[-1][0]):
             entries.pop()
         entries.pop()
     elif kind == "empty_run_zero":
@@ -445,18 +488,18 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
                         nonzeros += len(indices)
                         for column in indices.tolist():
                             readers.setdefault(column, []).append(lane)
-                tile_table[tile, lane] = nonzeros | (len(dealt[lane]) << 32)
+                tile_table[tile, lane] = tt_word(nonzeros, len(dealt[lane]))
                 lane_nnz[lane] += nonzeros
             column_readers.append(readers)
             if tile == plant_tile and plant["kind"] == "tile_nnz":
                 lane = plant.get("lane", 0)
                 delta = plant.get("delta", 1)
                 word = int(tile_table[tile, lane])
-                count = (word & 0xFFFFFFFF) + delta
+                count = (word & TT_NNZ_MASK) + delta
                 if count < 0:
-                    raise ValueError(f"lane {lane} has {word & 0xFFFFFFFF} nonzeros in tile {tile}, "
+                    raise ValueError(f"lane {lane} has {word & TT_NNZ_MASK} nonzeros in tile {tile}, "
                                      f"too few for a change of {delta}")
-                tile_table[tile, lane] = (word & ~0xFFFFFFFF) | count
+                tile_table[tile, lane] = (word & ~TT_NNZ_MASK) | count
             tile += 1
 
     # Report the cases of a replay that serves two finish times per cycle
@@ -470,7 +513,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
     # Place the tables and streams
     size = element_bytes(prec)
     lane_table_addr = allocator.take(LANE_ENTRY_BYTES * lanes)
-    tile_table_addr = allocator.take(8 * lanes * tile_count)
+    tile_table_addr = allocator.take(TT_WORD_BYTES * lanes * tile_count)
     lane_table = bytearray(LANE_ENTRY_BYTES * lanes)
     stream_addr = {}
     for lane in range(lanes):
@@ -485,7 +528,10 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         image.put(value_addr, values.tobytes(), f"job {job_index} lane {lane} values")
         image.put(index_addr, indices.tobytes(), f"job {job_index} lane {lane} indices")
         image.put(structure_addr, words.tobytes(), f"job {job_index} lane {lane} structure")
-        struct.pack_into("<QQQ", lane_table, LANE_ENTRY_BYTES * lane, value_addr, index_addr, structure_addr)
+        entry = LANE_ENTRY_BYTES * lane
+        struct.pack_into("<Q", lane_table, entry + LT_VALUES, value_addr)
+        struct.pack_into("<Q", lane_table, entry + LT_INDICES, index_addr)
+        struct.pack_into("<Q", lane_table, entry + LT_STRUCTURE, structure_addr)
     x_addr = allocator.take(size * n)
     y_addr = allocator.take(size * m)
     image.put(lane_table_addr, lane_table, f"job {job_index} lane table")
@@ -495,24 +541,27 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
 
     # Descriptor fields
     fields = {
-        "opcode": 0x01, "lanes": lanes, "m": m, "n": n, "h": h, "w": w,
+        "opcode": OPCODE_SPMV, "lanes": lanes, "m": m, "n": n, "h": h, "w": w,
         "x_addr": x_addr, "y_addr": y_addr, "lane_table": lane_table_addr, "tile_table": tile_table_addr,
     }
     if plant and plant["kind"] == "desc":
         corrupt_descriptor(fields, plant, lane_table, lane_table_addr, image, job_index)
-    control = (fields["opcode"] | (int(prec == "b32") << 8) | (int(fmt == "block") << 9)
-               | (int(job.get("fence", False)) << 10) | (int(job.get("irq", True)) << 11)
-               | ((fields["lanes"] & 0xFF) << 16))
+    control = (fields["opcode"] | (DESC_PREC_B32 if prec == "b32" else 0) | (DESC_FMT_BLOCK if fmt == "block" else 0)
+               | (DESC_FENCE if job.get("fence", False) else 0) | (DESC_IRQ if job.get("irq", True) else 0)
+               | ((fields["lanes"] << DESC_LANES_SHIFT) & DESC_LANES_MASK))
     reserved = job.get("reserved_bits", False)
     if reserved:
         control |= 0xFF00F000
     tag = job.get("tag", 0x5A000000 | (job_index << 8) | (rng_seed & 0xFF))
     descriptor = bytearray(DESC_BYTES)
-    struct.pack_into("<IIIIII", descriptor, 0, control, tag, fields["m"], fields["n"], fields["h"], fields["w"])
-    descriptor[0x20:0x28] = scalar_bytes(alpha, prec)
-    descriptor[0x28:0x30] = scalar_bytes(beta, prec)
-    struct.pack_into("<QQQQ", descriptor, 0x30, fields["x_addr"], fields["y_addr"],
-                     fields["lane_table"], fields["tile_table"])
+    for offset, value in ((DESC_CTRL, control), (DESC_TAG, tag), (DESC_M, fields["m"]), (DESC_N, fields["n"]),
+                          (DESC_H, fields["h"]), (DESC_W, fields["w"])):
+        struct.pack_into("<I", descriptor, offset, value)
+    descriptor[DESC_ALPHA:DESC_ALPHA + 8] = scalar_bytes(alpha, prec)
+    descriptor[DESC_BETA:DESC_BETA + 8] = scalar_bytes(beta, prec)
+    for offset, value in ((DESC_X_ADDR, fields["x_addr"]), (DESC_Y_ADDR, fields["y_addr"]),
+                          (DESC_LANE_TABLE, fields["lane_table"]), (DESC_TILE_TABLE, fields["tile_table"])):
+        struct.pack_into("<Q", descriptor, offset, value)
     if reserved:
         descriptor[0x18:0x20] = bytes(range(0xA0, 0xA8))
         descriptor[0x50:0x80] = bytes((0x3C + offset) & 0xFF for offset in range(48))
@@ -621,8 +670,9 @@ def resolve_ecc(spec, matrix, h, w, tile_limit, column_readers):
 
     # Every corrupted read counts once, except that requests of one replica in one cycle share a read
     corrected = [0, 0] if double else [1, reads]
-    inject = (1 << ECC_INJECT_BIT[(buffer, double)]) | (bit0 << 8) | ((bit1 if double else 0) << 16)
-    detail = entry | ((1 << 16) if buffer == "y" else 0)
+    inject = ((1 << ECC_INJECT_BIT[(buffer, double)]) | (bit0 << INJ_BIT0_SHIFT)
+              | ((bit1 if double else 0) << INJ_BIT1_SHIFT))
+    detail = entry | (ECC_DETAIL_Y if buffer == "y" else 0)
     print(f"[pack]   {'double' if double else 'single'}-bit {buffer} error in entry {entry} ({described})",
           flush=True)
     return {"buffer": buffer, "entry": entry, "inject": inject, "corrected": corrected,
@@ -654,9 +704,9 @@ def corrupt_descriptor(fields, plant, lane_table, lane_table_addr, image, job_in
     elif field == "y_end":
         fields["y_addr"] = (1 << 48) - BEAT
     elif field in ("lane_table_align", "lane_table_high"):
-        address = struct.unpack_from("<Q", lane_table, 8)[0]
+        address = struct.unpack_from("<Q", lane_table, LT_INDICES)[0]
         address = address + 16 if field == "lane_table_align" else address | (1 << 52)
-        struct.pack_into("<Q", lane_table, 8, address)
+        struct.pack_into("<Q", lane_table, LT_INDICES, address)
         image.regions = [region for region in image.regions if region[0] != lane_table_addr]
         image.put(lane_table_addr, lane_table, f"job {job_index} lane table")
     else:
@@ -673,7 +723,7 @@ def inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count):
         limit = counts[target]
         base = stream_addr[lane][target]
     elif target == "tile_table":
-        step, limit, base = 8 * lanes, tile_count, regions[target]
+        step, limit, base = TT_WORD_BYTES * lanes, tile_count, regions[target]
     elif target == "lane_table":
         step, limit, base = LANE_ENTRY_BYTES, lanes, regions[target]
     elif target == "descriptor":

@@ -39,7 +39,11 @@ $(MW_CASE_OUT)/%.model.ok: $(MW_CASE_OUT)/%.img $(MW_MODEL) dv/check/mw_check.py
 	  exit 1; \
 	fi
 
-.PHONY: cases model-check model-check-throughput
+.PHONY: cases model-check model-check-throughput header-check
 cases: $(MW_CASES:%=$(MW_CASE_OUT)/%.img)
-model-check: $(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok)
+model-check: header-check $(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok)
 model-check-throughput: $(MW_THROUGHPUT_CASES:%=$(MW_CASE_OUT)/%.model.ok)
+
+# Compare the packer's memory formats with the register header
+header-check:
+	$(PYTHON) dv/packer/check_header.py
