@@ -2,6 +2,7 @@
 
 `timescale 1ns / 1ps
 `include "mw_defs.vh"
+`include "mw_spmv_regs.svh"
 
 module cnt_harness #(
     parameter int LANES    = 4,
@@ -153,11 +154,12 @@ module cnt_harness #(
     if (value !== want[31:0]) fail($sformatf("%s reads %08h, expected %08h", name, value, want[31:0]));
   endtask
 
-  task automatic expect_pair(input logic [11:0] low, input longint unsigned want, input string name);
+  task automatic expect_pair(input logic [11:0] low, input logic [11:0] high, input longint unsigned want,
+                             input string name);
     logic [31:0] value_low;
     logic [31:0] value_high;
     read_reg(low, value_low);
-    read_reg(low + 12'h4, value_high);
+    read_reg(high, value_high);
     if ({value_high, value_low} !== want)
       fail($sformatf("%s reads %016h, expected %016h", name, {value_high, value_low}, want));
   endtask
@@ -169,13 +171,13 @@ module cnt_harness #(
 
   task automatic check_all(input string when);
     $display("cnt %0d lanes: checking every counter %s", LANES, when);
-    expect_reg(`MW_REG_CNT_JOBS, ref_jobs, "CNT_JOBS");
-    expect_pair(`MW_REG_CNT_NNZ_LO, ref_nnz, "CNT_NNZ");
-    expect_pair(`MW_REG_CNT_BUSY_LO, ref_busy, "CNT_BUSY");
-    expect_pair(`MW_REG_CNT_RD_BYTES_LO, 32 * ref_rd, "CNT_RD_BYTES");
-    expect_pair(`MW_REG_CNT_WR_BYTES_LO, 32 * ref_wr, "CNT_WR_BYTES");
-    expect_reg(`MW_REG_CNT_ECC_CORR, ref_corr, "CNT_ECC_CORR");
-    expect_reg(`MW_REG_CNT_ECC_UNCORR, ref_uncorr, "CNT_ECC_UNCORR");
+    expect_reg(`MW_SW_REG_CNT_JOBS, ref_jobs, "CNT_JOBS");
+    expect_pair(`MW_SW_REG_CNT_NNZ_LO, `MW_SW_REG_CNT_NNZ_HI, ref_nnz, "CNT_NNZ");
+    expect_pair(`MW_SW_REG_CNT_BUSY_LO, `MW_SW_REG_CNT_BUSY_HI, ref_busy, "CNT_BUSY");
+    expect_pair(`MW_SW_REG_CNT_RD_BYTES_LO, `MW_SW_REG_CNT_RD_BYTES_HI, 32 * ref_rd, "CNT_RD_BYTES");
+    expect_pair(`MW_SW_REG_CNT_WR_BYTES_LO, `MW_SW_REG_CNT_WR_BYTES_HI, 32 * ref_wr, "CNT_WR_BYTES");
+    expect_reg(`MW_SW_REG_CNT_ECC_CORR, ref_corr, "CNT_ECC_CORR");
+    expect_reg(`MW_SW_REG_CNT_ECC_UNCORR, ref_uncorr, "CNT_ECC_UNCORR");
     for (int l = 0; l < 16; l++) begin
       longint unsigned want_busy;
       longint unsigned want[4];
@@ -183,12 +185,12 @@ module cnt_harness #(
       for (int c = 0; c < 4; c++) want[c] = (l < LANES) ? ref_lane[l][c] : 0;
       want_busy = want[0] + want[1] + want[2] + want[3];
       @(negedge clk);
-      expect_reg(`MW_REG_CNT_LANE_BUSY, want_busy, $sformatf("lane %0d CNT_LANE_BUSY", l));
-      expect_reg(`MW_REG_CNT_LANE_NNZ, want[`MW_LCYC_NNZ], $sformatf("lane %0d CNT_LANE_NNZ", l));
-      expect_reg(`MW_REG_CNT_LANE_STALL_X, want[`MW_LCYC_X], $sformatf("lane %0d STALL_X", l));
-      expect_reg(`MW_REG_CNT_LANE_STALL_STREAM, want[`MW_LCYC_STREAM],
+      expect_reg(`MW_SW_REG_CNT_LANE_BUSY, want_busy, $sformatf("lane %0d CNT_LANE_BUSY", l));
+      expect_reg(`MW_SW_REG_CNT_LANE_NNZ, want[`MW_LCYC_NNZ], $sformatf("lane %0d CNT_LANE_NNZ", l));
+      expect_reg(`MW_SW_REG_CNT_LANE_STALL_X, want[`MW_LCYC_X], $sformatf("lane %0d STALL_X", l));
+      expect_reg(`MW_SW_REG_CNT_LANE_STALL_STREAM, want[`MW_LCYC_STREAM],
                  $sformatf("lane %0d STALL_STREAM", l));
-      expect_reg(`MW_REG_CNT_LANE_STALL_Y, want[`MW_LCYC_Y], $sformatf("lane %0d STALL_Y", l));
+      expect_reg(`MW_SW_REG_CNT_LANE_STALL_Y, want[`MW_LCYC_Y], $sformatf("lane %0d STALL_Y", l));
     end
   endtask
 
@@ -214,12 +216,12 @@ module cnt_harness #(
       check_all($sformatf("after round %0d", round));
 
       // Keep the high half latched by the low read while the counter moves
-      read_reg(`MW_REG_CNT_NNZ_LO, low_nnz);
+      read_reg(`MW_SW_REG_CNT_NNZ_LO, low_nnz);
       nnz_at_read = ref_nnz;
       events_on = 1'b1;
       repeat (100) @(negedge clk);
       settle();
-      read_reg(`MW_REG_CNT_NNZ_HI, high_nnz);
+      read_reg(`MW_SW_REG_CNT_NNZ_HI, high_nnz);
       if ({high_nnz, low_nnz} !== nnz_at_read)
         fail($sformatf("CNT_NNZ pair %08h_%08h, expected %016h", high_nnz, low_nnz, nnz_at_read));
 

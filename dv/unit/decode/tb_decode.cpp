@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vmw_decode.h"
+#include "mw_spmv_regs.h"
 #include "verilated.h"
 
 #ifndef TB_LANES
@@ -27,8 +28,8 @@ constexpr int kStrW = 16;
 constexpr int kJobW = 63;
 constexpr int kRowW = 15;
 constexpr int kCntW = 32;
-constexpr int kBlock = 8;
-constexpr int kMaxRun = 16383;
+constexpr int kBlock = MW_SE_BLOCK_MAX;
+constexpr int kMaxRun = MW_SE_MAX_RUN;
 constexpr bool kFmtRow = false;
 constexpr bool kFmtBlock = true;
 // Items a held lane absorbs (job FIFO and hold register) and order entries a held order port
@@ -144,14 +145,14 @@ struct Tile {
 Entry make_entry(uint16_t word) {
   Entry e;
   e.word = word;
-  bool cont = word & 0x8000;
-  bool empty = cont && (word & 0x4000);
+  bool cont = (word & MW_SE_CONT) != 0;
+  bool empty = MW_SE_IS_RUN(word);
   if (empty) {
     e.len = 0;
-    e.rows = word & 0x3FFF;
+    e.rows = MW_SE_RUN_ROWS(word);
     e.zero = true;
   } else {
-    e.len = word & 0x7FFF;
+    e.len = MW_SE_LENGTH(word);
     e.rows = cont ? 0 : 1;
     e.zero = (e.len == 0);
   }
@@ -188,7 +189,7 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
     tile.stream[lane].push_back(entries[i]);
     tile.str[lane]++;
     if (e.block) tile.nnz[lane] += e.len;
-    if (e.block && !(e.word & 0x8000)) {
+    if (e.block && !(e.word & MW_SE_CONT)) {
       if (static_cast<long>(tile.row_set.size()) <= row) tile.row_set.resize(row + 1, false);
       tile.row_set[row] = true;
     }
@@ -419,7 +420,7 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
         const Job& job = tile.jobs[d.lane][job_pos[d.lane]++];
         if (!job.seg_first) continue;
         step.mask |= 1u << d.lane;
-        if (!(d.e.word & 0x8000)) step.start |= 1u << d.lane;
+        if (!(d.e.word & MW_SE_CONT)) step.start |= 1u << d.lane;
         step.row[d.lane] = d.row;
       }
       tile.steps_order.push_back(step);
@@ -449,7 +450,7 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
           if (!job.seg_first) continue;
           entry.mask |= 1u << d.lane;
           if (late) entry.phase |= 1u << d.lane;
-          if (!(d.e.word & 0x8000)) entry.start |= 1u << d.lane;
+          if (!(d.e.word & MW_SE_CONT)) entry.start |= 1u << d.lane;
           entry.row[d.lane] = d.row;
           dealt_lanes.push_back(d.lane);
         }
@@ -491,7 +492,7 @@ std::vector<uint16_t> encode(std::mt19937_64& rng, bool fmt, const std::vector<i
       while (left > 0) {
         if (static_cast<int>(rng() % 100) < run_percent) {
           std::size_t take = std::min<std::size_t>(left, 1 + rng() % std::min<std::size_t>(left, kMaxRun));
-          entries.push_back(static_cast<uint16_t>(0xC000 | take));
+          entries.push_back(MW_SE_EMPTY_RUN(take));
           left -= take;
         } else {
           entries.push_back(0x0000);
@@ -508,7 +509,7 @@ std::vector<uint16_t> encode(std::mt19937_64& rng, bool fmt, const std::vector<i
       bool first = true;
       while (left > 0) {
         int take = std::min(left, kBlock);
-        entries.push_back(static_cast<uint16_t>((first ? 0 : 0x8000) | take));
+        entries.push_back(static_cast<uint16_t>((first ? 0 : MW_SE_CONT) | take));
         first = false;
         left -= take;
       }
@@ -1114,8 +1115,8 @@ bool run_runs(uint64_t seed, bool fmt) {
   bench.starve_percent = 20;
   bench.job_stall_percent = 10;
   bench.order_stall_percent = 30;
-  uint16_t one = 0xC001;
-  uint16_t most = 0xC000 | kMaxRun;
+  uint16_t one = MW_SE_EMPTY_RUN(1);
+  uint16_t most = MW_SE_EMPTY_RUN(kMaxRun);
   uint16_t row = fmt == kFmtRow ? 20 : 8;
   std::vector<uint16_t> lane_start;
   for (int l = 0; l < kLanes - 1; ++l) lane_start.push_back(static_cast<uint16_t>(3 + l % 6));
@@ -1132,7 +1133,7 @@ bool run_runs(uint64_t seed, bool fmt) {
     bench.queue_tile(tile_of(fmt, entries));
     // Keep the row tile within 16,384 rows
     entries = lane_start;
-    entries.push_back(static_cast<uint16_t>(0xC000 | (kMaxRun - kLanes)));
+    entries.push_back(MW_SE_EMPTY_RUN(kMaxRun - kLanes));
     entries.push_back(2);
     bench.queue_tile(tile_of(fmt, entries));
   }
@@ -1145,7 +1146,7 @@ bool run_runs(uint64_t seed, bool fmt) {
     entries.push_back(one);
     bench.queue_tile(tile_of(fmt, entries));
     entries.pop_back();
-    entries.push_back(static_cast<uint16_t>(0xC000 | (kMaxRun - kLanes - 2)));
+    entries.push_back(MW_SE_EMPTY_RUN(kMaxRun - kLanes - 2));
     bench.queue_tile(tile_of(fmt, entries));
   }
   // Zero-length rows among runs
@@ -1345,11 +1346,11 @@ bool run_fault(uint64_t seed, Fault fault) {
       break;
     case Fault::kBlockLength:
       while (make_entry(entries[middle]).zero) ++middle;
-      entries[middle] = static_cast<uint16_t>((entries[middle] & 0x8000) | 9);
+      entries[middle] = static_cast<uint16_t>((entries[middle] & MW_SE_CONT) | 9);
       bad = static_cast<long>(middle);
       break;
     case Fault::kRunZero:
-      entries.insert(entries.begin() + middle, 0xC000);
+      entries.insert(entries.begin() + middle, MW_SE_EMPTY_RUN(0));
       bad = static_cast<long>(middle);
       break;
     case Fault::kContAfterShort:

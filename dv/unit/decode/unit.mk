@@ -10,7 +10,7 @@ DECODE_SRC := rtl/mw_decode.v rtl/mw_decode_window.v rtl/mw_decode_entry.v rtl/m
 	dv/models/fakeregfile_32x46.v dv/chk/mw_decode_chk.sv \
 	$(wildcard dv/chk/mw_fifo_chk.sv dv/chk/mw_ram_1r1w_chk.sv)
 DECODE_VFLAGS := --cc --exe --build -j 2 --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-	-Irtl --top-module mw_decode -CFLAGS -O1
+	-Irtl --top-module mw_decode -CFLAGS -O1 -CFLAGS -I$(abspath sw/include)
 
 .PHONY: test-decode test-decode-16 test-decode-4
 
