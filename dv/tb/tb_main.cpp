@@ -314,27 +314,20 @@ const uint32_t kEccInjectFields = kEccInjectKinds | MW_INJ_BIT0(~0U) | MW_INJ_BI
 // Walk patterns through one RW register, then write one byte lane at a time
 void walk_register(Sim &sim, const RwRegister &reg) {
   const uint32_t patterns[] = {0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A};
-  bool undefined_noted = false;
   uint32_t reset = sim.read(reg.offset);
   for (uint32_t pattern : patterns) {
     sim.write(reg.offset, pattern);
     uint32_t value = sim.read(reg.offset);
-    if ((value & reg.mask) != (pattern & reg.mask))
+    if (value != (pattern & reg.mask))
       sim.fail(std::string(reg.name) + " wrote " + hex(pattern) + ", read " + hex(value) + ", expected " +
-               hex(pattern & reg.mask) + " in its fields");
-
-    // The map does not define the bits outside the fields, so only report them
-    if ((value & ~reg.mask) != 0 && !undefined_noted) {
-      sim.note(std::string(reg.name) + " keeps bits outside its fields (" + hex(value & ~reg.mask) + ")");
-      undefined_noted = true;
-    }
+               hex(pattern & reg.mask) + " with every bit outside its fields zero");
   }
 
   sim.write(reg.offset, 0);
   for (int lane = 0; lane < 4; lane++) {
     sim.write(reg.offset, 0xFFFFFFFF, 1U << lane);
     uint32_t expected = (0xFFFFFFFFU >> (8 * (3 - lane))) & reg.mask;
-    uint32_t value = sim.read(reg.offset) & reg.mask;
+    uint32_t value = sim.read(reg.offset);
     if (value != expected)
       sim.fail(std::string(reg.name) + " after strobe " + std::to_string(1 << lane) + " reads " + hex(value) +
                ", expected " + hex(expected));
