@@ -139,6 +139,8 @@ with ``pslverr`` high, reads zero and changes nothing. Writes to read-only
 registers are ignored without an error, and bits outside the listed fields
 read zero and ignore writes. ``pready`` is high in the access
 phase (no wait states) except in reset and while the Q-channel is accepted.
+The C header ``sw/include/mw_spmv_regs.h`` gives software the offsets, fields
+and codes of this section and the memory formats below.
 
 .. list-table::
    :header-rows: 1
@@ -243,11 +245,6 @@ phase (no wait states) except in reset and while the Q-channel is accepted.
      - 0
      - [0] x single-bit, [1] x double-bit, [2] y single-bit,
        [3] y double-bit, [14:8] ``BIT0``, [22:16] ``BIT1``
-   * - 0x058
-     - ``ECC_ENTRY``
-     - RW
-     - 0
-     - [14:0] entry that the next injection applies to
    * - 0x050
      - ``FATAL_TAG``
      - RO
@@ -258,6 +255,11 @@ phase (no wait states) except in reset and while the Q-channel is accepted.
      - RO
      - 0
      - [7:0] status of that job
+   * - 0x058
+     - ``ECC_ENTRY``
+     - RW
+     - 0
+     - [14:0] entry that the next injection applies to
    * - 0x060
      - ``CNT_JOBS``
      - RO

@@ -406,6 +406,35 @@ y row, the column of x and the raw bits of the value. ``mw_check.py
 --accounting`` compares that list with the CSR matrix of every job the model
 completes.
 
+Register header
+---------------
+
+The testbench and the reference model take every register offset, field,
+reset value, code and memory layout from the software header
+``sw/include/mw_spmv_regs.h`` and keep no copy of their own, so a header that
+disagrees with the RTL fails them. The counter and decoder unit benches take
+their counter offsets and structure entry codes from it as well, the counter
+bench through SystemVerilog defines that ``dv/packer/mw_header.py --sv``
+writes into its build folder. The testbench holds the header's structures to
+its offset macros at compile time. The ``registers`` test reads every offset
+the header names and expects ``pslverr`` and zero data at every other word of
+the 4 KB window. Its register walks expect exactly the bits of the header's
+fields to read back, so a field that the header gives too narrow or too wide
+fails as well.
+
+The packer is Python and keeps its own constants. ``make model-check`` first
+runs ``dv/packer/check_header.py``, which evaluates the header's macros and
+structures and compares them with the packer's status codes, descriptor,
+lane table, tile table and structure entry constants, every 16-bit structure
+entry word and the ``ECC_INJECT`` fields. It fails on any difference and on
+any header line it cannot read.
+
+The small testbench was built twice against an uncommitted copy of the header
+with one wrong value. With ``MW_REG_ECC_ENTRY`` moved to 0x05C, ``registers``
+and ``ecc registers`` failed on the ``pslverr`` of their first read of it, and
+with ``MW_RING_BASE_LO_MASK`` one bit too narrow (0xFFFFFFC0), ``registers``
+failed on the ``DRING_BASE_LO`` walk.
+
 Result checks
 -------------
 
