@@ -1382,14 +1382,12 @@ Reset
 
 Every unit takes the synchronous active-low ``rst_n``, and every unit clock
 gate is open while it is low, so a gated unit is reset on the same edge as
-the rest of the engine. Control state is reset: valid bits, state registers,
-counters, pointers and any register that a control decision reads before it
-is loaded. Registers that only carry data with a valid (operands, sums, rows
-and addresses in flight, FIFO and RAM words) keep no reset, and the macros
-keep their contents. The AXI valid and ready outputs and ``pready`` are
-ANDed with ``rst_n``, so they are low in every reset cycle. The x and y
-buffers also refuse every transfer in the first cycle after reset, and the y
-buffer then runs its tag sweep before it takes a row tile.
+the rest of the engine. Control state is reset, registers that only carry
+data with a valid keep no reset, and the macros keep their contents. The AXI
+valid and ready outputs and ``pready`` are ANDed with ``rst_n``, so they are
+low in every reset cycle. The x and y buffers also refuse every transfer in
+the first cycle after reset, and the y buffer then runs its tag sweep before
+it takes a row tile.
 
 Leaf modules
 ------------
