@@ -146,7 +146,7 @@ none on it (see the known issues).
 | Synthesis, whole small build | No negative slack at 2,500 ps | 927,312 cells, 208 macros, WNS 0, register 385.4 ps, port 492.0 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 9490dca |
 | Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 543,113 cells, 355 macros, WNS 0, register 709.3 ps, port 349.7 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | 9490dca |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
-| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Three units laid out and met (see Layout) | `make pnr UNIT=<unit>` | Per unit |
+| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Every control output known, test fails (known issue) | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 9490dca |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | Half an hour | 28 minutes 22 seconds, warm compiler cache, whole mutant table | `.ci/run` | 8007186 |
@@ -191,8 +191,9 @@ the slow (WC) and fast (BC) corners, and every instance on the power grid.
 | `mw_fp_add` | Both | Met | 6,766 cells, setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 and 7.7 ps, 44.8% utilization, 1.78 and 2.86 mW | a9d1c6a |
 | `mw_fp_mul` | Both | Met | 27,555 cells, setup 546.3 ps (WC) and 1,504.1 ps (BC), hold 42.9 and 6.9 ps, 41.0% utilization, 8.0 and 13.1 mW | 182533b |
 | `mw_ybuf_bank` | Large | Met | 10,491 cells and 24 macros, setup 899.0 ps (WC) and 1,466.5 ps (BC), hold 94.1 and 14.0 ps, 31.2% utilization, 30.6 and 31.6 mW | 43647c5 |
-| `mw_ybuf_bank` | Small | Not laid out | 12 macros, cells not counted alone, 1,024 rows, which `syn/config.mk` does not set | |
-| `mw_xbuf_bank` | Large, small | Not laid out | 12 and 6 macros, cells not counted alone, not run | |
+| `mw_ybuf_bank` | Small | Met | 6,725 cells and 12 macros, setup 943.6 ps (WC) and 1,493.3 ps (BC), hold 85.4 and 11.4 ps, 31.7% utilization, 15.6 and 16.2 mW | 34dc8db |
+| `mw_xbuf_bank` | Large | Met | 5,919 cells and 12 macros, setup 1,103.8 ps (WC) and 1,429.2 ps (BC), hold 78.8 and 14.0 ps, 31.6% utilization, 14.7 and 14.9 mW | 34dc8db |
+| `mw_xbuf_bank` | Small | Not laid out | 6 macros, cells not counted alone, not run | |
 | `mw_cmd` | Large, small | Not laid out | 31,263 and 21,193 cells, not run | |
 | `mw_pwr` | Large, small | Not laid out | 467 cells (large), not run | |
 | `mw_seq` | Large, small | Not laid out | 36,269 and 31,584 cells, not run | |
@@ -219,7 +220,7 @@ Failing top-level tests are listed with their reason in
 | Release RTL not measured | The control register resets of commits e44a43f and dde1fb5 are in no simulation, synthesis or layout figure above, and `mw_lane` alone was last timed before its counters were added (the whole small build of 9490dca times it with them). |
 | Gate-level test of the top level fails | On the small build's netlist of 9490dca, unknown bits of the unreset walk counters in `mw_seq_tiles` make `m_axi_rd_arvalid[0]` unknown from cycle 88, and the unreset context numbers of `mw_comb_lane` make the combiner's clock enable unknown (see Gate-level simulation in the timing guide). The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
-| Layout incomplete | Only `mw_fp_add`, `mw_fp_mul` and the large build's `mw_ybuf_bank` are laid out. Larger units do not fit the machine's memory, and the others were not run. |
+| Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. Larger units do not fit the machine's memory, and the others were not run. |
 | CI on two cores | `.ci/run` took 126 minutes 42 seconds on two cores, over its half-hour aim, and the time of lint, test and elab alone against their ten-minute aim has not been measured. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because no caller can present zero in any test. |
