@@ -122,8 +122,8 @@ with the ASAP7 platform.
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
 initial state. The RTL of release 1.0 is that of commit dde1fb5 (tag
-`rtl-release`). The figures below were measured on earlier commits, and
-none on it (see the known issues).
+`rtl-release`). Commit d8841a7 has the same RTL. The other figures below
+were measured on earlier commits (see the known issues).
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
@@ -143,7 +143,7 @@ none on it (see the known issues).
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | e96bc79 |
 | Formal proofs | Every proof passes | 10 of 10, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 8007186 |
 | Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 8007186 |
-| Synthesis, whole small build | No negative slack at 2,500 ps | 927,312 cells, 208 macros, WNS 0, register 385.4 ps, port 492.0 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 9490dca |
+| Synthesis, whole small build | No negative slack at 2,500 ps | 927,528 cells, 208 macros, WNS 0, register 413.8 ps, port 453.6 ps, clock gates 673.5 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
 | Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 543,113 cells, 355 macros, WNS 0, register 709.3 ps, port 349.7 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | 9490dca |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
@@ -184,7 +184,10 @@ unchanged from those commits to e44a43f.
 A layout takes about 18 GB for 60,000 cells on ASAP7, so the flow runs unit
 by unit from one `syn/config.mk` and `syn/constraint.sdc` at 2,500 ps. A unit
 that is met routed with no DRC violation, no negative setup or hold slack at
-the slow (WC) and fast (BC) corners, and every instance on the power grid.
+the slow (WC) and fast (BC) corners, and every instance on the power grid. The
+cell counts of the units not laid out come from `make synth`, of the unit
+alone in the large build and of the whole top level in the small build, on
+the commit given with each.
 
 | Unit | Build | Status | Figures | Commit |
 |---|---|---|---|---|
@@ -194,19 +197,19 @@ the slow (WC) and fast (BC) corners, and every instance on the power grid.
 | `mw_ybuf_bank` | Small | Met | 6,725 cells and 12 macros, setup 943.6 ps (WC) and 1,493.3 ps (BC), hold 85.4 and 11.4 ps, 31.7% utilization, 15.6 and 16.2 mW | 34dc8db |
 | `mw_xbuf_bank` | Large | Met | 5,919 cells and 12 macros, setup 1,103.8 ps (WC) and 1,429.2 ps (BC), hold 78.8 and 14.0 ps, 31.6% utilization, 14.7 and 14.9 mW | 34dc8db |
 | `mw_xbuf_bank` | Small | Not laid out | 6 macros, cells not counted alone, not run | |
-| `mw_cmd` | Large, small | Not laid out | 31,263 and 21,193 cells, not run | |
-| `mw_pwr` | Large, small | Not laid out | 467 cells (large), not run | |
-| `mw_seq` | Large, small | Not laid out | 36,269 and 31,584 cells, not run | |
-| `mw_rd_mgr` | Large, small | Not laid out | 10,268 cells (large), not run | |
-| `mw_wr_mgr` | Large, small | Not laid out | 10,490 and 10,497 cells, not run | |
-| `mw_decode` | Large, small | Not laid out | 136,571 and 30,408 cells, past the memory of the machine (large), not run (small) | |
-| `mw_lane` | Large, small | Not laid out | 46,679 and 46,257 to 46,615 cells with its multiplier, not run | |
-| `mw_racc` | Large, small | Not laid out | 56,494 cells (large, no total in the small build's run), not run | |
-| `mw_comb` | Large, small | Not laid out | 309,155 and 62,004 cells, past the memory of the machine | |
-| `mw_xbuf` | Large, small | Not laid out | 364,882 and 76,887 cells, past the memory of the machine | |
-| `mw_ybuf` | Large, small | Not laid out | 329,909 and 163,423 cells, past the memory of the machine | |
-| `mw_fetch` | Large, small | Not laid out | 384,599 and 110,538 cells, past the memory of the machine | |
-| `mw_spmv_top` | Large, small | Not laid out | 927,312 cells (small), past the memory of the machine | |
+| `mw_cmd` | Large, small | Not laid out | 31,263 cells (37a4229) and 20,968 (d8841a7), not run | |
+| `mw_pwr` | Large, small | Not laid out | 467 cells (37a4229), inside `u_cmd` in the small build, not run | |
+| `mw_seq` | Large, small | Not laid out | 36,269 cells (9490dca) and 31,541 (d8841a7), not run | |
+| `mw_rd_mgr` | Large, small | Not laid out | 10,268 cells (37a4229) and 9,987 (d8841a7), not run | |
+| `mw_wr_mgr` | Large, small | Not laid out | 10,490 cells (9490dca) and 10,497 (d8841a7), not run | |
+| `mw_decode` | Large, small | Not laid out | 136,571 cells (1a634d7), past the memory of the machine, and 30,881 (d8841a7), not run | |
+| `mw_lane` | Large, small | Not laid out | 46,679 cells (35f907d) and 46,401 (d8841a7) with its multiplier, not run | |
+| `mw_racc` | Large, small | Not laid out | 56,494 cells (2beedac), no total in the small build's run, not run | |
+| `mw_comb` | Large, small | Not laid out | 309,155 cells (f8751bf) and 62,522 (d8841a7), past the memory of the machine | |
+| `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | |
+| `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | |
+| `mw_fetch` | Large, small | Not laid out | 384,599 cells (9490dca) and 108,419 (d8841a7), past the memory of the machine | |
+| `mw_spmv_top` | Large, small | Not laid out | Never synthesized whole (large) and 927,528 cells (d8841a7), past the memory of the machine | |
 
 ## Known issues
 
@@ -217,7 +220,7 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-| Release RTL not measured | The control register resets of commits e44a43f and dde1fb5 are in no simulation, synthesis or layout figure above, and `mw_lane` alone was last timed before its counters were added (the whole small build of 9490dca times it with them). |
+| Release RTL not measured | Only the whole small build's synthesis (d8841a7) was run on the RTL of release 1.0. The other figures come from earlier commits without the control register resets of e44a43f and dde1fb5, which the bank layouts do not contain either, and `mw_lane` alone was last timed before its counters were added. |
 | Gate-level test of the top level fails | On the small build's netlist of 9490dca, unknown bits of the unreset walk counters in `mw_seq_tiles` make `m_axi_rd_arvalid[0]` unknown from cycle 88, and the unreset context numbers of `mw_comb_lane` make the combiner's clock enable unknown (see Gate-level simulation in the timing guide). The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. Larger units do not fit the machine's memory, and the others were not run. |
