@@ -220,7 +220,7 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-| Release RTL not measured | Only the whole small build's synthesis (d8841a7) was run on the RTL of release 1.0. The other figures come from earlier commits, which lack the control register resets of e44a43f and dde1fb5 (the x and y buffer banks have none of those changes), and `mw_lane` alone was last timed before its counters were added. |
+| Release RTL not measured | Only the whole small build's synthesis (d8841a7) was run on the RTL of release 1.0. The other figures come from earlier commits, which lack the control register resets of e44a43f and dde1fb5 (the five units that are laid out have none of those changes, so their layouts hold for the release), and `mw_lane` alone was last timed before its counters were added. |
 | Gate-level test of the top level fails | On the small build's netlist of 9490dca, unknown bits of the unreset walk counters in `mw_seq_tiles` make `m_axi_rd_arvalid[0]` unknown from cycle 88, and the unreset context numbers of `mw_comb_lane` make the combiner's clock enable unknown (see Gate-level simulation in the timing guide). The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. Larger units do not fit the machine's memory, and the others were not run. |
