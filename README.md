@@ -221,12 +221,12 @@ Failing top-level tests are listed with their reason in
 | Issue | Reason |
 |---|---|
 | Release RTL not measured | Only the whole small build's synthesis (d8841a7) was run on the RTL of release 1.0. The other figures come from earlier commits, which lack the control register resets of e44a43f and dde1fb5 (the five units that are laid out have none of those changes, so their layouts hold for the release), and `mw_lane` alone was last timed before its counters were added. |
-| Gate-level test of the top level fails | On the small build's netlist of 9490dca, unknown bits of the unreset walk counters in `mw_seq_tiles` make `m_axi_rd_arvalid[0]` unknown from cycle 88, and the unreset context numbers of `mw_comb_lane` make the combiner's clock enable unknown (see Gate-level simulation in the timing guide). The large build is not simulated at gate level. |
+| Gate-level test of the top level fails | On the small build's netlist of 9490dca, unknown bits of the unreset walk counters in `mw_seq_tiles` make `m_axi_rd_arvalid[0]` unknown from cycle 88, and the unreset context numbers of `mw_comb_lane` make the combiner's clock enable unknown (see Gate-level simulation in the timing guide). Commit e44a43f resets both, and no netlist of the release has been simulated. The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. Larger units do not fit the machine's memory, and the others were not run. |
 | CI on two cores | `.ci/run` took 126 minutes 42 seconds on two cores, over its half-hour aim, and the time of lint, test and elab alone against their ten-minute aim has not been measured. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
-| `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because no caller can present zero in any test. |
+| `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
