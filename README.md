@@ -147,7 +147,7 @@ were measured on earlier commits (see the known issues).
 | Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 543,113 cells, 355 macros, WNS 0, register 709.3 ps, port 349.7 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | 9490dca |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
-| Gate-level run, small build | One top-level test passes and every control output is known after reset | Every control output known, test fails (known issue) | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 9490dca |
+| Gate-level run, small build | One top-level test passes and every control output is known after reset | Every control output known, test fails (known issue) | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | Half an hour | 28 minutes 22 seconds, warm compiler cache, whole mutant table | `.ci/run` | 8007186 |
 | CI on two cores | Half an hour | 126 minutes 42 seconds, empty compiler cache, on a loaded machine (known issue) | `.ci/run` | 37a4229 |
@@ -220,8 +220,8 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-| Release RTL not measured | Only the whole small build's synthesis (d8841a7) was run on the RTL of release 1.0. The other figures come from earlier commits, which lack the control register resets of e44a43f and dde1fb5 (the five units that are laid out have none of those changes, so their layouts hold for the release), and `mw_lane` alone was last timed before its counters were added. |
-| Gate-level test of the top level fails | On the small build's netlist of 9490dca, unknown bits of the unreset walk counters in `mw_seq_tiles` make `m_axi_rd_arvalid[0]` unknown from cycle 88, and the unreset context numbers of `mw_comb_lane` make the combiner's clock enable unknown (see Gate-level simulation in the timing guide). Commit e44a43f resets both, and no netlist of the release has been simulated. The large build is not simulated at gate level. |
+| Release RTL not measured | Only the whole small build's synthesis and its gate-level run (d8841a7) were run on the RTL of release 1.0. The other figures come from earlier commits, which lack the control register resets of e44a43f and dde1fb5 (the five units that are laid out have none of those changes, so their layouts hold for the release), and `mw_lane` alone was last timed before its counters were added. |
+| Gate-level test of the top level fails | On the small build's netlist of the release RTL (d8841a7) every control output is known after reset, but the write and read valids turn unknown from cycle 166 and the job does not finish. The first unknown comes from zero-delay simulation of the decoder's entry check, whose mapped sum passes the unwritten window bits of an idle lane that the RTL masks. The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. Larger units do not fit the machine's memory, and the others were not run. |
 | CI on two cores | `.ci/run` took 126 minutes 42 seconds on two cores, over its half-hour aim, and the time of lint, test and elab alone against their ten-minute aim has not been measured. |
