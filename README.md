@@ -221,7 +221,7 @@ Failing top-level tests are listed with their reason in
 | Issue | Reason |
 |---|---|
 | Release RTL not measured | Only the whole small build's synthesis and its gate-level run (d8841a7) were run on the RTL of release 1.0. The other figures come from earlier commits, which lack the control register resets of e44a43f and dde1fb5 (the five units that are laid out have none of those changes, so their layouts hold for the release), and `mw_lane` alone was last timed before its counters were added. |
-| Gate-level test of the top level fails | On the small build's netlist of the release RTL (d8841a7) every control output is known after reset, but the write and read valids turn unknown from cycle 166 and the job does not finish. The first unknown comes from zero-delay simulation of the decoder's entry check, whose mapped sum passes the unwritten window bits of an idle lane that the RTL masks. The large build is not simulated at gate level. |
+| Gate-level test of the top level fails | On the small build's netlist of the release RTL (d8841a7) every control output is known after reset, but the write and read valids turn unknown from cycle 166 and the job does not finish. The unknown error report that precedes them was traced to zero-delay simulation of the decoder's entry check, whose mapped sum passes the unwritten window bits of an idle lane that the RTL masks. Whether other unknowns inside the netlist also stop the job is not known. The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. Larger units do not fit the machine's memory, and the others were not run. |
 | CI on two cores | `.ci/run` took 126 minutes 42 seconds on two cores, over its half-hour aim, and the time of lint, test and elab alone against their ten-minute aim has not been measured. |
