@@ -122,22 +122,22 @@ with the ASAP7 platform.
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
 initial state. The RTL of release 1.0 is that of commit dde1fb5 (tag
-`rtl-release`). Commit d8841a7 has the same RTL. The other figures below
-were measured on earlier commits (see the known issues).
+`rtl-release`). Commits 6c4f655 and d8841a7 have the same RTL. The other
+figures below were measured on earlier commits (see the known issues).
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Row-interleaved throughput, large | At least 85% of peak | 88.45% (14,131 cycles) | `make throughput` | a51a3d7 |
-| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) | `make throughput` | a51a3d7 |
-| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles) | `make throughput` | a51a3d7 |
-| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | a51a3d7 |
+| Row-interleaved throughput, large | At least 85% of peak | 88.45% (14,131 cycles) | `make throughput` | 6c4f655 |
+| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) | `make throughput` | 6c4f655 |
+| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles) | `make throughput` | 6c4f655 |
+| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | 6c4f655 |
 | Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,325,760, small block) | `make power` | b6d474b |
 | Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | b6d474b |
-| y bit-identical to the reference model, large | Every test | 129 passed, 0 failed | `make test-top-large` | a51a3d7 |
-| y bit-identical to the reference model, small | Every test | 186 passed, 0 failed | `make test-top-small` | 6eab107 |
+| y bit-identical to the reference model, large | Every test | 132 passed, 0 failed | `make test-top-large` | 72d5604 |
+| y bit-identical to the reference model, small | Every test | 189 passed, 0 failed | `make test-top-small` | 6c4f655 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 234 of 234 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` | 72d5604 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 18.9 minutes at `TB_JOBS=2` | `make regress SEEDS=200` | 9490dca |
-| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 6.3 minutes at `TB_JOBS=2` | `make regress SEEDS=200` | 9490dca |
+| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 21.4 minutes at `TB_JOBS=1` | `make regress-small SEEDS=200` | 6c4f655 |
 | Line coverage of `rtl/` | 90% in every file | 767 of 768 points (99.9%), every file at 90% or more | `make coverage` | e96bc79 |
 | Branch coverage of `rtl/` | 90% in every file | 1,504 of 1,510 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | e96bc79 |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | e96bc79 |
@@ -220,7 +220,7 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-| Release RTL not measured | Only the whole small build's synthesis and its gate-level run (d8841a7) were run on the RTL of release 1.0. The other figures come from earlier commits, which lack the control register resets of e44a43f and dde1fb5 (the five units that are laid out have none of those changes, so their layouts hold for the release), and `mw_lane` alone was last timed before its counters were added. |
+| Release RTL not measured | The throughput, the small build's suite and regression, and the small build's synthesis and gate-level run were measured on the RTL of release 1.0 (6c4f655, d8841a7). The other figures come from earlier commits, which lack some of the control register resets of e44a43f and dde1fb5. The five units that are laid out have none of those changes, so their layouts hold for the release, and `mw_lane` alone was last timed before its counters were added. |
 | Gate-level test of the top level fails | On the small build's netlist of the release RTL (d8841a7) every control output is known after reset, but the write and read valids turn unknown from cycle 166 and the job does not finish. The unknown error report that precedes them was traced to zero-delay simulation of the decoder's entry check, whose mapped sum passes the unwritten window bits of an idle lane that the RTL masks. Whether other unknowns inside the netlist also stop the job is not known. The large build is not simulated at gate level. |
 | Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. Larger units do not fit the machine's memory, and the others were not run. |
