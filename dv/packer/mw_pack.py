@@ -24,7 +24,7 @@ ST_ECC_ERROR = 0x06
 
 BEAT = 32
 
-# Memory formats, which make model-check compares with the register header
+# Memory formats, compared with the register header by make model-check
 OPCODE_SPMV = 0x01
 DESC_PREC_B32 = 1 << 8
 DESC_FMT_BLOCK = 1 << 9
