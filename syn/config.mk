@@ -21,11 +21,20 @@ export VERILOG_INCLUDE_DIRS = $(MW_ROOT)/rtl
 BUILD_KIND                 ?= large
 ifeq ($(BUILD_KIND),small)
 export VERILOG_DEFINES      = -DMW_ASAP7_CELLS -DMW_BUILD_SMALL
-export VERILOG_TOP_PARAMS   = LANES 4 RD_PORTS 2 TILE_ENTRIES 4096 $(MW_PARAMS)
+export VERILOG_TOP_PARAMS   = LANES 4 RD_PORTS 2 TILE_ENTRIES 4096 $(MW_BANK_PARAMS) $(MW_PARAMS)
+MW_BANK_ROWS_mw_xbuf_bank   = 512
+MW_BANK_ROWS_mw_ybuf_bank   = 1024
 else
 export VERILOG_DEFINES      = -DMW_ASAP7_CELLS
-export VERILOG_TOP_PARAMS   = LANES 16 RD_PORTS 8 TILE_ENTRIES 16384 $(MW_PARAMS)
+export VERILOG_TOP_PARAMS   = LANES 16 RD_PORTS 8 TILE_ENTRIES 16384 $(MW_BANK_PARAMS) $(MW_PARAMS)
+MW_BANK_ROWS_mw_xbuf_bank   = 1024
+MW_BANK_ROWS_mw_ybuf_bank   = 2048
 endif
+
+# Give a RAM bank built alone its build's depth, the tile's entries over the
+# banks of its buffer. The banks declare no build parameter, and their default
+# depths are the large build's.
+MW_BANK_PARAMS              = $(if $(MW_BANK_ROWS_$(DESIGN_NAME)),ROWS $(MW_BANK_ROWS_$(DESIGN_NAME)))
 
 # Leave the modules of MW_BLACKBOXES as black boxes, to time the paths between
 # the other units of the top level in less time. Such a run is flattened,
@@ -70,8 +79,11 @@ export PLACE_DENSITY        = 0.50
 # enable path once detailed routing had moved its wires.
 export HOLD_SLACK_MARGIN    = 30
 endif
-# Place the y buffer bank's macros in facing columns (see syn/pnr_macros.tcl)
-ifeq ($(DESIGN_NAME),mw_ybuf_bank)
+# Place the macros of both buffer banks in facing columns (see
+# syn/pnr_macros.tcl). The x buffer bank is built like the y buffer bank, of
+# slices of one macro kind with their flops, so it takes the same floorplan
+# rather than the flow's macro placer, which failed on the y buffer bank.
+ifneq ($(filter mw_ybuf_bank mw_xbuf_bank,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL  = $(MW_ROOT)/syn/pnr_macros.tcl
 endif
 endif
