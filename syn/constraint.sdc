@@ -58,7 +58,9 @@ if {$design_name eq $top_name || [llength $clock_ports] == 0} {
   set_output_delay -min $io_min -clock clk -reference_pin $reference_pin -add_delay [all_outputs]
 }
 
-# The Q-channel request is asynchronous and enters through a synchronizer
+# Cut every path from the Q-channel request. qreq_n is asynchronous to clk and
+# reaches only the first flop of the two-flop synchronizer in mw_pwr, so a
+# setup or hold check on it has no meaning and repair would only pad it.
 if {[llength [get_ports -quiet qreq_n]] > 0} {
   set_false_path -from [get_ports qreq_n]
 }
