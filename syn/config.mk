@@ -79,6 +79,14 @@ export PLACE_DENSITY        = 0.50
 # enable path once detailed routing had moved its wires.
 export HOLD_SLACK_MARGIN    = 30
 endif
+# Repair hold to 20 ps above zero in the x buffer bank and the small build's
+# y buffer bank. Their write data and row ports drive the macro pins
+# directly, against a macro hold time of 50 ps, and at 30 ps the repair
+# after clock tree synthesis stopped at the flow's limit of buffers, 20% of
+# the instances, which in these small cores are mostly tap cells.
+ifneq ($(filter mw_xbuf_bank-% mw_ybuf_bank-small,$(DESIGN_NAME)-$(BUILD_KIND)),)
+export HOLD_SLACK_MARGIN    = 20
+endif
 # Place the macros of both buffer banks in facing columns (see
 # syn/pnr_macros.tcl). The x buffer bank is built like the y buffer bank, of
 # slices of one macro kind with their flops, so it takes the same floorplan
