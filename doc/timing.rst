@@ -1948,12 +1948,14 @@ its supply pins on M4 to the M5 stripes that cross it. A unit with macros
 (``mw_ybuf_bank``, ``mw_xbuf_bank`` and ``mw_xbuf_replica``) is placed at
 30% core utilization, and any other unit at 40%.
 
-The flow's macro placer places the macros of every unit but the y buffer
-bank. In the bank it packed the 24 macros against the core edge with their
-clock pins towards the edge, and detailed placement after clock tree
-synthesis then failed, because the halos left no row within reach of two
-clock buffers. The bank's macros are therefore placed by
-``syn/pnr_macros.tcl``, which the flow reads as its ``MACRO_PLACEMENT_TCL``.
+The flow's macro placer places the macros of every unit but the two buffer
+banks. In the y buffer bank it packed the 24 macros against the core edge
+with their clock pins towards the edge, and detailed placement after clock
+tree synthesis then failed, because the halos left no row within reach of two
+clock buffers. The macros of ``mw_ybuf_bank`` and of ``mw_xbuf_bank``, which
+is built the same way of slices of one macro kind with a few flops, are
+therefore placed by ``syn/pnr_macros.tcl``, which the flow reads as its
+``MACRO_PLACEMENT_TCL``.
 In name order each column of the array holds one slice and each row one
 word. The columns are paired, and the left column of a pair is mirrored, so
 that the pins of both face a 14 um channel between them that holds the read
@@ -1961,24 +1963,50 @@ mux, the SECDED decoder and the clock buffers. Pairs and rows are two halos
 apart, and the array is centred on the core. The flow's macro placer then
 finds every macro fixed and leaves them in place.
 
-The bank declares none of the build parameters that ``syn/config.mk``
-passes to the top, so as the top of a run it takes its own defaults: 2,048
-rows in slices of 256 and an 8-bit tag, the values that the large build's y
-buffer gives each of its eight banks. Its netlist in the large build has the
-11-bit row, the 80-bit word, eight sleep inputs and 24 ``fakeram7_256x32``
-macros, as inside the y buffer. The small build's banks have 1,024 rows,
-which the config does not set, so only the large build's bank can be laid
-out as it stands.
+The banks declare none of the build parameters that ``syn/config.mk``
+passes to the top, and their defaults are the large build's depths. The
+config therefore passes ``ROWS`` to a bank that is the top of a run, the
+tile's entries over the banks of its buffer, so that each build's bank is
+built as its buffer builds it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Large build
+     - Small build
+   * - ``mw_ybuf_bank`` (80-bit word, 8-bit tag)
+     - 2,048 rows, 24 ``fakeram7_256x32``
+     - 1,024 rows, 12 ``fakeram7_256x32``
+   * - ``mw_xbuf_bank`` (72-bit word)
+     - 1,024 rows, 12 ``fakeram7_256x32``
+     - 512 rows, 6 ``fakeram7_256x32``
+
+Both banks are made of slices of 256 rows, one sleep input each. The work
+folder names the build, so ``make pnr UNIT=mw_ybuf_bank BUILD_KIND=small``
+runs in ``$(BUILD)/pnr-small-mw_ybuf_bank`` beside the large build's bank.
+The x buffer bank holds the SECDED code words (64 data and 8 check bits) but
+not the encoder and decoder, which sit in ``mw_xbuf_replica``. The y buffer
+bank holds its decoder.
 
 The flow runs as it ships, from ``syn/config.mk``, the SDC, the macro
-placement above and the hook below, and no flow procedure is replaced. Hold repair after clock tree
-synthesis and global routing keeps the flow's default budget of 20% of the
-instances. It is enough because the minimum port delays of a unit are taken
-from its own clock tree (see Constraints), so only the paths that are
-shorter than a flop's hold time and the 50 ps uncertainty need buffers.
-``HOLD_SLACK_MARGIN`` is 10 ps in layout, so that the repair leaves every
-path 10 ps clear of the hold check and the small shift of routing and
-extraction cannot take it below zero (see Layout results).
+placement above and the hook below, and no flow procedure is replaced. Hold
+repair after clock tree synthesis and global routing keeps the flow's default
+budget of 20% of the instances. It is enough for a unit of logic because the
+minimum port delays of a unit are taken from its own clock tree (see
+Constraints), so only the paths that are shorter than a flop's hold time and
+the 50 ps uncertainty need buffers. ``HOLD_SLACK_MARGIN`` is 10 ps in layout,
+so that the repair leaves every path 10 ps clear of the hold check and the
+small shift of routing and extraction cannot take it below zero (see Layout
+results).
+
+The margin is 30 ps in the large build's y buffer bank and 20 ps in the x
+buffer bank and the small build's y buffer bank. The write data and row ports
+of a bank drive the macro pins directly, and the macros ask for 50 ps of hold
+time, so close to 500 macro pins start short of the hold check when the bank
+is laid out alone, the worst by about 110 ps. In the smaller banks most
+instances are tap cells, and at a 30 ps margin the repair reached the flow's
+limit of buffers before every pin was clear.
 
 The flow's reports and metrics give the worst slack and the TNS merged over
 the corners, and the power of each corner. After the finishing step the flow
@@ -2170,7 +2198,83 @@ The routed bank has 10,491 cells and 24 macros in a core of 28,796 um² with
 8,989 um² of cells (31.2% utilization), and every instance is on the
 ``VDD`` and ``VSS`` grids.
 
-No x buffer replica has been laid out.
+``make pnr UNIT=mw_xbuf_bank`` (large build, 1,024 rows) has been run
+twice. The first run, on commit 12e5691 with the 30 ps hold margin of the
+y buffer bank, stopped in clock tree synthesis when hold repair reached the
+flow's limit of buffers (993 inserted, 4 endpoints still short of the margin,
+the worst at -6.0 ps). The second, on commit 34dc8db with a 20 ps margin,
+routed with no DRC violation and no negative slack at either corner, so the
+target passes. Hold repair after clock tree synthesis found 497 endpoints,
+the worst at -111.6 ps on a ``wd_in`` pin, and inserted 980 buffers, and the
+repair after global routing found none. Detailed routing left 223, 20, 20
+and 0 violations after its four iterations and took 1 hour 10 minutes of the
+80-minute run, at most 4.1 GB, on a machine with a load average of 24 to 32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Worst setup slack (ps)
+     - 1,103.8
+     - 1,429.2
+   * - Worst hold slack (ps)
+     - 78.8
+     - 14.0
+   * - Total negative slack, setup and hold (ps)
+     - 0, 0
+     - 0, 0
+   * - Power (mW)
+     - 14.7
+     - 14.9
+
+The routed bank has 5,919 cells and 12 ``fakeram7_256x32`` macros in a core
+of 14,320 um² with 4,529 um² of cells (31.6% utilization), and every
+instance is on the ``VDD`` and ``VSS`` grids. The worst setup path at both
+corners runs from ``write_row[8]`` to a macro of the last slice, and the
+worst hold path at the fast corner from ``sleep[0]`` to a macro's ``ce_in``.
+About 3,800 of the cells are tap cells and 980 are hold buffers.
+
+``make pnr UNIT=mw_ybuf_bank BUILD_KIND=small`` (1,024 rows) has been run
+twice, on the same commits and with the same outcome as the x buffer bank.
+The first run inserted 1,149 hold buffers and stopped at the limit with every
+endpoint 25.4 ps or more clear of the hold check but short of the 30 ps
+margin. The second routed with no DRC violation and no negative slack at
+either corner, so the target passes. Hold repair after clock tree synthesis
+found 463 endpoints, the worst at -110.1 ps, and inserted 998 buffers, and
+the repair after global routing found none. Detailed routing left 330, 35,
+17, 1, 1 and 0 violations after its six iterations and took 1 hour
+17 minutes of the 86-minute run, at most 4.6 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Worst setup slack (ps)
+     - 943.6
+     - 1,493.3
+   * - Worst hold slack (ps)
+     - 85.4
+     - 11.4
+   * - Total negative slack, setup and hold (ps)
+     - 0, 0
+     - 0, 0
+   * - Power (mW)
+     - 15.6
+     - 16.2
+
+The routed bank has 6,725 cells and 12 ``fakeram7_256x32`` macros in a core
+of 14,592 um² with 4,621 um² of cells (31.7% utilization), and every
+instance is on the ``VDD`` and ``VSS`` grids. The worst setup path at the
+slow corner runs from the read row register through the SECDED decoder to
+``out_corrected``, and the worst hold path at the fast corner from ``we`` to
+a macro of the last slice.
+
+No x buffer replica and no bank of the small build's x buffer has been laid
+out.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
