@@ -2276,6 +2276,55 @@ a macro of the last slice.
 No x buffer replica and no bank of the small build's x buffer has been laid
 out.
 
+The units laid out so far, each with no DRC violation and no negative setup
+or hold slack at either corner, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Commit
+     - Cells
+     - Macros
+   * - ``mw_fp_add``
+     - either (no build parameter)
+     - a9d1c6a
+     - 6,766
+     - 0
+   * - ``mw_fp_mul``
+     - either (no build parameter)
+     - 182533b
+     - 27,555
+     - 0
+   * - ``mw_ybuf_bank``
+     - large
+     - 43647c5
+     - 10,491
+     - 24
+   * - ``mw_ybuf_bank``
+     - small
+     - 34dc8db
+     - 6,725
+     - 12
+   * - ``mw_xbuf_bank``
+     - large
+     - 34dc8db
+     - 5,919
+     - 12
+
+None of these units has changed its RTL since its run, and the release RTL
+(merged on commit f63d16e) leaves them as they are. Every other unit of
+either build is not laid out. ``mw_cmd`` (31,192 cells with its resets, no
+macro and no clock gate) and ``mw_seq`` (37,988 cells and six
+``fakeregfile_32x46`` macros) were started on commit f63d16e, and no result
+of theirs is given here. ``mw_racc`` (56,494 cells), ``mw_lane`` (46,679
+cells) and every larger unit have not been run, because a layout takes about
+18 GB for 60,000 cells on ASAP7, while the layouts here had about 8 GB
+between them beside the other work on the machine. The smaller units
+``mw_wr_mgr``, ``mw_rd_mgr`` and ``mw_xbuf_lane`` (about 10,000 to 13,000
+cells each) and the SECDED encoder and decoder alone have not been run.
+
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
