@@ -37,6 +37,10 @@ export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 ifeq ($(strip $(MW_BLACKBOXES)),)
 export SYNTH_HIERARCHICAL   = 1
+# Let slang elaborate each distinct module body once. Without instance caching
+# it names a module after every instance path, so the 16 lanes, the read
+# ports and the x buffer replicas would each be mapped on their own.
+export SYNTH_SLANG_ARGS     = --disable-instance-caching=false
 else
 export SYNTH_HIERARCHICAL   = 0
 endif
