@@ -110,6 +110,7 @@ GATE_LATENCY  = $(shell sed -n 's/^`define MW_FP_$(shell echo $(GATE_OP) | tr a-
 STDCELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MODELS  := $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
 GATE_CASE    := small_gate_top
+GATE_BUILD_ARGS ?=
 RAM_MODELS   := $(sort $(wildcard ../dv/models/*.v))
 RTL_DEFINES  := $(shell sed -n 's/^+define+/-D/p' ../rtl/mw_small.f)
 
@@ -151,20 +152,22 @@ gate-top: gate-case
 	  { echo "gate: FAIL, missing $(GATE_NETLIST), run make synth UNIT=$(UNIT) BUILD_KIND=small first"; exit 1; }
 	@mkdir -p $(GATE_WORK)
 	@echo "gate: $(UNIT), small build, netlist $(GATE_NETLIST), case $(GATE_CASE)"
-	iverilog -g2005 -s tb_gate_top -o $(GATE_WORK)/tb_gate_top.vvp ../dv/gate/tb_gate_top.v \
+	iverilog -g2005 -s tb_gate_top $(GATE_BUILD_ARGS) -o $(GATE_WORK)/tb_gate_top.vvp ../dv/gate/tb_gate_top.v \
 	  $(GATE_NETLIST) $(GATE_MODELS) $(RAM_MODELS) \
 	  > $(GATE_WORK)/build.log 2>&1 || { tail -40 $(GATE_WORK)/build.log; echo "gate: FAIL (build)"; exit 1; }
-	vvp -n $(GATE_WORK)/tb_gate_top.vvp +case=$(BUILD)/gate-case $(GATE_ARGS) | tee $(GATE_WORK)/gate.log
+	vvp -n $(GATE_WORK)/tb_gate_top.vvp +case=$(BUILD)/gate-case +dump=$(GATE_WORK)/tb_gate_top.vcd $(GATE_ARGS) \
+	  | tee $(GATE_WORK)/gate.log
 	@grep -qx 'gate-top: PASS' $(GATE_WORK)/gate.log || { echo "gate: FAIL"; exit 1; }
 
 # Run the same bench on the small build's RTL
 gate-rtl: gate-case
 	@mkdir -p $(BUILD)/gate-rtl-small
 	@echo "gate: mw_spmv_top, small build, RTL, case $(GATE_CASE)"
-	cd .. && iverilog -g2005 -s tb_gate_top -o $(BUILD)/gate-rtl-small/tb_gate_top.vvp $(RTL_DEFINES) \
+	cd .. && iverilog -g2005 -s tb_gate_top $(GATE_BUILD_ARGS) -o $(BUILD)/gate-rtl-small/tb_gate_top.vvp $(RTL_DEFINES) \
 	  -f rtl/mw_rtl.f $(patsubst ../%,%,$(RAM_MODELS)) dv/gate/tb_gate_top.v \
 	  > $(BUILD)/gate-rtl-small/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/gate-rtl-small/build.log; echo "gate: FAIL (build)"; exit 1; }
-	vvp -n $(BUILD)/gate-rtl-small/tb_gate_top.vvp +case=$(BUILD)/gate-case $(GATE_ARGS) \
+	vvp -n $(BUILD)/gate-rtl-small/tb_gate_top.vvp +case=$(BUILD)/gate-case \
+	  +dump=$(BUILD)/gate-rtl-small/tb_gate_top.vcd $(GATE_ARGS) \
 	  | tee $(BUILD)/gate-rtl-small/gate.log
 	@grep -qx 'gate-top: PASS' $(BUILD)/gate-rtl-small/gate.log || { echo "gate: FAIL"; exit 1; }

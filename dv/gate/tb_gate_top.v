@@ -921,4 +921,28 @@ module tb_gate_top;
     $finish;
   end
 
+  // Dump the scopes named by MW_GATE_DUMP between two cycles
+  // (-DMW_GATE_DUMP=u_dut.u_seq, with +dump_from and +dump_to)
+`ifdef MW_GATE_DUMP
+  reg     [1023:0] dump_path;
+  integer          dump_from;
+  integer          dump_to;
+
+  initial begin
+    if (!$value$plusargs("dump=%s", dump_path)) dump_path = "tb_gate_top.vcd";
+    if (!$value$plusargs("dump_from=%d", dump_from)) dump_from = 0;
+    if (!$value$plusargs("dump_to=%d", dump_to)) dump_to = WATCHDOG_CYCLES;
+    $dumpfile(dump_path);
+    $dumpvars(1, tb_gate_top);
+    $dumpvars(0, `MW_GATE_DUMP);
+    $dumpoff;
+    wait (cycle >= dump_from);
+    $display("gate-top: dumping %0s from cycle %0d", dump_path, cycle);
+    $dumpon;
+    wait (cycle >= dump_to);
+    $dumpoff;
+    $display("gate-top: dump ends at cycle %0d", cycle);
+  end
+`endif
+
 endmodule
