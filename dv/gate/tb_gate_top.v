@@ -921,8 +921,8 @@ module tb_gate_top;
     $finish;
   end
 
-  // Dump the scopes named by MW_GATE_DUMP between two cycles
-  // (-DMW_GATE_DUMP=u_dut.u_seq, with +dump_from and +dump_to)
+  // Dump the levels and scopes of MW_GATE_DUMP between two cycles
+  // (-DMW_GATE_DUMP=0,u_dut.u_seq takes every level of u_seq)
 `ifdef MW_GATE_DUMP
   reg     [1023:0] dump_path;
   integer          dump_from;
@@ -934,7 +934,7 @@ module tb_gate_top;
     if (!$value$plusargs("dump_to=%d", dump_to)) dump_to = WATCHDOG_CYCLES;
     $dumpfile(dump_path);
     $dumpvars(1, tb_gate_top);
-    $dumpvars(0, `MW_GATE_DUMP);
+    $dumpvars(`MW_GATE_DUMP);
     $dumpoff;
     wait (cycle >= dump_from);
     $display("gate-top: dumping %0s from cycle %0d", dump_path, cycle);
