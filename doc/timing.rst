@@ -43,6 +43,18 @@ paths between the remaining units can be timed in less time::
       BLACKBOXES="mw_lane mw_racc mw_ybuf mw_xbuf mw_cmd mw_wr_mgr" \
       THROUGH="credit_valid str_pop*"
 
+A run without black boxes keeps the hierarchy. The flow keeps every module
+that it estimates at 1,000 NAND2 equivalents or more (the ASAP7 platform's
+``SYNTH_MINIMUM_KEEP_SIZE``) and dissolves smaller ones into their parent,
+which is why the row accumulator's own logic lands in the top level while its
+pool, context and reorder buffer stay. ``syn/config.mk`` also turns on
+slang's instance caching (``SYNTH_SLANG_ARGS``), so that each distinct module
+body is elaborated and mapped once and its instances share it. Without it
+slang names a module after every instance path, and each of the 16 lanes,
+the row accumulators, the read ports and both x buffer replicas would be
+mapped on its own. The breakdown and the path names are still given per
+instance.
+
 A run with black boxes is flattened, because the flow's hierarchy pass needs a
 cell cost for every module, and you get no breakdown by instance. In a
 hierarchical run you name instance pins in ``THROUGH``
@@ -1769,32 +1781,46 @@ The small build is synthesized whole, with no black boxes::
     make synth UNIT=mw_spmv_top BUILD_KIND=small \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
-It was last run on commit 9490dca, whose RTL is that of af5c871, so the run
-includes the y buffer's port skids, the x load beat turn and the resets of
-the job mode, the W last flag and the y bank port select. The earlier runs
-were on commits 37a4229 and 651117b. On 9490dca Yosys took 1 hour 8 minutes
-with a peak of 2.0 GB on two cores of a shared machine, and the whole target
-took 1 hour 11 minutes. On 37a4229 Yosys took 2 hours 34 minutes with a load
-average between 20 and 43 (2 hours 7 minutes on 651117b). Most of the time
-goes to ABC, which maps the modules one after another. Every path meets
-2,500 ps in all three runs.
+It was last run on commit d8841a7, whose RTL is that of the release
+(dde1fb5). That RTL resets every register that the control logic reads
+before a job loads it, in every unit. The run was the first with shared
+modules (see Running synthesis), so its netlist holds 65 modules and maps
+``mw_fp_mul`` once for the four lanes and the four writeback multipliers of
+the y buffer. Yosys took 1 hour 4 minutes with a peak of 0.81 GB and the
+whole target 1 hour 11 minutes, with a peak of 3.3 GB in OpenSTA, on two
+cores of a machine with a load average between 20 and 33. The earlier runs
+were on commits 9490dca, whose RTL is that of af5c871 with the y buffer's
+port skids, the x load beat turn and the resets of the job mode, the W last
+flag and the y bank port select, and on 37a4229 and 651117b, each module
+mapped per instance. On 9490dca Yosys took 1 hour 8 minutes with a peak of
+2.0 GB and the whole target 1 hour 11 minutes. On 37a4229 Yosys took 2 hours
+34 minutes with a load average between 20 and 43 (2 hours 7 minutes on
+651117b). Most of the time goes to ABC, which maps the modules one after
+another, and a multiplier takes about 10 minutes of it on a loaded machine.
+Every path meets 2,500 ps in all four runs.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - d8841a7
      - 9490dca
      - 37a4229
    * - Cells
+     - 927,528
      - 927,312
      - 923,582
    * - Macros
      - 208
      - 208
+     - 208
    * - WNS, TNS (ps)
      - 0, 0
      - 0, 0
+     - 0, 0
    * - Worst register path
+     - 413.8 ps, ``u_seq/state_reg[2]`` to
+       ``u_ybuf/u_wb/group_addr_reg[47]``, 29 cells
      - 385.4 ps, ``u_seq/state_reg[2]`` to
        ``u_xbuf/g_replica[0].u_replica/g_lane[1].u_lane/queue_addr_reg[1][1]``,
        30 cells
@@ -1802,23 +1828,28 @@ goes to ABC, which maps the modules one after another. Every path meets
        ``u_xbuf/g_replica[0].u_replica/g_lane[2].u_lane/queue_addr_reg[1][1]``,
        30 cells
    * - Worst port path
+     - 453.6 ps, ``s_apb_paddr[2]`` to ``s_apb_prdata[2]``, 11 cells
      - 492.0 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[11]``, 9 cells
      - The same
    * - Worst clock gating check (10 gates, none unconstrained)
-     - 761.5 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
+     - 673.5 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
+     - 761.5 ps, the same path
      - 735.8 ps, the same path
    * - Fetch credit
+     - 495.7 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
+       to ``u_fetch/g_port[0].g_lane[0].u_val/credit_reg[33]``
      - 612.6 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
        to ``u_fetch/g_port[1].g_lane[1].u_str/credit_reg[39]``
      - 587.5 ps, the same path
    * - Structure pop
+     - 579.5 ps, the same path
      - 748.9 ps, ``u_seq/state_reg[2]`` through ``u_decode/m_str_pop`` to
        ``u_fetch/g_port[0].g_lane[0].u_str/u_stage/g_two_regs.head1_reg[105]``
      - 722.3 ps, the same path
 
 Every worst path in the table that starts in a flop starts at the
-sequencer's job state. Before placement its buffered copy drives 241 loads
-and takes 474.5 ps of each path. On 9490dca the clock gating checks of the
+sequencer's job state. On 9490dca its buffered copy drove 241 loads before
+placement and took 474.5 ps of each path. The clock gating checks of the
 unit gates are as follows, against 735.8 ps (the fetch) to 1,415.9 ps (the
 decoder) on 37a4229.
 
@@ -1826,27 +1857,36 @@ decoder) on 37a4229.
    :header-rows: 1
 
    * - Gate
-     - Slack (ps)
+     - Slack on d8841a7 (ps)
+     - Slack on 9490dca (ps)
    * - Fetch (``g_gate[0]``)
+     - 673.5
      - 761.5
    * - Decoder (``g_gate[1]``)
+     - 1,350.3
      - 1,440.8
    * - Combiner (``g_gate[2]``)
+     - 1,209.5
      - 1,230.9
    * - x buffer (``g_gate[3]``)
+     - 1,065.4
      - 1,131.9
    * - y buffer (``g_gate[4]``)
+     - 958.4
      - 1,068.1
    * - Write manager (``g_gate[5]``)
+     - 1,067.1
      - 1,142.0
    * - Lanes 0 to 3 (``g_gate[6]`` to ``g_gate[9]``)
+     - 1,287.4, 1,241.9, 1,284.4 and 1,284.7
      - 1,234.8, 1,196.1, 1,195.6 and 1,225.6
 
 The fetch's gate has the least slack because its wake term ORs the
-sequencer's abort, every ``rvalid`` and every structure pop. The only
-unconstrained endpoints are the two ``m_axi_rd_rready`` outputs, ``run_reg``
-in both buffers, ``bready_q`` in ``mw_wr_mgr`` and the first flop of the
-``qreq_n`` synchronizer, which follow the reset or an asynchronous input.
+sequencer's abort, every ``rvalid`` and every structure pop. In both runs
+the only unconstrained endpoints are the two ``m_axi_rd_rready`` outputs,
+``run_reg`` in both buffers, ``bready_q`` in ``mw_wr_mgr`` and the first
+flop of the ``qreq_n`` synchronizer, which follow the reset or an
+asynchronous input.
 
 The flops that commit af5c871 puts under reset were timed on the netlist of
 9490dca with ``THROUGH`` set to their pins::
@@ -1880,45 +1920,57 @@ constant.
      - 1,115.3 ps, from ``u_seq/state_reg[2]``
      - 1,600.7 ps, to the ``m_axi_wr_wlast`` output
 
-The cells of the largest instances are given below. In both runs synthesis
+The cells of the largest instances are given below. In every run synthesis
 dissolved the row accumulators into the top level, apart from their
 ``u_ctx``, ``u_pool`` and ``u_rob`` and their adders, so the breakdown gives
-no total for them.
+no total for them. On d8841a7 the instances of one module have the same
+count, because they share its mapping.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
+     - Cells on d8841a7
      - Cells on 9490dca
      - Cells on 37a4229
    * - ``u_ybuf``
+     - 164,432 (``u_wb`` 141,216, ``u_upd`` 11,833)
      - 163,423 (``u_wb`` 140,635, ``u_upd`` 11,619)
      - 160,563 (``u_wb`` 140,635)
    * - ``u_fetch``
+     - 108,419
      - 110,538
      - 110,538
    * - ``u_xbuf``
+     - 77,005 (``g_replica[0].u_replica`` 69,199)
      - 76,887 (``g_replica[0].u_replica`` 69,343)
      - 78,405 (``g_replica[0].u_replica`` 69,328)
    * - ``u_comb``
+     - 62,522
      - 62,004
      - 62,062
    * - ``g_lane[0..3].u_racc``, each
+     - ``u_pool`` 20,180, ``u_rob`` 19,654
      - ``u_pool`` 20,057 to 20,517, ``u_rob`` 19,665 to 19,677
      - ``u_pool`` 19,367 to 20,174, ``u_rob`` 19,665 to 19,677
    * - ``g_lane[0..3].u_lane``, each
+     - 46,401 (``u_mul`` 27,035)
      - 46,257 to 46,615 (``u_mul`` 26,929 to 27,264)
      - 46,257 to 46,280 (``u_mul`` 26,929)
    * - ``u_seq``
+     - 31,541
      - 31,584
      - 31,566
    * - ``u_decode``
+     - 30,881
      - 30,408
      - 30,408
    * - ``u_cmd``
+     - 20,968
      - 21,193
      - 21,193
    * - ``u_wr_mgr``
+     - 10,497
      - 10,497
      - 10,492
 
@@ -2263,7 +2315,19 @@ watchdog stops it at cycle 3,000. The Verilator testbench, with a read
 latency of 200 cycles, has the record of this case by cycle 1,182. The last
 line is ``gate-top: PASS`` or a line that begins ``gate-top: FAIL``.
 ``GATE_ARGS=+reset_only`` stops after the reset check, and
-``GATE_ARGS=+verbose`` lists every burst. The work folder is
+``GATE_ARGS=+verbose`` lists every burst.
+
+You trace an unknown value with a waveform. ``GATE_BUILD_ARGS`` passes
+arguments to ``iverilog``, and with ``-DMW_GATE_DUMP`` set to the argument
+list of ``$dumpvars`` the bench writes ``tb_gate_top.vcd`` to its work
+folder between the cycles of ``+dump_from`` and ``+dump_to``::
+
+    make gate UNIT=mw_spmv_top BUILD_KIND=small \
+      GATE_BUILD_ARGS="-DMW_GATE_DUMP=2,u_dut" GATE_ARGS="+dump_from=0 +dump_to=450"
+
+``2,u_dut`` takes the top level and the first level of every unit, and
+``0,u_dut.u_seq`` every level of one unit. ``make gate-rtl`` takes the same
+variables, so you can compare the netlist's waveform with the RTL's. The work folder is
 ``$(BUILD)/gate-small-mw_spmv_top``.
 
 ``make gate-rtl`` runs the same bench and case on the RTL of
