@@ -2336,7 +2336,39 @@ variables, so you can compare the netlist's waveform with the RTL's. The work fo
 on their concurrent assertions), so they are left out of both runs. The
 large build is not simulated at gate level.
 
-On commit 9490dca ``make gate-rtl`` passes, and ``make gate
+On commit d8841a7, whose RTL is the release's, ``make gate-rtl`` passes
+(interrupt at cycle 382, every y row and the record match at cycle 400), and
+``make gate UNIT=mw_spmv_top BUILD_KIND=small`` fails on the netlist of
+``make synth UNIT=mw_spmv_top BUILD_KIND=small`` on the same commit. It was
+run with the bench of commit 685f76b and a dump of ``2,u_dut`` from cycle 0
+to 450. The 17 control output bits are known after reset, the APB setup is
+correct with the doorbell at cycle 40, and the reads follow the RTL run to
+cycle 250 (18 bursts and 34 beats in both), so the two sources found on
+9490dca are gone. ``m_axi_wr_awvalid``, ``m_axi_wr_wvalid`` and
+``m_axi_wr_wlast`` are unknown from cycle 166, both ``m_axi_rd_arvalid``
+bits from 167 and ``irq`` from 183. The waveform shows the unknown values
+below. None of them was traced to its source register, so whether each is a
+missing reset or pessimism of zero-delay simulation is not known.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unknown value
+     - What the waveform shows
+   * - ``error_lane``, ``error_any`` of ``mw_decode`` from cycle 159,
+       ``err_reg`` and ``m_err_valid`` from 160
+     - ``place_end_reg`` bits 32, 53 and 74 and ``place_total_reg[11]``
+       load unknown bits at cycle 159. Their inputs are the sums and the
+       payload of ``u_scan``. The RTL run keeps every one of them at 0
+   * - ``wb_idle`` of ``u_ybuf`` from cycle 9, the first edge after reset
+     - The y buffer's idle is unknown in cycles 9 and 10 and then held low
+       by the tag sweep. The registers of ``u_wb`` were not dumped
+   * - ``s_xld_ready[1]`` of ``u_xbuf`` from cycle 144
+     - Not traced
+
+The target took about 4 minutes and 7.3 GB to build the bench, and the run
+had passed cycle 250 after 10 minutes. On commit 9490dca ``make gate-rtl``
+passes, and ``make gate
 UNIT=mw_spmv_top BUILD_KIND=small`` fails on the netlist of ``make synth
 UNIT=mw_spmv_top BUILD_KIND=small`` on the same commit. Both runs leave reset
 with the 17 control output bits known and take the same first four read
@@ -2415,9 +2447,9 @@ as the bench counts them.
        carries unknown edges, and the window count of lane 1 is unknown from
        the next cycle
 
-The RTL is unchanged and no fix has been tried, so whether the netlist run
-can pass once these registers are reset is not known. The test stays listed
-in ``dv/tests/known_issues.txt``.
+The release RTL resets both groups of registers, and on its netlist the
+table walk and the reads follow the RTL run (see above). The test stays
+listed in ``dv/tests/known_issues.txt``.
 
 Building the netlist bench on 9490dca took 1.8 minutes and 9.2 GB of memory.
 Loading it and running the 3,000 cycles took 24.5 minutes, about 2 cycles a
