@@ -2347,7 +2347,7 @@ cycle 250 (18 bursts and 34 beats in both), so the two sources found on
 9490dca are gone. ``m_axi_wr_awvalid``, ``m_axi_wr_wvalid`` and
 ``m_axi_wr_wlast`` are unknown from cycle 166, both ``m_axi_rd_arvalid``
 bits from 167 and ``irq`` from 183. The waveform shows the unknown values
-below. None of them was traced to its source register, so whether each is a
+below. None of them was traced to a register, so whether each is a
 missing reset or pessimism of zero-delay simulation is not known.
 
 .. list-table::
@@ -2358,8 +2358,13 @@ missing reset or pessimism of zero-delay simulation is not known.
    * - ``error_lane``, ``error_any`` of ``mw_decode`` from cycle 159,
        ``err_reg`` and ``m_err_valid`` from 160
      - ``place_end_reg`` bits 32, 53 and 74 and ``place_total_reg[11]``
-       load unknown bits at cycle 159. Their inputs are the sums and the
-       payload of ``u_scan``. The RTL run keeps every one of them at 0
+       load unknown bits at cycle 159. ``place_end_reg[32]`` takes lane 1's
+       total from the payload of ``u_scan`` (``scan_payload[96]``), which
+       enters as bit 11 of the ``rows_total`` output of
+       ``g_entry[1].u_entry``. That bit is unknown from power-up and stays
+       unknown when the first tile's entries are computed at cycle 155,
+       while the other bits turn 0. In the RTL run ``rows_total`` is known
+       at cycle 155 and the error flags stay low
    * - ``wb_idle`` of ``u_ybuf`` from cycle 9, the first edge after reset
      - The y buffer's idle is unknown in cycles 9 and 10 and then held low
        by the tag sweep. The registers of ``u_wb`` were not dumped
