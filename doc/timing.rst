@@ -2347,8 +2347,9 @@ cycle 250 (18 bursts and 34 beats in both), so the two sources found on
 9490dca are gone. ``m_axi_wr_awvalid``, ``m_axi_wr_wvalid`` and
 ``m_axi_wr_wlast`` are unknown from cycle 166, both ``m_axi_rd_arvalid``
 bits from 167 and ``irq`` from 183. The waveform shows the unknown values
-below. None of them was traced to a register, so whether each is a
-missing reset or pessimism of zero-delay simulation is not known.
+below. The first was traced to its source and is pessimism of zero-delay
+simulation. The other two were not traced, and they cannot be told apart
+from the effects of the first after cycle 160.
 
 .. list-table::
    :header-rows: 1
@@ -2363,8 +2364,14 @@ missing reset or pessimism of zero-delay simulation is not known.
        enters as bit 11 of the ``rows_total`` output of
        ``g_entry[1].u_entry``. That bit is unknown from power-up and stays
        unknown when the first tile's entries are computed at cycle 155,
-       while the other bits turn 0. In the RTL run ``rows_total`` is known
-       at cycle 155 and the error flags stay low
+       while the other bits turn 0. Lane 1 has no entry in that record
+       (``rec_popped_reg`` and ``rec_nonzero_reg`` are 0), and its window
+       (``rec_entries_reg[127:64]``, loaded from the structure stream head,
+       which has received no data) is unknown in the RTL run as well. The
+       RTL masks the window by the popped count and gives 0, while the
+       mapped sum passes the unknown bit. This is pessimism of zero-delay
+       simulation, because the sum does not depend on the window when
+       nothing is popped
    * - ``wb_idle`` of ``u_ybuf`` from cycle 9, the first edge after reset
      - The y buffer's idle is unknown in cycles 9 and 10 and then held low
        by the tag sweep. The registers of ``u_wb`` were not dumped
