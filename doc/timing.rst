@@ -2379,8 +2379,9 @@ from the effects of the first after cycle 160.
      - Not traced
 
 The target took about 4 minutes and 7.3 GB to build the bench, and the run
-had passed cycle 250 after 10 minutes. On commit 9490dca ``make gate-rtl``
-passes, and ``make gate
+had passed cycle 250 after 10 minutes. It was stopped at cycle 500, after
+its dump had ended, because the unknown control outputs had already failed
+it. On commit 9490dca ``make gate-rtl`` passes, and ``make gate
 UNIT=mw_spmv_top BUILD_KIND=small`` fails on the netlist of ``make synth
 UNIT=mw_spmv_top BUILD_KIND=small`` on the same commit. Both runs leave reset
 with the 17 control output bits known and take the same first four read
@@ -3666,8 +3667,10 @@ The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout. The large build was not synthesized whole, and its
 top-level run leaves the ports of five kinds of unit untimed.
 
-On commit 9490dca the whole small build, the large build's top level with
-black boxes, and ``mw_ybuf``, ``mw_fetch``, ``mw_seq`` and ``mw_wr_mgr`` on
+On commit d8841a7, whose RTL is the release's, only the whole small build
+was synthesized and timed. No unit was timed on its own on that RTL, and
+neither was the large build's top level. On commit 9490dca the whole small
+build, the large build's top level with black boxes, and ``mw_ybuf``, ``mw_fetch``, ``mw_seq`` and ``mw_wr_mgr`` on
 their own were synthesized and timed. ``mw_xbuf`` was timed on commit
 593a145, and its RTL has not changed since. ``mw_cmd``, ``mw_pwr``,
 ``mw_rd_mgr``, ``mw_fp_mul`` and ``mw_fp_add`` were timed on commit 37a4229,
@@ -3679,8 +3682,8 @@ top-level run leaves the x buffer and the lanes as black boxes.
 
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
-The small build's top level has 927,312 cells in ``make synth
-UNIT=mw_spmv_top BUILD_KIND=small`` on commit 9490dca. The large build's top
+The small build's top level has 927,528 cells in ``make synth
+UNIT=mw_spmv_top BUILD_KIND=small`` on commit d8841a7. The large build's top
 level has 547,183 cells on the RTL of commit 182533b with its five largest
 kinds of unit left as black boxes, and it has never been synthesized whole. A lane with its row
 accumulator (about 110,000 cells) does not fit either, so layout is run unit
