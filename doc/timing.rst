@@ -2369,9 +2369,12 @@ from the effects of the first after cycle 160.
        (``rec_entries_reg[127:64]``, loaded from the structure stream head,
        which has received no data) is unknown in the RTL run as well. The
        RTL masks the window by the popped count and gives 0, while the
-       mapped sum passes the unknown bit. This is pessimism of zero-delay
-       simulation, because the sum does not depend on the window when
-       nothing is popped
+       mapped sum passes the unknown bit. A second dump, of every level of
+       ``u_decode`` in cycles 148 to 162, shows why: bit 11 of the sum is
+       the inverse of ``(e47 & e43) | !(e47 & e43)`` for window bits 43 and
+       47 (cells ``_0948_`` to ``_0953_`` of ``mw_decode_entry``), which is 1
+       for every value, but the cell models give unknown. This is pessimism
+       of zero-delay simulation, not a missing reset
    * - ``wb_idle`` of ``u_ybuf`` from cycle 9, the first edge after reset
      - The y buffer's idle is unknown in cycles 9 and 10 and then held low
        by the tag sweep. The registers of ``u_wb`` were not dumped
