@@ -53,7 +53,13 @@ body is elaborated and mapped once and its instances share it. Without it
 slang names a module after every instance path, and each of the 16 lanes,
 the row accumulators, the read ports and both x buffer replicas would be
 mapped on its own. The breakdown and the path names are still given per
-instance.
+instance. With sharing, ``make synth UNIT=mw_spmv_top BUILD_KIND=large`` on
+commit 8ac5387 (the RTL of e44a43f) mapped the whole large build as 70
+modules in 2 hours 29 minutes of Yosys with a peak of 1.84 GB, on a machine
+with a load average between 20 and 33. Its netlist holds 3,284,917 leaf
+cells and 951 macros, of which the 24 multipliers (16 lanes and 8 writeback
+rows, 26,716 cells each) take 641,184. ABC of the combiner's own logic took
+about 45 minutes of that.
 
 A run with black boxes is flattened, because the flow's hierarchy pass needs a
 cell cost for every module, and you get no breakdown by instance. In a
@@ -3667,8 +3673,10 @@ Not covered
 -----------
 
 The synthesis figures have no wire delay, clock skew or reset tree, and hold
-is checked only in layout. The large build was not synthesized whole, and its
-top-level run leaves the ports of five kinds of unit untimed.
+is checked only in layout. The large build was synthesized whole only on the
+RTL of commit e44a43f (see Running synthesis), and that netlist was not timed
+here. Its top-level run with black boxes leaves the ports of five kinds of
+unit untimed.
 
 On commit d8841a7, whose RTL is the release's, only the whole small build
 was synthesized and timed. No unit was timed on its own on that RTL, and
