@@ -59,7 +59,15 @@ modules in 2 hours 29 minutes of Yosys with a peak of 1.84 GB, on a machine
 with a load average between 20 and 33. Its netlist holds 3,284,917 leaf
 cells and 951 macros, of which the 24 multipliers (16 lanes and 8 writeback
 rows, 26,716 cells each) take 641,184. ABC of the combiner's own logic took
-about 45 minutes of that.
+about 45 minutes of that. OpenSTA on this netlist misses the clock: the
+worst register path has -1,677.0 ps, from ``u_seq/state_reg[2]`` to
+``u_xbuf/beat_sum_reg[5]``, and all 22 clock gating checks fail, from
+-1,166.0 ps (the fetch's gate) to -205.1 ps. Every one of these paths runs
+through one buffer of the sequencer's job state decode (``u_seq/_6677_``),
+which drives 810 loads with a slew of 3,657 ps and takes 1,673.5 ps before
+placement, against 241 loads and 474.5 ps in the small build. The port paths
+meet with 495.2 ps. OpenSTA took more than 10 minutes and 11.1 GB on the
+3.3 million cells.
 
 A run with black boxes is flattened, because the flow's hierarchy pass needs a
 cell cost for every module, and you get no breakdown by instance. In a
@@ -3674,8 +3682,8 @@ Not covered
 
 The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout. The large build was synthesized whole only on the
-RTL of commit e44a43f (see Running synthesis), and that netlist was not timed
-here. Its top-level run with black boxes leaves the ports of five kinds of
+RTL of commit e44a43f (see Running synthesis), and that netlist misses the
+clock before placement on the fanout of the sequencer's job state. Its top-level run with black boxes leaves the ports of five kinds of
 unit untimed.
 
 On commit d8841a7, whose RTL is the release's, only the whole small build
