@@ -66,8 +66,10 @@ worst register path has -1,677.0 ps, from ``u_seq/state_reg[2]`` to
 through one buffer of the sequencer's job state decode (``u_seq/_6677_``),
 which drives 810 loads with a slew of 3,657 ps and takes 1,673.5 ps before
 placement, against 241 loads and 474.5 ps in the small build. The port paths
-meet with 495.2 ps. OpenSTA took more than 10 minutes and 11.1 GB on the
-3.3 million cells.
+meet with 495.2 ps, and so do the paths between the decoder and the fetch,
+which avoid that net (455.0 ps from the fetch to the decoder, 464.2 ps within
+the fetch). The target failed on negative slack after 2 hours 44 minutes,
+with a peak of 12.0 GB in OpenSTA on its 3,285,570 cells.
 
 A run with black boxes is flattened, because the flow's hierarchy pass needs a
 cell cost for every module, and you get no breakdown by instance. In a
