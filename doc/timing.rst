@@ -43,6 +43,34 @@ paths between the remaining units can be timed in less time::
       BLACKBOXES="mw_lane mw_racc mw_ybuf mw_xbuf mw_cmd mw_wr_mgr" \
       THROUGH="credit_valid str_pop*"
 
+A run without black boxes keeps the hierarchy. The flow keeps every module
+that it estimates at 1,000 NAND2 equivalents or more (the ASAP7 platform's
+``SYNTH_MINIMUM_KEEP_SIZE``) and dissolves smaller ones into their parent,
+which is why the row accumulator's own logic lands in the top level while its
+pool, context and reorder buffer stay. ``syn/config.mk`` also turns on
+slang's instance caching (``SYNTH_SLANG_ARGS``), so that each distinct module
+body is elaborated and mapped once and its instances share it. Without it
+slang names a module after every instance path, and each of the 16 lanes,
+the row accumulators, the read ports and both x buffer replicas would be
+mapped on its own. The breakdown and the path names are still given per
+instance. With sharing, ``make synth UNIT=mw_spmv_top BUILD_KIND=large`` on
+commit 8ac5387 (the RTL of e44a43f) mapped the whole large build as 70
+modules in 2 hours 29 minutes of Yosys with a peak of 1.84 GB, on a machine
+with a load average between 20 and 33. Its netlist holds 3,284,917 leaf
+cells and 951 macros, of which the 24 multipliers (16 lanes and 8 writeback
+rows, 26,716 cells each) take 641,184. ABC of the combiner's own logic took
+about 45 minutes of that. OpenSTA on this netlist misses the clock: the
+worst register path has -1,677.0 ps, from ``u_seq/state_reg[2]`` to
+``u_xbuf/beat_sum_reg[5]``, and all 22 clock gating checks fail, from
+-1,166.0 ps (the fetch's gate) to -205.1 ps. Every one of these paths runs
+through one buffer of the sequencer's job state decode (``u_seq/_6677_``),
+which drives 810 loads with a slew of 3,657 ps and takes 1,673.5 ps before
+placement, against 241 loads and 474.5 ps in the small build. The port paths
+meet with 495.2 ps, and so do the paths between the decoder and the fetch,
+which avoid that net (455.0 ps from the fetch to the decoder, 464.2 ps within
+the fetch). The target failed on negative slack after 2 hours 44 minutes,
+with a peak of 12.0 GB in OpenSTA on its 3,285,570 cells.
+
 A run with black boxes is flattened, because the flow's hierarchy pass needs a
 cell cost for every module, and you get no breakdown by instance. In a
 hierarchical run you name instance pins in ``THROUGH``
@@ -1769,32 +1797,46 @@ The small build is synthesized whole, with no black boxes::
     make synth UNIT=mw_spmv_top BUILD_KIND=small \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
-It was last run on commit 9490dca, whose RTL is that of af5c871, so the run
-includes the y buffer's port skids, the x load beat turn and the resets of
-the job mode, the W last flag and the y bank port select. The earlier runs
-were on commits 37a4229 and 651117b. On 9490dca Yosys took 1 hour 8 minutes
-with a peak of 2.0 GB on two cores of a shared machine, and the whole target
-took 1 hour 11 minutes. On 37a4229 Yosys took 2 hours 34 minutes with a load
-average between 20 and 43 (2 hours 7 minutes on 651117b). Most of the time
-goes to ABC, which maps the modules one after another. Every path meets
-2,500 ps in all three runs.
+It was last run on commit d8841a7, whose RTL is that of the release
+(dde1fb5). That RTL resets every register that the control logic reads
+before a job loads it, in every unit. The run was the first with shared
+modules (see Running synthesis), so its netlist holds 65 modules and maps
+``mw_fp_mul`` once for the four lanes and the four writeback multipliers of
+the y buffer. Yosys took 1 hour 4 minutes with a peak of 0.81 GB and the
+whole target 1 hour 11 minutes, with a peak of 3.3 GB in OpenSTA, on two
+cores of a machine with a load average between 20 and 33. The earlier runs
+were on commits 9490dca, whose RTL is that of af5c871 with the y buffer's
+port skids, the x load beat turn and the resets of the job mode, the W last
+flag and the y bank port select, and on 37a4229 and 651117b, each module
+mapped per instance. On 9490dca Yosys took 1 hour 8 minutes with a peak of
+2.0 GB and the whole target 1 hour 11 minutes. On 37a4229 Yosys took 2 hours
+34 minutes with a load average between 20 and 43 (2 hours 7 minutes on
+651117b). Most of the time goes to ABC, which maps the modules one after
+another, and a multiplier takes about 10 minutes of it on a loaded machine.
+Every path meets 2,500 ps in all four runs.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - d8841a7
      - 9490dca
      - 37a4229
    * - Cells
+     - 927,528
      - 927,312
      - 923,582
    * - Macros
      - 208
      - 208
+     - 208
    * - WNS, TNS (ps)
      - 0, 0
      - 0, 0
+     - 0, 0
    * - Worst register path
+     - 413.8 ps, ``u_seq/state_reg[2]`` to
+       ``u_ybuf/u_wb/group_addr_reg[47]``, 29 cells
      - 385.4 ps, ``u_seq/state_reg[2]`` to
        ``u_xbuf/g_replica[0].u_replica/g_lane[1].u_lane/queue_addr_reg[1][1]``,
        30 cells
@@ -1802,23 +1844,28 @@ goes to ABC, which maps the modules one after another. Every path meets
        ``u_xbuf/g_replica[0].u_replica/g_lane[2].u_lane/queue_addr_reg[1][1]``,
        30 cells
    * - Worst port path
+     - 453.6 ps, ``s_apb_paddr[2]`` to ``s_apb_prdata[2]``, 11 cells
      - 492.0 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[11]``, 9 cells
      - The same
    * - Worst clock gating check (10 gates, none unconstrained)
-     - 761.5 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
+     - 673.5 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
+     - 761.5 ps, the same path
      - 735.8 ps, the same path
    * - Fetch credit
+     - 495.7 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
+       to ``u_fetch/g_port[0].g_lane[0].u_val/credit_reg[33]``
      - 612.6 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
        to ``u_fetch/g_port[1].g_lane[1].u_str/credit_reg[39]``
      - 587.5 ps, the same path
    * - Structure pop
+     - 579.5 ps, the same path
      - 748.9 ps, ``u_seq/state_reg[2]`` through ``u_decode/m_str_pop`` to
        ``u_fetch/g_port[0].g_lane[0].u_str/u_stage/g_two_regs.head1_reg[105]``
      - 722.3 ps, the same path
 
 Every worst path in the table that starts in a flop starts at the
-sequencer's job state. Before placement its buffered copy drives 241 loads
-and takes 474.5 ps of each path. On 9490dca the clock gating checks of the
+sequencer's job state. On 9490dca its buffered copy drove 241 loads before
+placement and took 474.5 ps of each path. The clock gating checks of the
 unit gates are as follows, against 735.8 ps (the fetch) to 1,415.9 ps (the
 decoder) on 37a4229.
 
@@ -1826,27 +1873,36 @@ decoder) on 37a4229.
    :header-rows: 1
 
    * - Gate
-     - Slack (ps)
+     - Slack on d8841a7 (ps)
+     - Slack on 9490dca (ps)
    * - Fetch (``g_gate[0]``)
+     - 673.5
      - 761.5
    * - Decoder (``g_gate[1]``)
+     - 1,350.3
      - 1,440.8
    * - Combiner (``g_gate[2]``)
+     - 1,209.5
      - 1,230.9
    * - x buffer (``g_gate[3]``)
+     - 1,065.4
      - 1,131.9
    * - y buffer (``g_gate[4]``)
+     - 958.4
      - 1,068.1
    * - Write manager (``g_gate[5]``)
+     - 1,067.1
      - 1,142.0
    * - Lanes 0 to 3 (``g_gate[6]`` to ``g_gate[9]``)
+     - 1,287.4, 1,241.9, 1,284.4 and 1,284.7
      - 1,234.8, 1,196.1, 1,195.6 and 1,225.6
 
 The fetch's gate has the least slack because its wake term ORs the
-sequencer's abort, every ``rvalid`` and every structure pop. The only
-unconstrained endpoints are the two ``m_axi_rd_rready`` outputs, ``run_reg``
-in both buffers, ``bready_q`` in ``mw_wr_mgr`` and the first flop of the
-``qreq_n`` synchronizer, which follow the reset or an asynchronous input.
+sequencer's abort, every ``rvalid`` and every structure pop. In both runs
+the only unconstrained endpoints are the two ``m_axi_rd_rready`` outputs,
+``run_reg`` in both buffers, ``bready_q`` in ``mw_wr_mgr`` and the first
+flop of the ``qreq_n`` synchronizer, which follow the reset or an
+asynchronous input.
 
 The flops that commit af5c871 puts under reset were timed on the netlist of
 9490dca with ``THROUGH`` set to their pins::
@@ -1880,45 +1936,57 @@ constant.
      - 1,115.3 ps, from ``u_seq/state_reg[2]``
      - 1,600.7 ps, to the ``m_axi_wr_wlast`` output
 
-The cells of the largest instances are given below. In both runs synthesis
+The cells of the largest instances are given below. In every run synthesis
 dissolved the row accumulators into the top level, apart from their
 ``u_ctx``, ``u_pool`` and ``u_rob`` and their adders, so the breakdown gives
-no total for them.
+no total for them. On d8841a7 the instances of one module have the same
+count, because they share its mapping.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
+     - Cells on d8841a7
      - Cells on 9490dca
      - Cells on 37a4229
    * - ``u_ybuf``
+     - 164,432 (``u_wb`` 141,216, ``u_upd`` 11,833)
      - 163,423 (``u_wb`` 140,635, ``u_upd`` 11,619)
      - 160,563 (``u_wb`` 140,635)
    * - ``u_fetch``
+     - 108,419
      - 110,538
      - 110,538
    * - ``u_xbuf``
+     - 77,005 (``g_replica[0].u_replica`` 69,199)
      - 76,887 (``g_replica[0].u_replica`` 69,343)
      - 78,405 (``g_replica[0].u_replica`` 69,328)
    * - ``u_comb``
+     - 62,522
      - 62,004
      - 62,062
    * - ``g_lane[0..3].u_racc``, each
+     - ``u_pool`` 20,180, ``u_rob`` 19,654
      - ``u_pool`` 20,057 to 20,517, ``u_rob`` 19,665 to 19,677
      - ``u_pool`` 19,367 to 20,174, ``u_rob`` 19,665 to 19,677
    * - ``g_lane[0..3].u_lane``, each
+     - 46,401 (``u_mul`` 27,035)
      - 46,257 to 46,615 (``u_mul`` 26,929 to 27,264)
      - 46,257 to 46,280 (``u_mul`` 26,929)
    * - ``u_seq``
+     - 31,541
      - 31,584
      - 31,566
    * - ``u_decode``
+     - 30,881
      - 30,408
      - 30,408
    * - ``u_cmd``
+     - 20,968
      - 21,193
      - 21,193
    * - ``u_wr_mgr``
+     - 10,497
      - 10,497
      - 10,492
 
@@ -2416,7 +2484,19 @@ watchdog stops it at cycle 3,000. The Verilator testbench, with a read
 latency of 200 cycles, has the record of this case by cycle 1,182. The last
 line is ``gate-top: PASS`` or a line that begins ``gate-top: FAIL``.
 ``GATE_ARGS=+reset_only`` stops after the reset check, and
-``GATE_ARGS=+verbose`` lists every burst. The work folder is
+``GATE_ARGS=+verbose`` lists every burst.
+
+You trace an unknown value with a waveform. ``GATE_BUILD_ARGS`` passes
+arguments to ``iverilog``, and with ``-DMW_GATE_DUMP`` set to the argument
+list of ``$dumpvars`` the bench writes ``tb_gate_top.vcd`` to its work
+folder between the cycles of ``+dump_from`` and ``+dump_to``::
+
+    make gate UNIT=mw_spmv_top BUILD_KIND=small \
+      GATE_BUILD_ARGS="-DMW_GATE_DUMP=2,u_dut" GATE_ARGS="+dump_from=0 +dump_to=450"
+
+``2,u_dut`` takes the top level and the first level of every unit, and
+``0,u_dut.u_seq`` every level of one unit. ``make gate-rtl`` takes the same
+variables, so you can compare the netlist's waveform with the RTL's. The work folder is
 ``$(BUILD)/gate-small-mw_spmv_top``.
 
 ``make gate-rtl`` runs the same bench and case on the RTL of
@@ -2425,7 +2505,55 @@ line is ``gate-top: PASS`` or a line that begins ``gate-top: FAIL``.
 on their concurrent assertions), so they are left out of both runs. The
 large build is not simulated at gate level.
 
-On commit 9490dca ``make gate-rtl`` passes, and ``make gate
+On commit d8841a7, whose RTL is the release's, ``make gate-rtl`` passes
+(interrupt at cycle 382, every y row and the record match at cycle 400), and
+``make gate UNIT=mw_spmv_top BUILD_KIND=small`` fails on the netlist of
+``make synth UNIT=mw_spmv_top BUILD_KIND=small`` on the same commit. It was
+run with the bench of commit 685f76b and a dump of ``2,u_dut`` from cycle 0
+to 450. The 17 control output bits are known after reset, the APB setup is
+correct with the doorbell at cycle 40, and the reads follow the RTL run to
+cycle 250 (18 bursts and 34 beats in both), so the two sources found on
+9490dca are gone. ``m_axi_wr_awvalid``, ``m_axi_wr_wvalid`` and
+``m_axi_wr_wlast`` are unknown from cycle 166, both ``m_axi_rd_arvalid``
+bits from 167 and ``irq`` from 183. The waveform shows the unknown values
+below. The first was traced to its source and is pessimism of zero-delay
+simulation. The other two were not traced, and they cannot be told apart
+from the effects of the first after cycle 160.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unknown value
+     - What the waveform shows
+   * - ``error_lane``, ``error_any`` of ``mw_decode`` from cycle 159,
+       ``err_reg`` and ``m_err_valid`` from 160
+     - ``place_end_reg`` bits 32, 53 and 74 and ``place_total_reg[11]``
+       load unknown bits at cycle 159. ``place_end_reg[32]`` takes lane 1's
+       total from the payload of ``u_scan`` (``scan_payload[96]``), which
+       enters as bit 11 of the ``rows_total`` output of
+       ``g_entry[1].u_entry``. That bit is unknown from power-up and stays
+       unknown when the first tile's entries are computed at cycle 155,
+       while the other bits turn 0. Lane 1 has no entry in that record
+       (``rec_popped_reg`` and ``rec_nonzero_reg`` are 0), and its window
+       (``rec_entries_reg[127:64]``, loaded from the structure stream head,
+       which has received no data) is unknown in the RTL run as well. The
+       RTL masks the window by the popped count and gives 0, while the
+       mapped sum passes the unknown bit. A second dump, of every level of
+       ``u_decode`` in cycles 148 to 162, shows why: bit 11 of the sum is
+       the inverse of ``(e47 & e43) | !(e47 & e43)`` for window bits 43 and
+       47 (cells ``_0948_`` to ``_0953_`` of ``mw_decode_entry``), which is 1
+       for every value, but the cell models give unknown. This is pessimism
+       of zero-delay simulation, not a missing reset
+   * - ``wb_idle`` of ``u_ybuf`` from cycle 9, the first edge after reset
+     - The y buffer's idle is unknown in cycles 9 and 10 and then held low
+       by the tag sweep. The registers of ``u_wb`` were not dumped
+   * - ``s_xld_ready[1]`` of ``u_xbuf`` from cycle 144
+     - Not traced
+
+The target took about 4 minutes and 7.3 GB to build the bench, and the run
+had passed cycle 250 after 10 minutes. It was stopped at cycle 500, after
+its dump had ended, because the unknown control outputs had already failed
+it. On commit 9490dca ``make gate-rtl`` passes, and ``make gate
 UNIT=mw_spmv_top BUILD_KIND=small`` fails on the netlist of ``make synth
 UNIT=mw_spmv_top BUILD_KIND=small`` on the same commit. Both runs leave reset
 with the 17 control output bits known and take the same first four read
@@ -2504,9 +2632,9 @@ as the bench counts them.
        carries unknown edges, and the window count of lane 1 is unknown from
        the next cycle
 
-The RTL is unchanged and no fix has been tried, so whether the netlist run
-can pass once these registers are reset is not known. The test stays listed
-in ``dv/tests/known_issues.txt``.
+The release RTL resets both groups of registers, and on its netlist the
+table walk and the reads follow the RTL run (see above). The test stays
+listed in ``dv/tests/known_issues.txt``.
 
 Building the netlist bench on 9490dca took 1.8 minutes and 9.2 GB of memory.
 Loading it and running the 3,000 cycles took 24.5 minutes, about 2 cycles a
@@ -3708,11 +3836,15 @@ Not covered
 -----------
 
 The synthesis figures have no wire delay, clock skew or reset tree, and hold
-is checked only in layout. The large build was not synthesized whole, and its
-top-level run leaves the ports of five kinds of unit untimed.
+is checked only in layout. The large build was synthesized whole only on the
+RTL of commit e44a43f (see Running synthesis), and that netlist misses the
+clock before placement on the fanout of the sequencer's job state. Its top-level run with black boxes leaves the ports of five kinds of
+unit untimed.
 
-On commit 9490dca the whole small build, the large build's top level with
-black boxes, and ``mw_ybuf``, ``mw_fetch``, ``mw_seq`` and ``mw_wr_mgr`` on
+On commit d8841a7, whose RTL is the release's, only the whole small build
+was synthesized and timed. No unit was timed on its own on that RTL, and
+neither was the large build's top level. On commit 9490dca the whole small
+build, the large build's top level with black boxes, and ``mw_ybuf``, ``mw_fetch``, ``mw_seq`` and ``mw_wr_mgr`` on
 their own were synthesized and timed. ``mw_xbuf`` was timed on commit
 593a145, and its RTL has not changed since. ``mw_cmd``, ``mw_pwr``,
 ``mw_rd_mgr``, ``mw_fp_mul`` and ``mw_fp_add`` were timed on commit 37a4229,
@@ -3724,8 +3856,8 @@ top-level run leaves the x buffer and the lanes as black boxes.
 
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
-The small build's top level has 927,312 cells in ``make synth
-UNIT=mw_spmv_top BUILD_KIND=small`` on commit 9490dca. The large build's top
+The small build's top level has 927,528 cells in ``make synth
+UNIT=mw_spmv_top BUILD_KIND=small`` on commit d8841a7. The large build's top
 level has 547,183 cells on the RTL of commit 182533b with its five largest
 kinds of unit left as black boxes, and it has never been synthesized whole. A lane with its row
 accumulator (about 110,000 cells) does not fit either, so layout is run unit
