@@ -106,12 +106,13 @@ mutant-proofs:
 $(foreach row,$(MUTANT_ROWS),$(if $(filter $(call mutant_id,$(row)),$(MUTANTS_RUN)),$(eval mutant-$(call mutant_id,$(row)): \
   $(if $(filter test-top-%,$(call mutant_test,$(row))),tb-$(patsubst test-top-%,%,$(call mutant_test,$(row))) cases,$(call mutant_test,$(row))))))
 
-# When the same make also runs the tests, the other rows wait for both harnesses as well.
-# Make walks all of its goals before it comes back to a target that has become ready, so
-# rows started while the harnesses build would hold back the top-level suites, the
-# longest jobs, until every row had a job slot.
+# When the same make also runs the tests, the other test rows wait for both harnesses as
+# well. Make walks all of its goals before it comes back to a target that has become
+# ready, so rows started while the harnesses build would hold back the top-level suites
+# until every row had a job slot. The proofs need no harness and hold the longest single
+# job, so they do not wait.
 ifneq ($(filter test,$(MAKECMDGOALS)),)
-mutant-proofs $(addprefix mutant-,$(filter-out $(MUTANTS_TOP),$(MUTANTS_ALL))): | $(BUILD)/tb-large/Vmw_spmv_top $(BUILD)/tb-small/Vmw_spmv_top
+$(addprefix mutant-,$(filter-out $(MUTANTS_TOP),$(MUTANTS_ALL))): | $(BUILD)/tb-large/Vmw_spmv_top $(BUILD)/tb-small/Vmw_spmv_top
 endif
 
 $(addprefix mutant-,$(MUTANTS_ALL)): mutant-%:
