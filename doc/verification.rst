@@ -1425,6 +1425,12 @@ cannot reach the line, the row gets the test that can.
    * - M58
      - Catching test changed from ``test-pwr`` to ``test-top-small``
      - 14657f2
+   * - M58
+     - Catching test changed back to ``test-pwr``, which kills it in 9
+       seconds (``a_reset_run`` of ``mw_pwr_q_chk`` fails in the reset at the
+       start of the bench, seen with ``make mutants MUTANT_ONLY=M58``), so
+       that CI builds no top-level harness for it
+     - 4cdad67
    * - M73, M74, M78, M81, M82, M86
      - Catching test changed from ``test-top-small`` to ``test-top-large``,
        because their lines lie in the RAM branch of ``mw_seq_store``, which
@@ -1458,7 +1464,11 @@ A ``test`` or ``waived`` row runs its catching test in the copy. A failing
 test kills the mutant. A build error or a wall-clock time-out (2,400 seconds)
 is no kill, while the harness's cycle watchdog is. A top-level suite run for a
 mutant stops at its first failure (``--fail-fast``), because one failure kills
-the mutant. The copy of a killed row is deleted and its ``run.log`` kept.
+the mutant. The copy's make runs without the flags of the make that called it,
+so a catching test of several parts (``test-decode`` builds and runs the
+decoder at 16 and then at 4 lanes) also stops at the first part that fails,
+even under the ``make -k`` of CI. The copy of a killed row is deleted and its
+``run.log`` kept.
 
 A ``proof`` row runs ``dv/mutants/equiv.sh`` once for each of its lines in
 ``dv/mutants/proofs.tsv``, in order, and fails at the first that does not
@@ -1522,15 +1532,16 @@ it as listed, and ``make mutants`` still fails on it.
 CI runs the rows in the same make as the tests. A ``test`` or ``waived`` row
 waits for its own catching test, or for a top-level row for the harness build
 and the packed cases, so that the copies find the objects of the unchanged RTL
-in ccache. In that make every other row, proofs included, also waits for both
-top-level harnesses. Make comes back to a target that has become ready only
-after it has walked all of its goals, so rows started during the harness
-builds would otherwise take the job slots ahead of the top-level suites, which
-are the longest jobs. The ``proof`` rows run from one job of the make
-(``mutant-proofs``), two at a time through ``xargs -P 2``, because one proof
-can take several GB. A place that comes free takes the next row at once, so
-the slowest proof, which ``proofs.tsv`` lists first, runs beside all the
-others. A chain of make targets would not do this, because make comes back to
+in ccache. In that make every other ``test`` or ``waived`` row also waits for
+both top-level harnesses. Make comes back to a target that has become ready
+only after it has walked all of its goals, so rows started during the harness
+builds would otherwise take the job slots ahead of the top-level suites. The
+``proof`` rows run from one job of the make (``mutant-proofs``), two at a time
+through ``xargs -P 2``, because one proof can take several GB. They need no
+harness, and ``.ci/run`` names ``mutant-proofs`` as its first goal, so that
+M38's large-build proof, the longest single job of CI, starts at once. A place
+that comes free takes the next row at once, so the slowest proof, which
+``proofs.tsv`` lists first, runs beside all the others. A chain of make targets would not do this, because make comes back to
 the next row of a chain only after it has walked its goals again.
 
 Rows killed by a checker
