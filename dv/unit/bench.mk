@@ -9,7 +9,6 @@ BUILD ?= build
 # Verilator options of every SystemVerilog bench with its own main
 UNIT_SV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl
 UNIT_SV_O0 := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-UNIT_SV_O1 := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Verilate one bench: test name, object folder, build log, Verilator arguments
 # The log is printed on a failure because dv/mutants/run.sh looks for Verilator's

@@ -9,8 +9,6 @@ XBUF_TEST_SRC := dv/unit/xbuf/tb_xbuf.sv dv/unit/xbuf/tb_xbuf_harness.sv dv/unit
 	dv/chk/mw_xbuf_chk.sv dv/chk/mw_fifo_chk.sv dv/chk/mw_ram_sp_chk.sv dv/chk/mw_en_probe.sv \
 	dv/chk/mw_ram_1r1w_chk.sv $(wildcard dv/models/fake*.v)
 
-# Compile the per-cycle code at -O1, because at -O0 the run took twice as long as the
-# build, and every x buffer mutant runs this bench
 .PHONY: test-xbuf
 test-xbuf:
-	$(call unit_sv_bench,test-xbuf,tb_xbuf,$(XBUF_TEST_DIR)/obj,$(XBUF_TEST_DIR)/,$(XBUF_TEST_SRC),-j 2 $(UNIT_SV_O1))
+	$(call unit_sv_bench,test-xbuf,tb_xbuf,$(XBUF_TEST_DIR)/obj,$(XBUF_TEST_DIR)/,$(XBUF_TEST_SRC),-j 2 $(UNIT_SV_O0))
