@@ -131,26 +131,27 @@ figures below were measured on earlier commits (see the known issues).
 | Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) | `make throughput` | 6c4f655 |
 | Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles) | `make throughput` | 6c4f655 |
 | Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | 6c4f655 |
-| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,325,760, small block) | `make power` | b6d474b |
-| Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | b6d474b |
+| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | 6c4f655 |
+| Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | 6c4f655 |
 | y bit-identical to the reference model, large | Every test | 132 passed, 0 failed | `make test-top-large` | 72d5604 |
 | y bit-identical to the reference model, small | Every test | 189 passed, 0 failed | `make test-top-small` | 6c4f655 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 234 of 234 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` | 72d5604 |
-| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 18.9 minutes at `TB_JOBS=2` | `make regress SEEDS=200` | 9490dca |
+| Random regression, large | 200 seeds pass | 200 passed, 0 failed, in three runs of the same runner (seeds 1 to 123, 121 to 140 and 141 to 200) | `make regress-large SEEDS=200` | 6c4f655 |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 21.4 minutes at `TB_JOBS=1` | `make regress-small SEEDS=200` | 6c4f655 |
-| Line coverage of `rtl/` | 90% in every file | 767 of 768 points (99.9%), every file at 90% or more | `make coverage` | e96bc79 |
-| Branch coverage of `rtl/` | 90% in every file | 1,504 of 1,510 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | e96bc79 |
-| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | e96bc79 |
+| Line coverage of `rtl/` | 90% in every file | 851 of 852 points (99.9%), every file at 90% or more | `make coverage` | ea36b08 |
+| Branch coverage of `rtl/` | 90% in every file | 1,628 of 1,634 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | ea36b08 |
+| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | ea36b08 |
 | Formal proofs | Every proof passes | 10 of 10, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 8007186 |
 | Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 8007186 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 927,528 cells, 208 macros, WNS 0, register 413.8 ps, port 453.6 ps, clock gates 673.5 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
+| Synthesis, whole large build | No negative slack at 2,500 ps | Missed (known issue): 3,285,570 cells, 951 macros, WNS -1,677.0 ps before placement, every failing path through one 810-load net of the sequencer; ports 495.2 ps | `make synth UNIT=mw_spmv_top` | 8ac5387 (RTL of e44a43f) |
 | Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 543,113 cells, 355 macros, WNS 0, register 709.3 ps, port 349.7 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | 9490dca |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
-| Gate-level run, small build | One top-level test passes and every control output is known after reset | Every control output known, test fails (known issue) | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
+| Gate-level run, small build | One top-level test passes and every control output is known after reset | Every control output known after reset, the job fails from cycle 166 (known issue) | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | Half an hour | 28 minutes 22 seconds, warm compiler cache, whole mutant table | `.ci/run` | 8007186 |
-| CI on two cores | Half an hour | 126 minutes 42 seconds, empty compiler cache, on a loaded machine (known issue) | `.ci/run` | 37a4229 |
+| CI on two cores | At most 90 minutes | Passed in 142 minutes 46 seconds, empty HOME and compiler cache, `taskset` on two cores (known issue) | `.ci/run` | 6ba1775 |
 
 The large build's top-level run left `mw_xbuf`, `mw_ybuf`, `mw_comb`,
 `mw_lane` and `mw_racc` as black boxes. Every unit was then synthesized alone
@@ -220,11 +221,11 @@ Failing top-level tests are listed with their reason in
 
 | Issue | Reason |
 |---|---|
-| Release RTL not measured | The throughput, the small build's suite and regression, and the small build's synthesis and gate-level run were measured on the RTL of release 1.0 (6c4f655, d8841a7). The other figures come from earlier commits, which lack some of the control register resets of e44a43f and dde1fb5. The five units that are laid out have none of those changes, so their layouts hold for the release, and `mw_lane` alone was last timed before its counters were added. |
-| Gate-level test of the top level fails | On the small build's netlist of the release RTL (d8841a7) every control output is known after reset, but the write and read valids turn unknown from cycle 166 and the job does not finish. The unknown error report that precedes them was traced to zero-delay simulation of the decoder's entry check, whose mapped sum passes the unwritten window bits of an idle lane that the RTL masks. Whether other unknowns inside the netlist also stop the job is not known. The large build is not simulated at gate level. |
-| Large build not synthesized whole | Its top level is timed with five kinds of unit as black boxes, and those units alone. |
+| Units timed on earlier RTL | The throughput, power, both top-level suites, the model check, the 200-seed regression of both builds, coverage, the formal proofs, the mutants and the whole small build's synthesis and gate-level run were measured on the release RTL. The large build's top level with black boxes and every unit alone were last synthesized on the earlier commits of the tables above, which lack some of this release's resets, and the large build's whole run used the RTL of e44a43f. The laid-out adder, multiplier and buffer banks have none of those changes. |
+| Gate-level test of the top level fails | On the small build's netlist of the release RTL (d8841a7) every control output is known after reset and the reads follow the RTL run to cycle 250, but the write valids turn unknown from cycle 166, the read address valids from 167 and `irq` from 183, so the job does not finish. The first source, shown by waveform and netlist, is pessimism of zero-delay simulation: the decoder's entry check of an idle lane sums window bits that were never written, which the RTL masks with a popped count of 0, and its mapped logic computes `(a & b) \| !(a & b)` from two of them, so an error report that is 0 for every value of those bits is unknown from cycle 160. Known window data (a reset or zero fill of the decoder's structure window) would remove it, and that change is not made. Two later unknowns, the y buffer writeback's idle from cycle 9 and `s_xld_ready[1]` from cycle 144, were not traced. The large build is not simulated at gate level. |
+| Large build's whole top level misses the clock | `make synth UNIT=mw_spmv_top` ran once, on the RTL of e44a43f (commit 8ac5387), which has the resets of `mw_seq_tiles` and `mw_comb_lane` but not the later ones of the release. It took 2 hours 44 minutes and 12.0 GB and gave 3,285,570 cells and 951 macros. Before placement every failing path runs from `u_seq/state_reg[2]` through one unbuffered net of the sequencer's job state decode with 810 loads (slew 3,657 ps): register paths -1,677.0 ps, every one of the 22 clock gate checks -205.1 to -1,166.0 ps, fetch credit -1,147.1 ps. Paths that avoid that net meet (ports 495.2 ps). A registered copy of the decode per unit is the RTL fix, and it is not made. The release RTL is timed whole only in the small build, and the large build's units are timed alone on earlier commits (table above). |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. Larger units do not fit the machine's memory, and the others were not run. |
-| CI on two cores | `.ci/run` took 126 minutes 42 seconds on two cores, over its half-hour aim, and the time of lint, test and elab alone against their ten-minute aim has not been measured. |
+| CI on two cores | `.ci/run` passed in 142 minutes 46 seconds (8,555 s for the make) in a clean clone of 6ba1775 with an empty HOME and compiler cache, pinned to two cores with `taskset`, over the 90-minute aim and the 120-minute limit of CI, so a submission from a two-core machine would not land. Other work shared those two cores during the first part of the run. The make used about 258 CPU-minutes: the mutant rows 8,035 s (M64, whose `test_en` fault changes the whole model so that its copy rebuilds the small harness with nothing from the cache, 1,802 s), the top-level suites 2,053 s, the cold harness builds 2,035 s, the mutant proofs 1,890 s, the unit tests 836 s, the model checks 220 s, the case packs 181 s, and elab, lint, formal and `make gate-rtl` 238 s. `.ci/run` prints this breakdown at its end. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
@@ -232,5 +233,6 @@ Failing top-level tests are listed with their reason in
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, and the Q-channel proof takes the command processor's `quiet` as an input. |
 | Random regression limits | `TIMEOUT` is not drawn, a dropped and a duplicated product of equal bits in one row cannot be seen, and the time at which a planted error is detected is not checked. |
+| Descriptor read ended early | `mw_cmd_dsc` checks the fields it has captured when the read ends, so a slave that ends a descriptor read early with OKAY, against the AXI protocol, leaves the check on stale fields. |
 | Counter wrap not tested | No simulation runs past 2^32 events. |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
