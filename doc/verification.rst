@@ -2209,26 +2209,13 @@ cases leave empty. They run in the CI suites like any other case.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured with the tests of commit 9c8771a on the RTL
-of commit 37a4229 (no file of ``rtl/`` differs between them), on a machine
-shared with other jobs at a load average between 19 and 39 on 8 cores, and
-reported with the waivers of commit e96bc79. They come from ``make
-coverage``'s parts, run one by one, and the report line of ``make coverage``
-run on their data:
-
-* ``make cov-units``, stopped after ``test-xbuf`` had run for 56 minutes,
-  with ``make cov-test-ybuf cov-test-pwr cov-test-cnt`` run beside it. The
-  sub-make of ``test-xbuf`` finished on its own, and its status file, which
-  the stopped make would have written, was written by hand from its log
-  (``exit status 0`` and ``PASS``).
-* ``make cov-top-small TB_JOBS=3``, the whole small CI suite: 183 passed,
-  0 failed, with the two runs of ``small_cov_read_descriptor`` left out as
-  known issues.
-* ``make cov-top-large TB_JOBS=3``, the large CI suite, whole: 129 passed, 0
-  failed. The data also holds one more run of eight of its tests and two
-  more of each register test, with the same settings and seed, from two
-  extra runners started beside it to finish sooner and stopped once it was
-  on pace. Four of their runs were stopped unfinished and left no data.
+The figures below come from one run of ``make -j3 coverage TB_JOBS=3
+TB_COMPILE_JOBS=2`` on commit ea36b08, whose ``rtl/`` is that of the release
+(tag ``rtl-release``), on a shared machine at a load average between 8 and 27.
+It built both coverage harnesses and the nine unit benches, ran the nine unit
+tests, the small CI suite (187 passed, 0 failed) and the large CI suite (129
+passed, 0 failed), and the report ended with ``coverage: PASS`` after 73
+minutes of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -2238,8 +2225,8 @@ run on their data:
      - Result
    * - Files of ``rtl/`` at or above 90% of line and branch points
      - 90% lines and branches in every file
-     - 55 of the 56 files with points; all points together 767 of 768 lines (99.9%)
-       and 1,504 of 1,510 branches (99.6%); ``mw_fp_lzc.v`` branches 75% (3 of
+     - 55 of the 56 files with points; all points together 851 of 852 lines (99.9%)
+       and 1,628 of 1,634 branches (99.6%); ``mw_fp_lzc.v`` branches 75% (3 of
        4), listed as known
    * - Files without a line or branch point
      -
@@ -2260,35 +2247,35 @@ run on their data:
      - 100% (1 of 1)
      - 100% (2 of 2)
    * - ``mw_cmd.v``
-     - 100% (11 of 11)
-     - 100% (48 of 48)
+     - 100% (13 of 13)
+     - 100% (54 of 54)
    * - ``mw_cmd_cnt.v``
      - 100% (33 of 33)
      - 100% (28 of 28)
    * - ``mw_cmd_dsc.v``
-     - 100% (17 of 17)
-     - 91.7% (22 of 24)
+     - 100% (24 of 24)
+     - 92.9% (26 of 28)
    * - ``mw_cmd_regs.v``
      - 100% (47 of 47)
      - 98.2% (55 of 56)
    * - ``mw_comb.v``
-     - 100% (44 of 44)
-     - 100% (84 of 84)
+     - 100% (47 of 47)
+     - 100% (88 of 88)
    * - ``mw_comb_free.v``
      - 100% (8 of 8)
      - 100% (16 of 16)
    * - ``mw_comb_lane.v``
-     - 100% (5 of 5)
-     - 100% (6 of 6)
+     - 100% (7 of 7)
+     - 100% (12 of 12)
    * - ``mw_comb_order.v``
-     - 100% (17 of 17)
-     - 100% (42 of 42)
+     - 100% (19 of 19)
+     - 100% (44 of 44)
    * - ``mw_comb_pick.v``
      - 100% (6 of 6)
      - 100% (4 of 4)
    * - ``mw_decode.v``
-     - 100% (27 of 27)
-     - 100% (66 of 66)
+     - 100% (33 of 33)
+     - 100% (70 of 70)
    * - ``mw_decode_entry.v``
      - 100% (4 of 4)
      - 96.4% (27 of 28)
@@ -2308,8 +2295,8 @@ run on their data:
      - 100% (12 of 12)
      - 100% (12 of 12)
    * - ``mw_fetch.v``
-     - 100% (23 of 23)
-     - 100% (38 of 38)
+     - 100% (27 of 27)
+     - 100% (40 of 40)
    * - ``mw_fetch_block.v``
      - 100% (8 of 8)
      - 100% (14 of 14)
@@ -2320,8 +2307,8 @@ run on their data:
      - 100% (3 of 3)
      - 100% (22 of 22)
    * - ``mw_fetch_stream.v``
-     - 100% (19 of 19)
-     - 100% (32 of 32)
+     - 100% (21 of 21)
+     - 100% (34 of 34)
    * - ``mw_fifo.v``
      - 100% (11 of 11)
      - 100% (36 of 36)
@@ -2341,14 +2328,14 @@ run on their data:
      - No point
      - 100% (10 of 10)
    * - ``mw_lane.v``
-     - 100% (25 of 25)
-     - 100% (34 of 34)
+     - 100% (31 of 31)
+     - 100% (44 of 44)
    * - ``mw_pwr.v``
      - 100% (9 of 9)
      - 100% (14 of 14)
    * - ``mw_racc.v``
-     - 100% (9 of 9)
-     - 100% (20 of 20)
+     - 100% (14 of 14)
+     - 100% (32 of 32)
    * - ``mw_racc_ctx.v``
      - 100% (14 of 14)
      - 100% (38 of 38)
@@ -2368,13 +2355,13 @@ run on their data:
      - 100% (2 of 2)
      - 100% (4 of 4)
    * - ``mw_rd_mgr.v``
-     - 100% (7 of 7)
-     - 100% (22 of 22)
+     - 100% (9 of 9)
+     - 100% (24 of 24)
    * - ``mw_seq.v``
-     - 96.7% (29 of 30)
-     - 96.4% (27 of 28)
+     - 97.1% (33 of 34)
+     - 96.9% (31 of 32)
    * - ``mw_seq_store.v``
-     - 100% (11 of 11)
+     - 100% (13 of 13)
      - 100% (42 of 42)
    * - ``mw_seq_tbl.v``
      - 100% (14 of 14)
@@ -2383,11 +2370,11 @@ run on their data:
      - 100% (11 of 11)
      - 100% (22 of 22)
    * - ``mw_seq_walk.v``
-     - 100% (23 of 23)
-     - 100% (36 of 36)
+     - 100% (26 of 26)
+     - 100% (42 of 42)
    * - ``mw_seq_xload.v``
-     - 100% (28 of 28)
-     - 100% (50 of 50)
+     - 100% (32 of 32)
+     - 100% (54 of 54)
    * - ``mw_sync.v``
      - 100% (1 of 1)
      - 100% (2 of 2)
@@ -2395,14 +2382,14 @@ run on their data:
      - 100% (14 of 14)
      - 100% (36 of 36)
    * - ``mw_xbuf.v``
-     - 100% (32 of 32)
-     - 100% (52 of 52)
+     - 100% (34 of 34)
+     - 100% (62 of 62)
    * - ``mw_xbuf_bank.v``
      - 100% (3 of 3)
      - 100% (6 of 6)
    * - ``mw_xbuf_lane.v``
-     - 100% (24 of 24)
-     - 100% (28 of 28)
+     - 100% (26 of 26)
+     - 100% (30 of 30)
    * - ``mw_xbuf_replica.v``
      - 100% (17 of 17)
      - 100% (20 of 20)
@@ -2413,17 +2400,17 @@ run on their data:
      - 100% (2 of 2)
      - 100% (4 of 4)
    * - ``mw_ybuf_flags.v``
-     - 100% (20 of 20)
-     - 100% (32 of 32)
+     - 100% (23 of 23)
+     - 100% (38 of 38)
    * - ``mw_ybuf_store.v``
-     - 100% (27 of 27)
-     - 100% (56 of 56)
-   * - ``mw_ybuf_upd.v``
-     - 100% (46 of 46)
+     - 100% (29 of 29)
      - 100% (58 of 58)
+   * - ``mw_ybuf_upd.v``
+     - 100% (61 of 61)
+     - 100% (90 of 90)
    * - ``mw_ybuf_wb.v``
-     - 100% (27 of 27)
-     - 100% (70 of 70)
+     - 100% (33 of 33)
+     - 100% (74 of 74)
 
 The uncovered branch of ``mw_fp_lzc.v`` is the all-zero arm of the count
 (source line 39). The adder and the multiplier append ones below the value
@@ -2445,18 +2432,16 @@ returns. They left the known list.
 
    * - Step
      - Wall time
-   * - Small coverage harness build at ``-O1``, two compile jobs
-     - 22.1 minutes
-   * - Large coverage harness build at ``-O1``, three compile jobs
-     - 49.3 minutes (the verilation 4.6 minutes), against 84.7 minutes at
-       ``-O2`` in an earlier build at a similar load
-   * - Unit tests with coverage, builds included
-     - 93 minutes, of which ``test-xbuf`` ran 44 minutes (6.2 minutes of
-       CPU)
+   * - Nine unit tests with coverage, builds included
+     - 31 minutes (all passed)
+   * - Large coverage harness, verilation and ``-O1`` build with two compile
+       jobs and a partly warm compiler cache
+     - 42 minutes (the verilation 4.3 minutes)
    * - Small CI suite on the coverage harness, ``TB_JOBS=3``
-     - 12 minutes of case packing, every case being packed again after the
-       packer change, and 58 minutes for 183 tests
+     - 29 minutes for 187 tests
    * - Large CI suite on the coverage harness, ``TB_JOBS=3``
-     - 5 minutes of case packing at three jobs and 101 minutes for 129 tests
+     - 29 minutes for 129 tests
    * - Report
-     - 2.2 minutes
+     - 3 minutes
+   * - Whole ``make coverage``
+     - 73 minutes (4,378 s)
