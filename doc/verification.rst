@@ -2431,12 +2431,12 @@ returns. They left the known list.
    :header-rows: 1
 
    * - Step
-     - Wall time
+     - Wall time, read from the log while polling
    * - Nine unit tests with coverage, builds included
      - 31 minutes (all passed)
    * - Large coverage harness, verilation and ``-O1`` build with two compile
        jobs and a partly warm compiler cache
-     - 42 minutes (the verilation 4.3 minutes)
+     - About 30 minutes (the verilation 4.3 minutes)
    * - Small CI suite on the coverage harness, ``TB_JOBS=3``
      - 29 minutes for 187 tests
    * - Large CI suite on the coverage harness, ``TB_JOBS=3``
