@@ -2436,7 +2436,7 @@ returns. They left the known list.
      - 31 minutes (all passed)
    * - Large coverage harness, verilation and ``-O1`` build with two compile
        jobs and a partly warm compiler cache
-     - About 30 minutes (the verilation 4.3 minutes)
+     - 33 minutes (the verilation 4.3 minutes)
    * - Small CI suite on the coverage harness, ``TB_JOBS=3``
      - 29 minutes for 187 tests
    * - Large CI suite on the coverage harness, ``TB_JOBS=3``
