@@ -2385,8 +2385,8 @@ None of these units has changed its RTL since its run, and the release RTL
 (merged on commit f63d16e) leaves them as they are. Every other unit of
 either build is not laid out. ``mw_cmd`` (31,192 cells with its resets, no
 macro and no clock gate) and ``mw_seq`` (37,988 cells and six
-``fakeregfile_32x46`` macros) were started on commit f63d16e, and no result
-of theirs is given here. ``mw_racc`` (56,494 cells), ``mw_lane`` (46,679
+``fakeregfile_32x46`` macros) were started on commit f63d16e and stopped in
+global routing, so they gave no result. ``mw_racc`` (56,494 cells), ``mw_lane`` (46,679
 cells) and every larger unit have not been run, because a layout takes about
 18 GB for 60,000 cells on ASAP7, while the layouts here had about 8 GB
 between them beside the other work on the machine. The smaller units
@@ -3838,14 +3838,16 @@ Not covered
 The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout. The large build was synthesized whole only on the
 RTL of commit e44a43f (see Running synthesis), and that netlist misses the
-clock before placement on the fanout of the sequencer's job state. Its top-level run with black boxes leaves the ports of five kinds of
-unit untimed.
+clock before placement on the fanout of the sequencer's job state. Its
+top-level run with black boxes leaves the ports of five kinds of unit
+untimed.
 
 On commit d8841a7, whose RTL is the release's, only the whole small build
 was synthesized and timed. No unit was timed on its own on that RTL, and
 neither was the large build's top level. On commit 9490dca the whole small
-build, the large build's top level with black boxes, and ``mw_ybuf``, ``mw_fetch``, ``mw_seq`` and ``mw_wr_mgr`` on
-their own were synthesized and timed. ``mw_xbuf`` was timed on commit
+build, the large build's top level with black boxes, and ``mw_ybuf``,
+``mw_fetch``, ``mw_seq`` and ``mw_wr_mgr`` on their own were synthesized and
+timed. ``mw_xbuf`` was timed on commit
 593a145, and its RTL has not changed since. ``mw_cmd``, ``mw_pwr``,
 ``mw_rd_mgr``, ``mw_fp_mul`` and ``mw_fp_add`` were timed on commit 37a4229,
 and every other unit has the RTL of its run in Results. ``mw_ecc_enc`` and
@@ -3857,8 +3859,7 @@ top-level run leaves the x buffer and the lanes as black boxes.
 Neither top level is laid out here, because a layout takes about 18 GB for
 60,000 cells on ASAP7 and these machines have 23 GB, shared by several jobs.
 The small build's top level has 927,528 cells in ``make synth
-UNIT=mw_spmv_top BUILD_KIND=small`` on commit d8841a7. The large build's top
-level has 547,183 cells on the RTL of commit 182533b with its five largest
-kinds of unit left as black boxes, and it has never been synthesized whole. A lane with its row
-accumulator (about 110,000 cells) does not fit either, so layout is run unit
-by unit, on the units named under Layout results.
+UNIT=mw_spmv_top BUILD_KIND=small`` on commit d8841a7, and the large build's
+top level has 3,285,570 cells in its whole run on the RTL of commit e44a43f.
+A lane with its row accumulator (about 110,000 cells) does not fit either, so
+layout is run unit by unit, on the units named under Layout results.

@@ -198,9 +198,9 @@ the commit given with each.
 | `mw_ybuf_bank` | Small | Met | 6,725 cells and 12 macros, setup 943.6 ps (WC) and 1,493.3 ps (BC), hold 85.4 and 11.4 ps, 31.7% utilization, 15.6 and 16.2 mW | 34dc8db |
 | `mw_xbuf_bank` | Large | Met | 5,919 cells and 12 macros, setup 1,103.8 ps (WC) and 1,429.2 ps (BC), hold 78.8 and 14.0 ps, 31.6% utilization, 14.7 and 14.9 mW | 34dc8db |
 | `mw_xbuf_bank` | Small | Not laid out | 6 macros, cells not counted alone, not run | |
-| `mw_cmd` | Large, small | Not laid out | 31,192 cells (large, release RTL), with `mw_pwr` and the Q-channel synchronizer and no clock gate; its run reached detailed routing and had not finished when these figures were taken. 20,968 cells in the small build (d8841a7), not run | f63d16e |
+| `mw_cmd` | Large, small | Not laid out | 31,192 cells (large, release RTL), with `mw_pwr` and the Q-channel synchronizer and no clock gate; its run stopped in global routing and gave no result. 20,968 cells in the small build (d8841a7), not run | f63d16e |
 | `mw_pwr` | Large, small | Not laid out | 467 cells (37a4229), inside `u_cmd` in the small build, not run | |
-| `mw_seq` | Large, small | Not laid out | 37,988 cells and 6 macros (large, release RTL); its run reached detailed routing and had not finished when these figures were taken. 31,541 cells in the small build (d8841a7), not run | f63d16e |
+| `mw_seq` | Large, small | Not laid out | 37,988 cells and 6 macros (large, release RTL); its run stopped in global routing and gave no result. 31,541 cells in the small build (d8841a7), not run | f63d16e |
 | `mw_rd_mgr` | Large, small | Not laid out | 10,268 cells (37a4229) and 9,987 (d8841a7), not run | |
 | `mw_wr_mgr` | Large, small | Not laid out | 10,490 cells (9490dca) and 10,497 (d8841a7), not run | |
 | `mw_decode` | Large, small | Not laid out | 136,571 cells (1a634d7), past the memory of the machine, and 30,881 (d8841a7), not run | |
@@ -224,7 +224,7 @@ Failing top-level tests are listed with their reason in
 | Units timed on earlier RTL | The throughput, power, both top-level suites, the model check, the 200-seed regression of both builds, coverage, the formal proofs, the mutants and the whole small build's synthesis and gate-level run were measured on the release RTL. The large build's top level with black boxes and every unit alone were last synthesized on the earlier commits of the tables above, which lack some of this release's resets, and the large build's whole run used the RTL of e44a43f. The laid-out adder, multiplier and buffer banks have none of those changes. |
 | Gate-level test of the top level fails | On the small build's netlist of the release RTL (d8841a7) every control output is known after reset and the reads follow the RTL run to cycle 250, but the write valids turn unknown from cycle 166, the read address valids from 167 and `irq` from 183, so the job does not finish. The first source, shown by waveform and netlist, is pessimism of zero-delay simulation: the decoder's entry check of an idle lane sums window bits that were never written, which the RTL masks with a popped count of 0, and its mapped logic computes `(a & b) \| !(a & b)` from two of them, so an error report that is 0 for every value of those bits is unknown from cycle 160. Known window data (a reset or zero fill of the decoder's structure window) would remove it, and that change is not made. Two later unknowns, the y buffer writeback's idle from cycle 9 and `s_xld_ready[1]` from cycle 144, were not traced. The large build is not simulated at gate level. |
 | Large build's whole top level misses the clock | `make synth UNIT=mw_spmv_top` ran once, on the RTL of e44a43f (commit 8ac5387), which has the resets of `mw_seq_tiles` and `mw_comb_lane` but not the later ones of the release. It took 2 hours 44 minutes and 12.0 GB and gave 3,285,570 cells and 951 macros. Before placement every failing path runs from `u_seq/state_reg[2]` through one unbuffered net of the sequencer's job state decode with 810 loads (slew 3,657 ps): register paths -1,677.0 ps, every one of the 22 clock gate checks -205.1 to -1,166.0 ps, fetch credit -1,147.1 ps. Paths that avoid that net meet (ports 495.2 ps). A registered copy of the decode per unit is the RTL fix, and it is not made. The release RTL is timed whole only in the small build, and the large build's units are timed alone on earlier commits (table above). |
-| Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_seq` on the release RTL had not finished routing, `mw_racc` was not run for memory, larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
+| Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_seq` on the release RTL stopped in global routing with no result, `mw_racc` was not run for memory, larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
 | CI on two cores | `.ci/run` passed in 142 minutes 46 seconds (8,555 s for the make) in a clean clone of 6ba1775 with an empty HOME and compiler cache, pinned to two cores with `taskset`, over the 90-minute aim and the 120-minute limit of CI, so a submission from a two-core machine would not land. Other work shared those two cores during the first part of the run. The make used about 258 CPU-minutes: the mutant rows 8,035 s (M64, whose `test_en` fault changes the whole model so that its copy rebuilds the small harness with nothing from the cache, 1,802 s), the top-level suites 2,053 s, the cold harness builds 2,035 s, the mutant proofs 1,890 s, the unit tests 836 s, the model checks 220 s, the case packs 181 s, and elab, lint, formal and `make gate-rtl` 238 s. `.ci/run` prints this breakdown at its end. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
