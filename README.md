@@ -122,8 +122,9 @@ with the ASAP7 platform.
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
 initial state. The RTL of release 1.0 is that of commit dde1fb5 (tag
-`rtl-release`). Commits 6c4f655 and d8841a7 have the same RTL. The other
-figures below were measured on earlier commits (see the known issues).
+`rtl-release`). Commits 6c4f655, d8841a7, ea36b08 and fa7e4d0 have the same
+RTL. The other figures below were measured on earlier commits (see the known
+issues).
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
@@ -133,16 +134,16 @@ figures below were measured on earlier commits (see the known issues).
 | Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | 6c4f655 |
 | Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | 6c4f655 |
 | Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | 6c4f655 |
-| y bit-identical to the reference model, large | Every test | 132 passed, 0 failed | `make test-top-large` | 72d5604 |
-| y bit-identical to the reference model, small | Every test | 189 passed, 0 failed | `make test-top-small` | 6c4f655 |
-| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 234 of 234 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` | 72d5604 |
+| y bit-identical to the reference model, large | Every test | 132 passed, 0 failed | `make test-top-large` in `.ci/run` | fa7e4d0 |
+| y bit-identical to the reference model, small | Every test | 189 passed, 0 failed | `make test-top-small` in `.ci/run` | fa7e4d0 |
+| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 234 of 234 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | fa7e4d0 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, in three runs of the same runner (seeds 1 to 123, 121 to 140 and 141 to 200) | `make regress-large SEEDS=200` | 6c4f655 |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 21.4 minutes at `TB_JOBS=1` | `make regress-small SEEDS=200` | 6c4f655 |
 | Line coverage of `rtl/` | 90% in every file | 851 of 852 points (99.9%), every file at 90% or more | `make coverage` | ea36b08 |
 | Branch coverage of `rtl/` | 90% in every file | 1,628 of 1,634 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | ea36b08 |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | ea36b08 |
-| Formal proofs | Every proof passes | 10 of 10, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 8007186 |
-| Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 8007186 |
+| Formal proofs | Every proof passes | 10 of 10, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | fa7e4d0 |
+| Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | fa7e4d0 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 927,528 cells, 208 macros, WNS 0, register 413.8 ps, port 453.6 ps, clock gates 673.5 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | Missed (known issue): 3,285,570 cells, 951 macros, WNS -1,677.0 ps before placement, every failing path through one 810-load net of the sequencer; ports 495.2 ps | `make synth UNIT=mw_spmv_top` | 8ac5387 (RTL of e44a43f) |
 | Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 543,113 cells, 355 macros, WNS 0, register 709.3 ps, port 349.7 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | 9490dca |
@@ -150,7 +151,7 @@ figures below were measured on earlier commits (see the known issues).
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Every control output known after reset, the job fails from cycle 166 (known issue) | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
-| CI on eight cores | Half an hour | 28 minutes 22 seconds, warm compiler cache, whole mutant table | `.ci/run` | 8007186 |
+| CI on eight cores | About half an hour | Passed in 50 minutes 56 seconds with `make -j6` on a machine shared with other work, warm compiler cache; 28 minutes 22 seconds with eight quiet cores on 8007186 | `.ci/run` | fa7e4d0 |
 | CI on two cores | At most 90 minutes | Passed in 142 minutes 46 seconds, empty HOME and compiler cache, `taskset` on two cores (known issue) | `.ci/run` | 6ba1775 |
 
 The large build's top-level run left `mw_xbuf`, `mw_ybuf`, `mw_comb`,
