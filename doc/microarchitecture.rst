@@ -1393,9 +1393,8 @@ Control units
 ~~~~~~~~~~~~~
 
 Every register of the control units that steers a handshake, a state, a
-counter, a compare or the size of a request has a synchronous reset, so a
-netlist that starts from unknown flops is known once ``rst_n`` has been low
-for a cycle. The table below lists every register of these units that has
+counter, a compare or the size of a request has a synchronous reset, so
+each of them is known once ``rst_n`` has been low for a cycle. The table below lists every register of these units that has
 no reset, and the payload-like registers that have one because control logic
 reads them. A row that names a valid bit holds payload, which is read only
 while that bit, itself reset, says the register holds data. The bit counts
