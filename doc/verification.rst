@@ -1336,11 +1336,11 @@ Gate-level bench
 of a case tagged ``gate`` on the small build, from unknown flops, with its own
 AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
 ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` on the synthesized netlist.
-Its checks and results are under Gate-level simulation in the timing guide.
-``make test``, and so CI, runs ``make gate-rtl``, which passes on commit
-9490dca. The netlist run needs a synthesized netlist, so it is not part of
-CI. It fails on the netlist of that commit and is listed under the known
-issues.
+Its checks are under Gate-level simulation in the timing guide, and its
+results under Gate-level results in the same guide. ``make test``, and so
+CI, runs ``make gate-rtl``, which passes on commit d8841a7. The netlist run
+needs a synthesized netlist, so it is not part of CI. It fails on the
+netlist of that commit and is listed under the known issues.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1397,8 +1397,8 @@ fault is one that silicon could show for some power-up value or RAM content.
      - ``cmd_port_reg`` is reset to port 0. In the large build both port
        words hold zero during a sweep, so only the small build was affected
 
-The x buffer's ``s_xld_ready`` of a port with no beat is still unknown in
-the cycles where another port offers a beat, because it is computed from the
+The x buffer's ``s_xld_ready`` of a port with no beat is unknown in the
+cycles where another port offers a beat, because it is computed from the
 idle port's entry and count. Every user ANDs it with the port's valid (the
 fetch's staging FIFO and the x buffer's merge), so it is pessimism and left
 as it is. It does not reach an output.
