@@ -223,9 +223,9 @@ included, is on the ``VDD`` and ``VSS`` grids.
 Utilization and macro placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Units with macros (``mw_ybuf_bank``, ``mw_xbuf_bank`` and
-``mw_xbuf_replica``) are placed at 30% core utilization and a placement
-density of 0.50, so that the macros, their halos and the channels between
+The two buffer banks and the x buffer replica (``mw_ybuf_bank``,
+``mw_xbuf_bank`` and ``mw_xbuf_replica``) are placed at 30% core utilization
+and a placement density of 0.50, so that the macros, their halos and the channels between
 them fit the core with room for the cells. Every other unit is placed at 40%
 and 0.55, ``mw_seq`` with its six register file macros included.
 
@@ -247,8 +247,8 @@ each build's bank is built as its buffer builds it. Both banks are made of
 slices of 256 rows of ``fakeram7_256x32`` macros, with one sleep input per
 slice. The y buffer bank (80-bit word with the 8-bit tag) has 2,048 rows and
 24 macros in the large build and 1,024 rows and 12 macros in the small
-build. The x buffer bank (72-bit word) has 1,024 rows and 12 macros, and 512
-rows and 6 macros. The x buffer bank holds the SECDED code words but not
+build. The x buffer bank (72-bit word) has 1,024 rows and 12 macros in the
+large build and 512 rows and 6 macros in the small build. The x buffer bank holds the SECDED code words but not
 their encoder and decoder, which sit in ``mw_xbuf_replica``, while the y
 buffer bank holds its decoder. The work folder names the build, so the two
 builds' banks are laid out side by side.
@@ -394,7 +394,7 @@ cycle watchdog stops it at cycle 3,000. The last line is
 ``rtl/mw_small.f``. It takes about 35 seconds and is part of ``make test``.
 Icarus cannot read the bound checkers of ``dv/chk`` (it stops on their
 concurrent assertions), so both runs leave them out. Building the bench on
-the whole netlist takes Icarus about 4 minutes and 7.3 GB of memory.
+the netlist of d8841a7 took Icarus about 4 minutes and 7.3 GB of memory.
 
 You trace an unknown value with a waveform. ``GATE_BUILD_ARGS`` passes
 arguments to ``iverilog``, and with ``-DMW_GATE_DUMP`` set to the argument
@@ -558,10 +558,11 @@ The commits of ``mw_decode``, ``mw_lane``, ``mw_racc`` and ``mw_comb`` are
 those that recorded their runs. The RTL of ``mw_decode``, ``mw_racc`` and
 ``mw_xbuf`` is unchanged from those commits to e44a43f.
 
-The tightest port path is that of ``mw_decode``, from ``s_str_data[49]``
-through 20 cells of window and pop logic to ``m_str_pop[44]``. The next is
-that of ``mw_ybuf``, from ``job_beta[8]`` through 33 cells of the writeback
-into ``u_wb/group_addr_reg[47]``. At the top level ``job_beta`` and
+The tightest port path is that of ``mw_decode`` on 1a634d7, from
+``s_str_data[49]`` through 20 cells of window and pop logic to
+``m_str_pop[44]``. The next is that of ``mw_ybuf`` on 9490dca, from
+``job_beta[8]`` through 33 cells of the writeback into
+``u_wb/group_addr_reg[47]``. At the top level ``job_beta`` and
 ``job_prec`` come from registers of ``mw_seq`` rather than through the
 750 ps budget, and the structure pop is timed with the fetch in the
 black-box run below.
@@ -569,11 +570,11 @@ black-box run below.
 In ``mw_fetch`` the worst input path runs from ``s_credit_valid`` into a
 stream's credit counter. Its first cell, the AND of ``s_credit_valid`` with
 the reset that forms the accepted credit, drives 183 inputs without a buffer
-before placement and takes 371.9 ps of the path. The fetch's ports to the x
-buffer, the lanes and the decoder are left out by the top-level run with
-black boxes, so they were read from the netlist of the unit run on 9490dca
-with ``make -C syn sta UNIT=mw_fetch`` and the ``THROUGH`` patterns below.
-Every one meets the clock. The worst lane outputs start at ``job_prec``,
+before placement and takes 371.9 ps of the path on 9490dca. The fetch's
+ports to the x buffer and the lanes face black boxes in the top-level run
+with black boxes, so its port paths were read from the netlist of the unit
+run on 9490dca with ``make -C syn sta UNIT=mw_fetch`` and the ``THROUGH``
+patterns below. Every one meets the clock. The worst lane outputs start at ``job_prec``,
 which at the top level is a register of ``mw_seq``, and the data, entry and
 count outputs to the x buffer come straight from the flops of the load
 FIFOs.
@@ -606,12 +607,9 @@ FIFOs.
      - 1,600.7
 
 Every update port of ``mw_ybuf`` ends in a two-entry skid whose ready is a
-register, gated only by ``run``, ``abort`` and the open term of the column
-tile. On the netlist of the unit run on 9490dca, timed with ``THROUGH``
-patterns on the update ports, the worst path into ``s_upd_ready`` starts at
-``abort`` and passes only the final multiplexer (4 cells, 803.3 ps), and the
-paths into and out of the bank port select (``cmd_port_reg``) keep more than
-2,000 ps.
+register. In the unit run on 9490dca the worst path into ``s_upd_ready``
+starts at ``abort`` and passes only the final multiplexer (4 cells,
+803.3 ps), read with ``THROUGH="s_upd_ready*"``.
 
 Most of the large units' area is storage and arithmetic that their rates
 need. ``mw_ram_1r1w`` uses a macro from 4,096 bits, so smaller arrays are
@@ -620,8 +618,8 @@ flops: the burst tracking FIFO of each read manager (32 bursts with their
 (32 rows of 79 bits, written at two places per cycle) and value pool, the
 decoder's lane job FIFOs, and the 16-entry reorder buffer of each x buffer
 lane, which is written twice per cycle by its own lane and so cannot share a
-RAM. In the y buffer's run the eight writeback multipliers and four adders
-take about three quarters of its cells.
+RAM. In the y buffer's unit run on 9490dca the eight writeback multipliers
+and four writeback adders take about three quarters of its cells.
 
 Top level
 ~~~~~~~~~
@@ -807,15 +805,15 @@ lanes and 8 writeback rows, 26,716 cells each) take 641,184 of its cells.
    * - Macros
      - 951
    * - WNS (ps)
-     - −1,677.0
+     - -1,677.0
    * - Worst register path
-     - −1,677.0 ps, ``u_seq/state_reg[2]`` to ``u_xbuf/beat_sum_reg[5]``
+     - -1,677.0 ps, ``u_seq/state_reg[2]`` to ``u_xbuf/beat_sum_reg[5]``
    * - Worst port path
      - 495.2 ps
    * - Clock gating checks (22 gates)
-     - −1,166.0 ps (the fetch) to −205.1 ps, every gate failing
+     - -1,166.0 ps (the fetch) to -205.1 ps, every gate failing
    * - Fetch credit
-     - −1,147.1 ps
+     - -1,147.1 ps
    * - ``u_fetch`` to ``u_decode`` and inside ``u_fetch``
      - 455.0 ps and 464.2 ps
    * - Run time and peak memory
@@ -907,31 +905,31 @@ and tap cells included.
      - Stopped in global routing, no result
      - 31,192 in synthesis
      - 0
-     -  
-     -  
-     -  
-     -  
+     -
+     -
+     -
+     -
      - f63d16e
    * - ``mw_seq``
      - Large
      - Stopped in global routing, no result
      - 37,988 in synthesis
      - 6
-     -  
-     -  
-     -  
-     -  
+     -
+     -
+     -
+     -
      - f63d16e
    * - ``mw_racc``
      - Large
      - Not run
      - 56,494 in ``make synth`` on 2beedac
      - 0
-     -  
-     -  
-     -  
-     -  
-     -  
+     -
+     -
+     -
+     -
+     -
 
 ``mw_cmd`` is laid out with ``mw_pwr`` and the Q-channel synchronizer and
 no clock gate. None of the units that met has changed its RTL since its run,
@@ -940,14 +938,10 @@ and the release RTL leaves them as they are.
 Hold repair after clock tree synthesis inserted 874 buffers in the adder,
 868 in the multiplier, 1,119 in the large y buffer bank, 998 in the small
 one and 980 in the x buffer bank, and the repair after global routing at
-most 11 more. In the x buffer bank and the small y buffer bank the worst endpoint before
-repair was about 110 ps short (a macro's ``wd_in`` pin in the x buffer
-bank). About 3,800 of the x buffer bank's cells are tap
-cells. The worst setup path of the x buffer bank runs from ``write_row[8]``
-to a macro of the last slice, and that of the small y buffer bank from the
-read row register through the SECDED decoder to ``out_corrected``. The
-highest peak of memory recorded for a layout is 4.6 GB, for the small
-build's y buffer bank, and the x buffer bank's peaked at 4.1 GB.
+most 11 more. Before repair the worst endpoint of the x buffer bank and the
+small y buffer bank was about 110 ps short, and about 3,800 of the x buffer
+bank's cells are tap cells. The highest peak of memory recorded for a layout
+is 4.6 GB, for the small build's y buffer bank.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -1099,62 +1093,41 @@ from ``mw_thru_ends`` (top level), ``mw_thru_xlane`` (every lane) and
    * - Figure
      - Meaning
    * - Doorbell to first nonzero, last nonzero to interrupt
-     - Cycles from the doorbell write to the first value taken by a lane, and
-       from the last value taken by a lane to the rise of ``irq``
+     - Cycles from the doorbell write to the first value taken by a lane,
+       and from the last value taken by a lane to the rise of ``irq``
    * - Lane busy cycles
-     - Summed over the lanes, split into nonzeros, x stalls, empty-stream
-       stalls and y-side stalls
+     - Nonzeros, x stalls, empty-stream stalls and y-side stalls, summed
+       over the lanes
    * - x stall while a load runs
-     - x stall cycles while an x load is between its request and its done
-       pulse, and at other times
+     - x stalls while an x load is outstanding, and at other times
    * - Decoder halts
-     - Cycles in which the decoder has a tile open, and of those the cycles
-       halted on full lane job queues, on the combiner order port and on
-       missing structure entries
+     - Cycles with a tile open, and of those the halts on full lane job
+       queues, on the combiner order port and on missing structure entries
    * - Combiner (block format only)
-     - The decoder's halts on the order port, split by what held the
-       combiner's head entry, contexts in use, row residency, the delay from
-       a segment's order entry to its sum and the halts per column tile (see
-       Combiner account)
+     - The decoder's halts on the order port by cause, contexts in use, row
+       residency and segment delays (see Combiner account)
    * - Per column tile
-     - Cycle of the x load request, first and last bank write, load done,
-       decoder tile handshake, the first cycle in which a lane had passed
-       every earlier tile end while the tile was not yet with the decoder
-       (lane wait), and the first and last lane to pass the previous tile's
-       end
+     - The x load's request, bank writes and done pulse, the decoder's tile
+       handshake, and the first cycle in which a lane waited for the tile
    * - Read ports
-     - For the start of the job (job handshake to the first decoder tile)
-       and for each row tile, the read beats of all ports, their share of
-       the port cycles, the share of the busiest port and the part of the
-       beats that were x loads. A share near 100% means that the run is
-       bound by read bandwidth there.
+     - Read beats, share of port cycles, share of the busiest port and share
+       of x load beats, at the job's start and in each row tile. A share
+       near 100% means that the run is bound by read bandwidth there.
    * - x loads
-     - For each load, its base, the cycle it was offered and the cycle the
-       fetch took it, the first and last bank write, the done pulse, the
-       cycles from the handshake to the first write, and the cycles it was
-       outstanding while the load before it had not finished
-   * - Start
-     - First cycle, from the doorbell, of the job hand-over, the lane bases,
-       the credits, the first read address and read data, the x load
-       request and its first beat, the decoder tile, the first lane job, the
-       first value offered to a lane and the first nonzero
-   * - End
-     - Last cycle, after the last nonzero, of the products, row updates,
-       combined rows, y_old requests, writeback bursts and beats, the write
-       responses, the record and its response and the interrupt, and how
-       many updates, y_old requests, bursts and beats are left at the last
-       nonzero
+     - Per load, its base, offer, acceptance by the fetch, bank writes, done
+       pulse and overlap with the load before it
+   * - Start, End
+     - The first cycle of each step from the doorbell to the first nonzero,
+       the last cycle of each step from the last nonzero to ``irq``, and the
+       updates, y_old requests, bursts and beats left at the last nonzero
    * - Writeback frontier
-     - Cycles in the last column tile of a row tile in which the frontier
-       has rows left, the groups it issues, and the cycles without a group
-       by what holds it (rows not yet marked, a port that owes the
-       frontier's group, updates in flight, no y_old, no staging room, a
-       bank being written)
+     - Cycles in the last column tile with rows left, groups issued, and
+       cycles without a group by what holds it (unmarked rows, a port that
+       owes the group, updates in flight, no y_old, no staging room, a bank
+       being written)
    * - x stall causes
-     - x stalls seen at the lane's issue point, split by the number of x
-       requests in flight, with the count held at the x buffer and the count
-       on each lane's worst row, and per x buffer lane queue the cycles in
-       which its oldest request found no bank
+     - x stalls by the number of x requests in flight, and per x buffer lane
+       queue the cycles in which its oldest request found no bank
 
 The first three frontier classes are taken in order from the frontier's
 judgement and the last three in order from the issue conditions, so a cycle
@@ -1163,52 +1136,43 @@ can count once in each group.
 Where the block runs spend time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The row runs are bound by the lanes' own work. In the block format the job's
-start, the hand-over of column tiles, the combiner and the end of the job
-each cost time, and the design meets 80% through the measures below.
+The row runs are bound by the lanes' own work. In the block format the start
+of the job, the hand-over of column tiles, the combiner and the end of the
+job each cost time, and the design meets 80% through the measures below.
 
 The decoder's replay serves every tied lane and the lanes due one unit later
 in the same cycle, so on blocks of eight it advances about two units of
 finish time per cycle and runs ahead of the lanes until their job queues are
 full. A halt on the combiner order port is then taken out of the queued jobs
-rather than lost by every lane. The combiner holds that lead in a 64-entry
-order queue with 64 contexts in the large build (see Combiner account). The
-lead also hides the x buffer's bank conflicts: with jobs queued a lane keeps
-many x requests in flight, and a request that waits for a bank costs no
-stall. Where a lane gets each job just in time, every cycle in which its
-oldest x request waits for a bank is an x stall.
+rather than lost by every lane, and the combiner holds the lead in a
+64-entry order queue with 64 contexts in the large build. The lead also
+hides the x buffer's bank conflicts, because a lane with queued jobs keeps
+many x requests in flight. A lane that gets each job just in time stalls in
+every cycle in which its oldest x request waits for a bank.
 
-At the start of a job the first x load is offered in the cycle after the
-last lane table entry has passed its check. It cannot go earlier, because a
-job whose lane table fails must read no x. While every lane waits for the
-job's first tile and a port still has x chunks of that load to issue, the
-fetch holds the stream requests of the port, because a port returns beats in
-request order and a stream burst between two x bursts delays the rest of the
-load. Later loads leave the streams alone, because the lanes then need them.
-
-The x buffer is used as two halves. A load into the other half is offered as
-soon as that half is free, from the job's first decoder tile on, and it
+The first x load of a job is offered in the cycle after the last lane table
+entry has passed its check, because a job whose lane table fails must read
+no x. A port returns beats in request order, so while every lane waits for
+the first tile and the port still has x chunks of that load to issue, the
+fetch holds the port's stream requests. Each later load is offered as soon
+as its half of the x buffer is free, from the first decoder tile on, and
 waits in the x buffer with its beats held until the load before it is done,
-so its memory round trip overlaps that load's data. Before the first decoder
-tile the lanes are idle and the fetch serves x ahead of the streams, so a
-second load there would delay the first nonzero, and it is held back. In
-the small build's second row tile a column tile holds less work than a load
-takes, and a load into the lower half can start only when every lane has
-left that half, so the lanes wait at each hand-over to the lower half. That
-row tile is close to bound by read bandwidth.
+so its memory round trip overlaps that load's data. A load into the lower
+half can start only when every lane has left that half, so in the small
+build's second row tile, where a column tile holds less work than a load
+takes, the lanes wait at each hand-over to the lower half.
 
-At the end of a job a row can be written only in the last column tile of its
-row tile, and the writeback frontier writes rows in order. In the large
-benchmark every row of the last column tile but the wide row lies in bank 7,
-and an update that reads and writes its bank takes two bank cycles. The y
-buffer's two update slots take turns on a shared bank, so a stream of
-updates in one slot cannot hold the other slot's row, and the frontier's
-group with it. What is left after the last nonzero is the drain of the
-remaining write beats at one per cycle, and the 400 cycles of the last write
-response, the record and its response, which the row runs have as well. In
-the small block run the last column tile holds about 280 cycles of work per
-lane, while its 1,243 rows take 622 cycles at two rows per cycle, so most of
-the writeback follows the last nonzero whatever the order of the rows.
+A row can be written only in the last column tile of its row tile, and the
+writeback frontier writes rows in order. In the large benchmark every row of
+the last column tile but the wide row lies in bank 7, and an update that
+reads and writes its bank takes two bank cycles. The y buffer's two update
+slots take turns on a shared bank, so a stream of updates in one slot cannot
+hold the other slot's row, and the frontier's group with it. After the last
+nonzero the remaining write beats drain at one per cycle, followed by about
+400 cycles of the last write response, the record and its response, as in
+the row runs. In the small block run the last column tile holds about 280
+cycles of work per lane, while its 1,243 rows take 622 cycles at two rows per
+cycle, so most of the writeback follows the last nonzero.
 
 Combiner account
 ~~~~~~~~~~~~~~~~
@@ -1252,11 +1216,10 @@ The halts of the large block run (2,277 on a51a3d7) come from the contexts.
 They are counted as no free context, or as an entry placed while the queue
 was full in the cycles in which the expander resumes after a shortage. A
 context stays in use until its row is sent, and finished rows wait behind
-the oldest unfinished one, so the residency that limits the large build is
-that wait rather than the fold. ``make test-comb`` paces its segment sums by
-the top level's delays, but it has no lane stalls and no output
-backpressure, so it does not reproduce that wait and overstates the large
-build's share of cycles free of halts.
+the oldest unfinished one, so that wait limits the large build. ``make
+test-comb`` paces its segment sums by the top level's delays but has no lane
+stalls and no output backpressure, so it overstates the large build's share
+of cycles free of halts.
 
 Limits
 ------
@@ -1267,24 +1230,23 @@ kinds of unit left as black boxes and the rest of the engine, the ports of
 ``mw_fetch`` to the x buffer and the lanes among them, are timed only
 against the port budgets of the unit runs.
 
-The whole small build, on d8841a7, is the only netlist of the release RTL
-that is timed. The large build's units alone and its top level with black
-boxes were synthesized on the earlier commits of Results, which lack some of
-the release's resets, and its whole run used the RTL of e44a43f. That run
-misses the clock before placement on the fanout of one net of the
-sequencer's job state decode, and it is a listed known issue.
+The whole small build on d8841a7 is the only netlist of the release RTL that
+is timed. The large build's units alone and its top level with black boxes
+were synthesized on the earlier commits of Results, which lack some of the
+release's resets. The large build's whole run used the RTL of e44a43f and
+misses the clock before placement (a listed known issue).
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
 multiplier, both builds' y buffer banks and the large build's x buffer bank
-are laid out. The layouts of ``mw_cmd`` and ``mw_seq`` stopped in global
-routing with no result, ``mw_racc`` (56,494 cells) was not run for memory, and
-``mw_decode``, ``mw_comb``, ``mw_xbuf``, ``mw_ybuf``, ``mw_fetch`` and both
-top levels (927,528 cells in the small build and 3,285,570 in the large)
-do not fit the machine. ``mw_lane``, ``mw_wr_mgr``, ``mw_rd_mgr``,
-``mw_pwr`` alone, the x buffer replica and lane, the small build's x buffer
-bank and the SECDED units alone were not run. The laid-out x buffer bank
-holds the SECDED words without their encoder and decoder.
+are laid out, and the x buffer bank holds the SECDED words without their
+encoder and decoder. The layouts of ``mw_cmd`` and ``mw_seq`` stopped in
+global routing with no result, and ``mw_racc`` (56,494 cells) was not run
+for memory. ``mw_decode``, ``mw_comb``, ``mw_xbuf``, ``mw_ybuf``,
+``mw_fetch`` and both top levels do not fit the machine. ``mw_lane``,
+``mw_wr_mgr``, ``mw_rd_mgr``, ``mw_pwr`` alone, the x buffer replica and
+lane, the small build's x buffer bank and the SECDED units alone were not
+run.
 
 The large build is not simulated at gate level, and the small build's
 netlist run fails (see Gate-level results).
