@@ -36,10 +36,10 @@ layout. Times are in picoseconds.
      - False path in synthesis timing only (``syn/sta.tcl``), timed in layout
 
 At the top level every port delay is taken from the ideal edge of ``clk``.
-The 750 ps budgets stand for the logic of the SoC on the other side of the
-port, and in a unit run they stand for the neighbouring unit, so that two
-units share each clock cycle between them. A path from an input straight to
-an output passes both budgets and has 950 ps for its logic.
+The 750 ps budgets stand for the logic outside the engine, and in a unit
+run they stand for the neighbouring unit, so that two units share each clock
+cycle between them. A path from an input straight to an output passes both
+budgets and has 950 ps for its logic.
 
 In a unit run with a clock port the minimum delays are taken from the clock
 at the unit's first flop (``-reference_pin``), because inside the top level
@@ -67,10 +67,10 @@ its fanout is buffered only during placement and its delay before then says
 nothing about the layout and can hide data paths. Layout times the reset
 like any other input. In synthesis runs a flop or output that follows the
 reset alone is therefore an unconstrained endpoint. The expected
-unconstrained endpoints are the first flop of the ``qreq_n`` synchronizer, ``bready_q`` in
-``mw_wr_mgr``, ``run_reg`` in ``mw_xbuf`` and ``mw_ybuf``, the
-``m_axi_rd_rready`` output of every read port, and ``s_credit_ready`` and
-``s_lane_ready`` of ``mw_fetch``.
+unconstrained endpoints are the first flop of the ``qreq_n`` synchronizer,
+``bready_q`` in ``mw_wr_mgr``, ``run_reg`` in ``mw_xbuf`` and ``mw_ybuf``,
+the ``m_axi_rd_rready`` output of every read port, and ``s_credit_ready``
+and ``s_lane_ready`` of ``mw_fetch``.
 
 Paths are reported in three groups: from an input port (``input``), to an
 output port (``output``), and between flops and macros (``clk``). A path
@@ -225,9 +225,10 @@ Utilization and macro placement
 
 The two buffer banks and the x buffer replica (``mw_ybuf_bank``,
 ``mw_xbuf_bank`` and ``mw_xbuf_replica``) are placed at 30% core utilization
-and a placement density of 0.50, so that the macros, their halos and the channels between
-them fit the core with room for the cells. Every other unit is placed at 40%
-and 0.55, ``mw_seq`` with its six register file macros included.
+and a placement density of 0.50, so that the macros, their halos and the
+channels between them fit the core with room for the cells. Every other unit
+is placed at 40% and 0.55, ``mw_seq`` with its six register file macros
+included.
 
 The flow's macro placer packed the y buffer bank's macros against the core
 edge with their clock pins facing it, where the halos left no row for the
@@ -241,17 +242,17 @@ Pairs and rows are two halos apart, and the array is centred on the core.
 The flow's macro placer then finds every macro fixed and leaves it in place.
 
 The banks declare no build parameter, and their defaults are the large
-build's depths. ``syn/config.mk`` therefore passes ``ROWS`` to a bank that is
-the top of a run, the tile's entries over the banks of its buffer, so that
-each build's bank is built as its buffer builds it. Both banks are made of
-slices of 256 rows of ``fakeram7_256x32`` macros, with one sleep input per
-slice. The y buffer bank (80-bit word with the 8-bit tag) has 2,048 rows and
-24 macros in the large build and 1,024 rows and 12 macros in the small
+build's depths. ``syn/config.mk`` therefore passes ``ROWS`` to a bank that
+is the top of a run, the tile's entries over the banks of its buffer, so
+that each build's bank is built as its buffer builds it. Both banks are made
+of slices of 256 rows of ``fakeram7_256x32`` macros, with one sleep input
+per slice. The y buffer bank (80-bit word with the 8-bit tag) has 2,048 rows
+and 24 macros in the large build and 1,024 rows and 12 macros in the small
 build. The x buffer bank (72-bit word) has 1,024 rows and 12 macros in the
-large build and 512 rows and 6 macros in the small build. The x buffer bank holds the SECDED code words but not
-their encoder and decoder, which sit in ``mw_xbuf_replica``, while the y
-buffer bank holds its decoder. The work folder names the build, so the two
-builds' banks are laid out side by side.
+large build and 512 rows and 6 macros in the small build. The x buffer bank
+holds the SECDED code words but not their encoder and decoder, which sit in
+``mw_xbuf_replica``, while the y buffer bank holds its decoder. The work
+folder names the build, so the two builds' banks are laid out side by side.
 
 Hold margins
 ~~~~~~~~~~~~
@@ -574,10 +575,10 @@ before placement and takes 371.9 ps of the path on 9490dca. The fetch's
 ports to the x buffer and the lanes face black boxes in the top-level run
 with black boxes, so its port paths were read from the netlist of the unit
 run on 9490dca with ``make -C syn sta UNIT=mw_fetch`` and the ``THROUGH``
-patterns below. Every one meets the clock. The worst lane outputs start at ``job_prec``,
-which at the top level is a register of ``mw_seq``, and the data, entry and
-count outputs to the x buffer come straight from the flops of the load
-FIFOs.
+patterns below. Every one meets the clock. The worst lane outputs start at
+``job_prec``, which at the top level is a register of ``mw_seq``, and the
+data, entry and count outputs to the x buffer come straight from the flops
+of the load FIFOs.
 
 .. list-table::
    :header-rows: 1
@@ -786,8 +787,9 @@ for them.
 Large build, whole
 ^^^^^^^^^^^^^^^^^^
 
-The large build is synthesized whole like the small build. With shared modules the netlist holds 70 modules. The 24 multipliers (16
-lanes and 8 writeback rows, 26,716 cells each) take 641,184 of its cells.
+The large build is synthesized whole like the small build. With shared
+modules the netlist holds 70 modules. The 24 multipliers (16 lanes and 8
+writeback rows, 26,716 cells each) take 641,184 of its cells.
 
 .. list-table::
    :header-rows: 1
