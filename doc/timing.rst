@@ -766,7 +766,7 @@ for them.
    * - ``u_ybuf``
      - 164,432 (``u_wb`` 141,216, ``u_upd`` 11,833)
    * - ``u_fetch``
-     - 108,419
+     - 108,419 (each of its two ``u_mgr`` 9,987)
    * - ``u_xbuf``
      - 77,005 (``g_replica[0].u_replica`` 69,199)
    * - ``u_comb``
