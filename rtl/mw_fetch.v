@@ -243,6 +243,14 @@ module mw_fetch #(
 
       assign stream_hold[p] = first_tile_reg && xld_first_reg && (xl_busy_reg || xld_pending[p]);
 
+      // Buffer the abort per port
+      wire port_abort;
+
+      mw_fanout_buf u_abort_buf (
+          .a(abort),
+          .y(port_abort)
+      );
+
       // Read manager
       mw_rd_mgr #(
           .CLIENTS   (CLIENTS),
@@ -315,7 +323,7 @@ module mw_fetch #(
         ) u_tbl (
             .clk         (clk),
             .rst_n       (rst_n),
-            .abort       (abort),
+            .abort       (port_abort),
             .s_req_valid (s_tbl_req_valid && rst_n),
             .s_req_ready (s_tbl_req_ready),
             .s_req_addr  (s_tbl_req_addr),
@@ -356,7 +364,7 @@ module mw_fetch #(
         ) u_val (
             .clk         (clk),
             .rst_n       (rst_n),
-            .abort       (abort),
+            .abort       (port_abort),
             .narrow      (narrow),
             .base_valid  (base),
             .base_addr   (s_lane_val_addr),
@@ -382,7 +390,7 @@ module mw_fetch #(
         ) u_idx (
             .clk         (clk),
             .rst_n       (rst_n),
-            .abort       (abort),
+            .abort       (port_abort),
             .narrow      (1'b0),
             .base_valid  (base),
             .base_addr   (s_lane_idx_addr),
@@ -408,7 +416,7 @@ module mw_fetch #(
         ) u_str (
             .clk         (clk),
             .rst_n       (rst_n),
-            .abort       (abort),
+            .abort       (port_abort),
             .narrow      (1'b0),
             .base_valid  (base),
             .base_addr   (s_lane_str_addr),
@@ -442,7 +450,7 @@ module mw_fetch #(
       ) u_xld (
           .clk            (clk),
           .rst_n          (rst_n),
-          .abort          (abort),
+          .abort          (port_abort),
           .narrow         (narrow),
           .s_chunk_valid  (xch_valid[p]),
           .s_chunk_ready  (xch_ready[p]),
@@ -476,7 +484,7 @@ module mw_fetch #(
       ) u_yold (
           .clk            (clk),
           .rst_n          (rst_n),
-          .abort          (abort),
+          .abort          (port_abort),
           .narrow         (narrow),
           .s_chunk_valid  (ych_valid[p]),
           .s_chunk_ready  (ych_ready[p]),

@@ -19,6 +19,7 @@ rtl/mw_decode_scan.v
 rtl/mw_decode_window.v
 rtl/mw_ecc_dec.v
 rtl/mw_ecc_enc.v
+rtl/mw_fanout_buf.v
 rtl/mw_fetch.v
 rtl/mw_fetch_block.v
 rtl/mw_fetch_chunk.v

@@ -158,7 +158,8 @@ module mw_seq #(
   wire                    end_fire = m_end_valid && m_end_ready;
   reg                     start_reg;
   wire                    start = start_reg;
-  wire                    drop = (state_reg == S_ABORT) || (state_reg == S_FATAL);
+  reg                     drop_reg;
+  wire                    drop = drop_reg;
 
   // Walk wires
   wire                    tile_valid;
@@ -340,6 +341,23 @@ module mw_seq #(
           if (end_fire) state_reg <= S_IDLE;
         end
         default: state_reg <= S_FATAL;
+      endcase
+    end
+  end
+
+  // Register the abort broadcast
+  // drop_reg is high exactly while state_reg is S_ABORT or S_FATAL. It is
+  // loaded from the next state so that the broadcast to every unit starts at
+  // a flop rather than at the state decode.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_reg <= 1'b0;
+    end else begin
+      case (state_reg)
+        S_IDLE, S_END: drop_reg <= 1'b0;
+        S_RUN: drop_reg <= err_now;
+        S_ABORT: drop_reg <= !(all_idle && abort_age_reg == 2'd2);
+        default: drop_reg <= 1'b1;
       endcase
     end
   end

@@ -359,30 +359,64 @@ module mw_spmv_top #(
     end
   endgenerate
 
+  // Buffer the abort broadcast per unit
+  wire             abort_ctl;
+  wire             abort_fetch;
+  wire             abort_decode;
+  wire             abort_comb;
+  wire             abort_xbuf;
+  wire             abort_ybuf;
+  wire [LANES-1:0] abort_lane;
+
+  mw_fanout_buf u_abort_ctl (
+      .a(abort),
+      .y(abort_ctl)
+  );
+  mw_fanout_buf u_abort_fetch (
+      .a(abort),
+      .y(abort_fetch)
+  );
+  mw_fanout_buf u_abort_decode (
+      .a(abort),
+      .y(abort_decode)
+  );
+  mw_fanout_buf u_abort_comb (
+      .a(abort),
+      .y(abort_comb)
+  );
+  mw_fanout_buf u_abort_xbuf (
+      .a(abort),
+      .y(abort_xbuf)
+  );
+  mw_fanout_buf u_abort_ybuf (
+      .a(abort),
+      .y(abort_ybuf)
+  );
+
   // Wake a unit on any transfer or abort at its inputs
   // A unit counts as idle only when it also drives no valid and no pulse. The
   // y buffer is not idle until it takes a row tile again, which holds its
   // clock through the tag sweep after reset and at each tag wrap. Both
   // buffers also wake at a job start, where they sample SLEEP_EN.
-  assign unit_wake[UNIT_FETCH] = abort || dsc_req_valid || tbl_req_valid || lane_valid ||
+  assign unit_wake[UNIT_FETCH] = abort_ctl || dsc_req_valid || tbl_req_valid || lane_valid ||
       credit_valid || xload_valid || yold_req_valid || (|m_axi_rd_rvalid) || (|str_pop);
   assign unit_idle[UNIT_FETCH] = fetch_idle && !(|m_axi_rd_arvalid) && !dsc_rsp_valid &&
       !tbl_rsp_valid && !(|xld_valid) && !yold_rsp_valid && !(|val_valid) && !(|idx_valid) &&
       !(|str_count) && !rd_err_valid;
 
-  assign unit_wake[UNIT_DECODE] = abort || dtile_valid;
+  assign unit_wake[UNIT_DECODE] = abort_ctl || dtile_valid;
   assign unit_idle[UNIT_DECODE] = decode_idle && !(|ljob_valid) && !rmark_valid && !order_valid &&
       !dec_err_valid && !(|str_pop);
 
-  assign unit_wake[UNIT_COMB] = abort || (|upd_valid) || order_valid;
+  assign unit_wake[UNIT_COMB] = abort_ctl || (|upd_valid) || order_valid;
   assign unit_idle[UNIT_COMB] = comb_idle && !(|comb_valid);
 
-  assign unit_wake[UNIT_XBUF] = abort || (job_valid && job_ready) || (|xreq_valid) ||
+  assign unit_wake[UNIT_XBUF] = abort_ctl || (job_valid && job_ready) || (|xreq_valid) ||
       (xload_valid && xload_ready) || (|xld_valid);
   assign unit_idle[UNIT_XBUF] = xbuf_idle && !(|xrsp_valid) && !xload_done &&
       !xbuf_ecc_inject_done && !(|xbuf_ecc_corr) && !(|xbuf_ecc_uncorr) && !xbuf_ecc_err_valid;
 
-  assign unit_wake[UNIT_YBUF] = abort || (job_valid && job_ready) || ytile_valid ||
+  assign unit_wake[UNIT_YBUF] = abort_ctl || (job_valid && job_ready) || ytile_valid ||
       (|comb_valid) || rmark_valid || yold_rsp_valid;
   assign unit_idle[UNIT_YBUF] = ybuf_idle && ytile_ready && !ytile_issued && !yold_req_valid &&
       !wb_valid && !wbd_valid && !yinject_done && !(|yecc_corr) && !(|yecc_uncorr) && !yecc_err;
@@ -448,7 +482,7 @@ module mw_spmv_top #(
       .m_abort_req       (abort_req),
       .m_abort_status    (abort_status),
       .s_fatal           (fatal),
-      .s_abort           (abort),
+      .s_abort           (abort_ctl),
       .m_rec_valid       (rec_valid),
       .m_rec_ready       (rec_ready),
       .m_rec_addr        (rec_addr),
@@ -682,7 +716,7 @@ module mw_spmv_top #(
       .job_prec        (job_prec),
       .lanes_idle      (&lane_idle),
       .axi_attr        (axi_attr),
-      .abort           (abort),
+      .abort           (abort_fetch),
       .idle            (fetch_idle)
   );
 
@@ -724,7 +758,7 @@ module mw_spmv_top #(
       .m_err_valid      (dec_err_valid),
       .m_err_lane       (dec_err_lane),
       .job_fmt          (job_fmt),
-      .abort            (abort),
+      .abort            (abort_decode),
       .idle             (decode_idle)
   );
 
@@ -732,7 +766,12 @@ module mw_spmv_top #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign unit_wake[UNIT_LANE+lane] = abort || ljob_valid[lane] || val_valid[lane] ||
+      mw_fanout_buf u_abort_lane (
+          .a(abort),
+          .y(abort_lane[lane])
+      );
+
+      assign unit_wake[UNIT_LANE+lane] = abort_lane[lane] || ljob_valid[lane] || val_valid[lane] ||
           idx_valid[lane] || xrsp_valid[lane];
       assign unit_idle[UNIT_LANE+lane] = lane_idle[lane] && racc_idle[lane] && !xreq_valid[lane] &&
           !prod_valid[lane] && !upd_valid[lane] && !lane_fire[lane] && !lane_tile_done[lane] &&
@@ -768,7 +807,7 @@ module mw_spmv_top #(
           .m_err          (lane_err[lane]),
           .m_cycle_class  (lane_cycle_class[lane*`MW_LCYC_W+:`MW_LCYC_W]),
           .job_prec       (job_prec),
-          .abort          (abort),
+          .abort          (abort_lane[lane]),
           .idle           (lane_idle[lane])
       );
 
@@ -788,7 +827,7 @@ module mw_spmv_top #(
           .m_upd_row      (upd_row[lane*ROW_W+:ROW_W]),
           .m_upd_tile_end (upd_tile_end[lane]),
           .job_prec       (job_prec),
-          .abort          (abort),
+          .abort          (abort_lane[lane]),
           .idle           (racc_idle[lane])
       );
     end
@@ -819,7 +858,7 @@ module mw_spmv_top #(
       .m_upd_tile_end  (comb_tile_end),
       .job_fmt         (job_fmt),
       .job_prec        (job_prec),
-      .abort           (abort),
+      .abort           (abort_comb),
       .idle            (comb_idle)
   );
 
@@ -860,7 +899,7 @@ module mw_spmv_top #(
       .m_ecc_err_valid (xbuf_ecc_err_valid),
       .m_ecc_err_entry (xbuf_ecc_err_entry),
       .job_prec        (job_prec),
-      .abort           (abort),
+      .abort           (abort_xbuf),
       .idle            (xbuf_idle)
   );
 
@@ -923,7 +962,7 @@ module mw_spmv_top #(
       .job_alpha       (job_alpha),
       .job_beta        (job_beta),
       .job_id          (job_id),
-      .abort           (abort),
+      .abort           (abort_ybuf),
       .idle            (ybuf_idle)
   );
 

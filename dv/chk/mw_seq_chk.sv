@@ -67,6 +67,7 @@ module mw_seq_chk #(
   localparam logic [2:0] S_IDLE = 3'd0;
   localparam logic [2:0] S_ABORT = 3'd2;
   localparam logic [2:0] S_END = 3'd3;
+  localparam logic [2:0] S_FATAL = 3'd4;
   localparam int HALF = TILE_ENTRIES / 2;
 
   default clocking cb @(posedge clk);
@@ -216,6 +217,9 @@ module mw_seq_chk #(
   else $error("mw_seq_chk %m: job end changed before ready");
 
   // Check the abort
+  a_abort_state :
+  assert property (abort == (state_reg == S_ABORT || state_reg == S_FATAL))
+  else $error("mw_seq_chk %m: abort %0b in state %0d", abort, state_reg);
   a_abort_silent :
   assert property (abort |-> !m_tbl_req_valid && !m_lane_valid && !m_credit_valid &&
       !m_xload_valid && !m_dtile_valid && !m_ytile_valid)
