@@ -266,7 +266,16 @@ mw_seq
 The watchdog inputs are ``timeout[31:0]`` and the progress pulses
 ``s_rd_beat`` and ``s_wr_beat`` (any read or write beat at the ports), besides
 the lane fires and the tile handshakes. While ``abort`` is high the sequencer
-drops the valid of any request it offers. While ``s_fatal`` is high,
+drops the valid of any request it offers.
+
+``abort`` comes from a flop (``drop_reg``) that is loaded from the next
+state, so it is high exactly while the state is abort or fatal. The top level
+feeds each unit, each lane and its accumulator, and the wake terms of the
+clock gates from their own ``mw_fanout_buf``, and ``mw_fetch`` adds one per
+read port. In the ASAP7 flow ``mw_fanout_buf`` is a ``BUFx12f`` cell and
+elsewhere a wire. The buffers are there because hierarchical synthesis maps
+each module alone and buffers no net across a module boundary, so a single
+driver would otherwise carry every unit's loads (810 in the large build). While ``s_fatal`` is high,
 ``s_end_id`` and ``s_end_status`` carry the stuck job and its status.
 
 The tile table is read twice, once for the fetch credits (``mw_seq_tiles``)
