@@ -19,7 +19,7 @@ BUILDS     := large small
 MODELS     := $(sort $(wildcard dv/models/*.v))
 CHECKERS   := $(sort $(wildcard dv/chk/*.sv))
 RTL_FORMAT := $(sort $(wildcard rtl/*.v rtl/*.vh))
-UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-comb test-decode test-fetch test-xbuf test-ybuf test-pwr test-cnt test-report
+UNIT_TESTS := test-fifo test-fp-add test-fp-mul test-racc test-comb test-decode test-fetch test-xbuf test-ybuf test-pwr test-cnt test-dsc test-report
 TOP_TESTS  := test-top-large test-top-small regress-ci-large regress-ci-small
 
 .PHONY: all lint lint-format elab test unit-tests top-tests throughput synth pnr gate gate-rtl mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))

@@ -707,6 +707,12 @@ descriptor's ``FENCE`` and ``IRQ`` flags are taken as 0, so the record does
 not set ``IRQ_STATUS.DONE``. After an error on a later beat the record
 carries the posted tag, and the flags are those posted.
 
+A descriptor read whose last beat (``rlast``) arrives before the fourth beat of
+the descriptor ends that descriptor exactly as an error response on one of its
+beats does. It gives ``READ_ERROR`` with the same record, unit, detail,
+``IRQ_STATUS.ERROR`` and ring halt, none of its fields is checked and it never
+starts. The tag and flags follow the rule above for the beats that returned.
+
 No write of an aborted job lands outside its y rows (M elements from its y
 address) and its completion slot, and no write burst of the job is issued
 after the error is detected. A row written before detection holds the value

@@ -1237,6 +1237,10 @@ a bench are listed in ``dv/tests/cases/``.
    * - ``test-cnt``
      - ``mw_cmd_cnt``
      - Both builds' parameters
+   * - ``test-dsc``
+     - ``mw_cmd_dsc``, with full reads, reads whose last beat comes early and
+       an error response
+     - The small build's parameters
    * - ``test-report``
      - The verdict of ``dv/tb/throughput_report.py``
      -

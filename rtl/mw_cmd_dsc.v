@@ -103,7 +103,7 @@ module mw_cmd_dsc #(
         D_DATA: begin
           if (rsp_fire) begin
             beat_reg    <= beat_reg + 1'b1;
-            rsp_err_reg <= rsp_err_reg || s_dsc_rsp_err;
+            rsp_err_reg <= rsp_err_reg || s_dsc_rsp_err || (s_dsc_rsp_last && (beat_reg != 2'd3));
             if (s_dsc_rsp_last) state_reg <= D_CHECK;
           end
         end

@@ -366,3 +366,69 @@ bind mw_cmd_cnt mw_cmd_cnt_chk #(
     .view_y_reg      (view_y_reg),
     .view_busy_reg   (view_busy_reg)
 );
+
+// Descriptor fetch checker
+
+module mw_cmd_dsc_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      m_dsc_req_valid,
+    input logic                      m_dsc_req_ready,
+    input logic [`MW_AXI_ADDR_W-1:0] m_dsc_req_addr,
+    input logic                      s_dsc_rsp_valid,
+    input logic                      s_dsc_rsp_ready,
+    input logic                      s_dsc_rsp_last,
+    input logic                      hold_valid,
+    input logic [  `MW_STATUS_W-1:0] hold_status,
+    input logic [  `MW_DETAIL_W-1:0] hold_detail
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Count the beats of the read in flight
+  logic [               2:0] beats;
+  logic                      ended_short;
+  logic [`MW_AXI_ADDR_W-1:0] read_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats       <= 3'd0;
+      ended_short <= 1'b0;
+    end else if (m_dsc_req_valid && m_dsc_req_ready) begin
+      beats       <= 3'd0;
+      ended_short <= 1'b0;
+      read_addr   <= m_dsc_req_addr;
+    end else if (s_dsc_rsp_valid && s_dsc_rsp_ready) begin
+      beats <= beats + 3'd1;
+      if (s_dsc_rsp_last && beats != 3'd3) ended_short <= 1'b1;
+    end
+  end
+
+  // Check that a read ended before its fourth beat holds a read error
+  a_short_read_error :
+  assert property (hold_valid && ended_short |-> hold_status == `MW_ST_READ_ERROR &&
+      hold_detail == {{(`MW_DETAIL_W - `MW_AXI_ADDR_W) {1'b0}}, read_addr})
+  else $error("mw_cmd_dsc_chk %m: descriptor read ended after %0d beats without a read error",
+                beats);
+
+  c_short_read :
+  cover property (hold_valid && ended_short);
+
+endmodule
+
+bind mw_cmd_dsc mw_cmd_dsc_chk u_mw_cmd_dsc_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .m_dsc_req_valid(m_dsc_req_valid),
+    .m_dsc_req_ready(m_dsc_req_ready),
+    .m_dsc_req_addr (m_dsc_req_addr),
+    .s_dsc_rsp_valid(s_dsc_rsp_valid),
+    .s_dsc_rsp_ready(s_dsc_rsp_ready),
+    .s_dsc_rsp_last (s_dsc_rsp_last),
+    .hold_valid     (hold_valid),
+    .hold_status    (hold_status),
+    .hold_detail    (hold_detail)
+);
