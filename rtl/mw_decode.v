@@ -349,9 +349,28 @@ module mw_decode #(
     end
   end
 
+  // Keep only the popped entries of each window
+  // The entries past the pop are recorded as zero. An idle lane's window holds stream data
+  // that was never written, and although the entry checks ignore it, the mapped row sums
+  // pass its unknown bits in gate-level simulation.
+  wire [LANES*WINDOW_W-1:0] rec_entries_next;
+  genvar slot;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_record
+      for (slot = 0; slot < `MW_STR_WIN; slot = slot + 1) begin : g_slot
+        localparam [WIN_W-1:0] SLOT = slot;
+        localparam BASE = lane * WINDOW_W + slot * `MW_STR_W;
+
+        assign rec_entries_next[BASE+:`MW_STR_W] = (pop[lane*WIN_W+:WIN_W] > SLOT) ?
+            s_str_data[BASE+:`MW_STR_W] : {`MW_STR_W{1'b0}};
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (rec_valid_next) begin
-      rec_entries_reg <= s_str_data;
+      rec_entries_reg <= rec_entries_next;
       rec_popped_reg <= pop;
       rec_nonzero_reg <= done & found;
       rec_leave_reg <= done & leave;
