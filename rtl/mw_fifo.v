@@ -13,10 +13,14 @@
 // RAM, and the RAM is read whenever the output stage has a free slot for the
 // data one cycle later. The invariant (words in the output stage + reads in
 // flight) <= 2 keeps one push and one pop per cycle without a bubble.
+//
+// With KNOWN_EMPTY set, m_data never shows a word that was not written: a
+// register FIFO reads zero while it is empty, and a RAM FIFO resets ob0.
 
 module mw_fifo #(
     parameter WIDTH = 8,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter KNOWN_EMPTY = 0
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -57,7 +61,10 @@ module mw_fifo #(
       reg [PW-1:0] wr_ptr, rd_ptr;
 
       assign m_valid = (cnt != {CW{1'b0}}) && !flush;
-      assign m_data  = mem[rd_ptr];
+
+      // Zero the output of an empty FIFO for readers that decode it before m_valid
+      // Resetting the entries instead would cost WIDTH * DEPTH flops.
+      assign m_data  = (KNOWN_EMPTY != 0 && cnt == {CW{1'b0}}) ? {WIDTH{1'b0}} : mem[rd_ptr];
 
       always @(posedge clk) begin
         if (push) mem[wr_ptr] <= s_data;
@@ -131,15 +138,21 @@ module mw_fifo #(
 
       // Output stage data, enabled only when a slot takes a new word.
       always @(posedge clk) begin
+        if (KNOWN_EMPTY != 0 && !rst_n) begin
+          ob0 <= {WIDTH{1'b0}};
+        end else begin
+          case (keep)
+            2'd0: if (in_any) ob0 <= first_in;
+            2'd1: if (pop) ob0 <= ob1;
+            default: ;
+          endcase
+        end
+      end
+
+      always @(posedge clk) begin
         case (keep)
-          2'd0: begin
-            if (in_any) ob0 <= first_in;
-            if (in_two) ob1 <= s_data;
-          end
-          2'd1: begin
-            if (pop) ob0 <= ob1;
-            if (in_any) ob1 <= first_in;
-          end
+          2'd0: if (in_two) ob1 <= s_data;
+          2'd1: if (in_any) ob1 <= first_in;
           default: ;
         endcase
       end

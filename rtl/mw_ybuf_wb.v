@@ -500,9 +500,12 @@ module mw_ybuf_wb #(
       .flush  (stage_flush)
   );
 
+  // Keep the burst length known while no burst waits, because the released
+  // beat count adds it before the AW handshake masks it
   mw_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(DESC_DEPTH)
+      .WIDTH      (DESC_W),
+      .DEPTH      (DESC_DEPTH),
+      .KNOWN_EMPTY(1)
   ) u_desc_fifo (
       .clk    (clk),
       .rst_n  (rst_n),

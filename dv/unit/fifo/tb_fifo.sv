@@ -1,13 +1,15 @@
 // Self-checking random test of mw_fifo at a small register depth and at two
 // RAM-backed depths (one not a power of two). Each harness mixes random push
 // and pop rates, random flushes, and full-rate phases started at every kind
-// of fill level in which a push and a pop must happen in every cycle.
+// of fill level in which a push and a pop must happen in every cycle. Two more
+// harnesses set KNOWN_EMPTY and check that m_data shows no unwritten word.
 
 module fifo_harness #(
     parameter int WIDTH  = 8,
     parameter int DEPTH  = 5,
     parameter int EPOCHS = 80,
-    parameter int SEED   = 1
+    parameter int SEED   = 1,
+    parameter int KNOWN  = 0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -27,8 +29,9 @@ module fifo_harness #(
   logic             flush = 1'b0;
 
   mw_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH      (WIDTH),
+      .DEPTH      (DEPTH),
+      .KNOWN_EMPTY(KNOWN)
   ) dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -145,14 +148,33 @@ module fifo_harness #(
       fail($sformatf("count %0d, model holds %0d", count, sb.size()));
   end
 
+  // With KNOWN_EMPTY, a register FIFO reads zero while empty, and either kind
+  // reads zero until its first push
+  localparam bit REG_FIFO = (WIDTH * DEPTH <= 4096);
+  bit pushed = 1'b0;
+  int n_known = 0;
+
+  always @(negedge clk) begin
+    if (KNOWN != 0 && rst_n && !done) begin
+      if ((!pushed || (REG_FIFO && count == 0)) && m_data != '0)
+        fail($sformatf("m_data %h while empty", m_data));
+      if (!pushed || (REG_FIFO && count == 0)) n_known++;
+    end
+    if (s_valid && s_ready) pushed = 1'b1;
+  end
+
+  string kind = (KNOWN != 0) ? " known-empty" : "";
+
   final
     $display(
-        "fifo W%0d D%0d: %0d pushes, %0d pops, %0d full-rate cycles, %0d errors",
+        "fifo W%0d D%0d%s: %0d pushes, %0d pops, %0d full-rate cycles, %0d empty cycles checked, %0d errors",
         WIDTH,
         DEPTH,
+        kind,
         n_push,
         n_pop,
         n_full,
+        n_known,
         errors
     );
 
@@ -164,8 +186,8 @@ module tb_fifo;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic d0, d1, d2, d3;
-  int e0, e1, e2, e3;
+  logic d0, d1, d2, d3, d4, d5;
+  int e0, e1, e2, e3, e4, e5;
 
   fifo_harness #(
       .WIDTH(8),
@@ -207,12 +229,34 @@ module tb_fifo;
       .done  (d3),
       .errors(e3)
   );
+  fifo_harness #(
+      .WIDTH(8),
+      .DEPTH(5),
+      .SEED (15),
+      .KNOWN(1)
+  ) h_known_reg (
+      .clk,
+      .rst_n,
+      .done  (d4),
+      .errors(e4)
+  );
+  fifo_harness #(
+      .WIDTH(16),
+      .DEPTH(300),
+      .SEED (16),
+      .KNOWN(1)
+  ) h_known_ram (
+      .clk,
+      .rst_n,
+      .done  (d5),
+      .errors(e5)
+  );
 
   initial begin
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     fork
-      wait (d0 && d1 && d2 && d3);
+      wait (d0 && d1 && d2 && d3 && d4 && d5);
       begin
         repeat (2_000_000) @(posedge clk);
         $display("FAIL timeout");
@@ -220,8 +264,8 @@ module tb_fifo;
       end
     join_any
     repeat (2) @(posedge clk);
-    if (e0 + e1 + e2 + e3 == 0) $display("PASS");
-    else $display("FAIL %0d errors", e0 + e1 + e2 + e3);
+    if (e0 + e1 + e2 + e3 + e4 + e5 == 0) $display("PASS");
+    else $display("FAIL %0d errors", e0 + e1 + e2 + e3 + e4 + e5);
     $finish;
   end
 
