@@ -168,10 +168,13 @@ module mw_fetch_chunk #(
     end
   endgenerate
 
+  // Keep an x beat's entry and count known while the stage is empty, because
+  // the x buffer decodes them into its ready before it checks the valid
   /* verilator lint_off PINCONNECTEMPTY */
   mw_fifo #(
-      .WIDTH(STAGE_W),
-      .DEPTH(DEPTH)
+      .WIDTH      (STAGE_W),
+      .DEPTH      (DEPTH),
+      .KNOWN_EMPTY(XLOAD)
   ) u_stage (
       .clk    (clk),
       .rst_n  (rst_n),
