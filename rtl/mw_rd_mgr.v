@@ -100,10 +100,13 @@ module mw_rd_mgr #(
   wire [TRACK_W-1:0] track_data;
   wire               burst_done = r_valid_reg && r_last_reg;
 
+  // Keep the client known while no burst is tracked, because the fetch compares
+  // it before the response valid masks the result
   /* verilator lint_off PINCONNECTEMPTY */
   mw_fifo #(
-      .WIDTH(TRACK_W),
-      .DEPTH(OUTSTANDING)
+      .WIDTH      (TRACK_W),
+      .DEPTH      (OUTSTANDING),
+      .KNOWN_EMPTY(1)
   ) u_track (
       .clk    (clk),
       .rst_n  (rst_n),
