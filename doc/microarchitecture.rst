@@ -1616,9 +1616,14 @@ and a RAM macro's contents are not counted.
      - 96
      - ``err_q``
    * - ``mw_fifo``
-     - output stage of a RAM FIFO, every instance (``ob0``, ``ob1``)
-     - 3884
-     - 10712
+     - output word of the x beat stage of ``mw_fetch_chunk`` (``ob0``)
+     - 550
+     - 2200
+     - reset
+   * - ``mw_fifo``
+     - output stage of every other RAM FIFO (``ob0``, ``ob1``), and ``ob1`` of the x beat stage
+     - 3334
+     - 8512
      - ``ob_cnt``
    * - ``mw_fifo``
      - entries of a register FIFO, every instance (``mem``)
@@ -1649,14 +1654,28 @@ are reset, because the halt logic and the job offer compare them before the
 queue count or the hold state masks the result. The R beat flags of
 ``mw_rd_mgr`` are reset because ``r_last_reg`` pops the burst tracker.
 
-The entries of a FIFO are never reset. When a FIFO is empty its ``m_data``
-shows an unwritten entry, and three readers compare it and mask the result
-with a valid bit afterwards: the beat count of ``u_tags`` in ``mw_seq_tbl``,
-the burst length of ``u_wo_fifo`` in ``mw_wr_mgr`` and the client of
-``u_track`` in ``mw_rd_mgr``, which ``mw_fetch`` reads under
-``m_rsp_valid``. In a gate-level simulation from unknown flops the AND masks
-the unknown value only as long as the synthesized logic keeps it as the last
-gate.
+The entries of a FIFO are never reset, so an empty FIFO's ``m_data`` can
+show an unwritten entry. A FIFO whose reader decodes ``m_data`` before it
+checks ``m_valid`` is built with ``KNOWN_EMPTY`` set. A register FIFO then
+reads zero while it is empty, and a RAM FIFO resets its output word
+``ob0``, which afterwards loads only written words. Three FIFOs are built
+this way:
+
+* ``u_track`` in ``mw_rd_mgr``, whose client ``mw_fetch`` compares before
+  ``m_rsp_valid`` masks the result.
+* ``u_desc_fifo`` in ``mw_ybuf_wb``, whose burst length enters the released
+  beat count before the AW handshake masks it.
+* ``u_stage`` of the x beats in ``mw_fetch_chunk``, whose entry and count
+  the x buffer decodes into ``s_xld_ready`` before the valid masks it.
+
+Two readers still compare an unwritten entry and mask the result with a
+valid bit afterwards: the beat count of ``u_tags`` in ``mw_seq_tbl`` and the
+burst length of ``u_wo_fifo`` in ``mw_wr_mgr``. In a gate-level simulation
+from unknown flops that AND masks the unknown value only as long as the
+synthesized logic keeps it as the last gate. The zero of a ``KNOWN_EMPTY``
+register FIFO is itself such a mask, but it lies inside ``mw_fifo``, which
+the hierarchical synthesis of either build keeps as a module of its own at
+these sizes, so the reader's logic cannot absorb it.
 
 Datapath units
 ~~~~~~~~~~~~~~
@@ -1680,7 +1699,11 @@ The decoder has exceptions to this rule. Its place stage (``place_first_reg``,
 and ``hold_known_reg``) and its order fields reach compares and selects whose
 result is ANDed with their reset valid bit in the same expression. They are
 left without a reset to keep it off those wide fields, so you should check them
-first if a netlist simulated from unknown flops fails in the decoder.
+first if a netlist simulated from unknown flops fails in the decoder. The replay
+record (``rec_entries_reg``) has no reset either, but every window slot at or
+past the lane's pop is loaded as zero. An idle lane's window shows stream data
+that was never written, and the row sums of ``mw_decode_entry`` would pass its
+unknown bits although they only add the slots below the pop.
 
 The table lists the payload registers of the datapath units and the tags and
 fields that are reset for the reason above, with their width in flop bits in
@@ -2063,7 +2086,7 @@ Leaf modules
 
 .. code-block:: none
 
-   mw_fifo #(WIDTH, DEPTH)
+   mw_fifo #(WIDTH, DEPTH, KNOWN_EMPTY)
       s_valid, s_ready, s_data[WIDTH], m_valid, m_ready, m_data[WIDTH],
       count[$clog2(DEPTH+1)], flush
    mw_ram_sp #(WIDTH, DEPTH)          read data one cycle after en & !we

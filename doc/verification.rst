@@ -1208,7 +1208,8 @@ a bench are listed in ``dv/tests/cases/``.
      - Sizes and seeds
    * - ``test-fifo``
      - ``mw_fifo``
-     -
+     - 8 by 5 and 1 by 1 (registers), 16 by 300 and 64 by 384 (RAM), and
+       8 by 5 and 16 by 300 with ``KNOWN_EMPTY``
    * - ``test-fp-add``, ``test-fp-mul``
      - ``mw_fp_add``, ``mw_fp_mul`` against SoftFloat vectors from
        ``dv/unit/fp/gen_vectors.py``
@@ -1397,11 +1398,18 @@ fault is one that silicon could show for some power-up value or RAM content.
      - ``cmd_port_reg`` is reset to port 0. In the large build both port
        words hold zero during a sweep, so only the small build was affected
 
-The x buffer's ``s_xld_ready`` of a port with no beat is still unknown in
-the cycles where another port offers a beat, because it is computed from the
-idle port's entry and count. Every user ANDs it with the port's valid (the
-fetch's staging FIFO and the x buffer's merge), so it is pessimism and left
-as it is. It does not reach an output.
+The x buffer computes ``s_xld_ready`` of a port from the entry and count of
+that port's beat, also while the port offers none. The fetch's x beat stage
+therefore resets its output word (``KNOWN_EMPTY`` of ``mw_fifo``), so the
+ready of a port that never carried an x beat is known as well. In the same
+way the burst tracker of ``mw_rd_mgr`` reads zero while it is empty, so its
+client is known when the fetch compares it. In the small build's netlist of
+commit d8841a7, two values that the RTL masks reached control state: the burst length
+of the empty descriptor FIFO of ``mw_ybuf_wb`` made ``released_reg`` and the
+y buffer's ``idle`` unknown from the first cycle after reset, and an idle
+lane's unwritten structure window made the decoder's row sums and error
+report unknown. The descriptor FIFO reads zero while it is empty, and the
+decoder records zero for the structure entries past a lane's pop.
 
 The results below were measured on commit af5c871, except the top-level
 suites and the mutant runs, which were run on commit 9fc5cf6. That commit
