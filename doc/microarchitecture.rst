@@ -1505,9 +1505,14 @@ and a RAM macro's contents are not counted.
      - 64
      - ``div_steps_reg``
    * - ``mw_seq_walk``
-     - geometry stage entry and walk y address (``a_nnz_reg``, ``a_str_reg``, ``a_rows_reg``, ``a_width_reg``, ``a_yaddr_reg``, ``walk_yaddr_reg``)
-     - 382
-     - 1150
+     - walk y address (``walk_yaddr_reg``)
+     - 48
+     - 48
+     - reset
+   * - ``mw_seq_walk``
+     - geometry stage entry (``a_nnz_reg``, ``a_str_reg``, ``a_rows_reg``, ``a_width_reg``, ``a_yaddr_reg``)
+     - 334
+     - 1102
      - ``a_valid_reg``
    * - ``mw_seq_xload``
      - half end counts (``end_reg``)

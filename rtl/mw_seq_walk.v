@@ -193,17 +193,27 @@ module mw_seq_walk #(
     end
   end
 
+  // Step the walk's y address
+  // It is reset although start loads it, because the mapped load mux also
+  // reads the old value, and an unknown one would reach the y tile address.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_yaddr_reg <= {AW{1'b0}};
+    end else if (start) begin
+      walk_yaddr_reg <= job_yaddr;
+    end else if (tile_pop && walk_last_col) begin
+      walk_yaddr_reg <= walk_yaddr_reg + h_bytes;
+    end
+  end
+
   // Capture the entry, its size and its y address
   always @(posedge clk) begin
-    if (start) begin
-      walk_yaddr_reg <= job_yaddr;
-    end else if (tile_pop) begin
+    if (!start && tile_pop) begin
       a_nnz_reg   <= entry_nnz;
       a_str_reg   <= entry_str;
       a_rows_reg  <= walk_last_row ? walk_row_rem_reg[RW-1:0] : job_h[RW-1:0];
       a_width_reg <= walk_last_col ? walk_col_rem_reg[XW-1:0] : job_w[XW-1:0];
       a_yaddr_reg <= walk_yaddr_reg;
-      if (walk_last_col) walk_yaddr_reg <= walk_yaddr_reg + h_bytes;
     end
   end
 
