@@ -49,7 +49,7 @@ module mw_rd_mgr #(
 
   localparam integer CLIENT_W = $clog2(CLIENTS);
   localparam integer BEAT_ADDR_W = `MW_AXI_ADDR_W - 5;
-  localparam integer TRACK_W = CLIENT_W + BEAT_ADDR_W;
+  localparam integer TRACK_W = CLIENT_W + BEAT_ADDR_W + 3;
   localparam [2:0] SIZE_32B = 3'd5;
   localparam [1:0] BURST_INCR = 2'b01;
   localparam [CLIENTS-1:0] PRIO_MASK = (1 << PRIO_COUNT) - 1;
@@ -69,6 +69,11 @@ module mw_rd_mgr #(
   reg r_err_reg;
   reg r_last_reg;
 
+  // Burst framing by count
+  reg [2:0] count_reg;
+  reg fill_reg;
+  reg drop_reg;
+
   // Round robin with priority clients
   wire [CLIENTS-1:0] req_prio = s_req_valid & (PRIO_MASK | s_req_first);
   wire [CLIENTS-1:0] req_norm = s_req_valid & ~PRIO_MASK;
@@ -86,19 +91,31 @@ module mw_rd_mgr #(
     end
   end
 
-  // Tracking FIFO room bounds the bursts outstanding
+  // Tracking FIFO room bounds the bursts outstanding. A burst past its count
+  // is still outstanding at the memory after it leaves the tracker, so no
+  // burst is taken while its beats are dropped.
   wire track_ready;
   wire ar_free = !ar_valid_reg || m_axi_rd_arready;
-  wire ar_load = rst_n && ar_free && track_ready && (|s_req_valid);
+  wire ar_load = rst_n && ar_free && track_ready && !drop_reg && (|s_req_valid);
   wire [`MW_AXI_ADDR_W-1:0] grant_addr = s_req_addr[grant_index*`MW_AXI_ADDR_W+:`MW_AXI_ADDR_W];
   wire [3:0] grant_beats = s_req_beats[grant_index*4+:4];
 
   assign s_req_ready = ar_load ? grant_onehot : {CLIENTS{1'b0}};
 
   // Tracking of outstanding bursts in issue order
-  wire               track_valid;
+  wire track_valid;
   wire [TRACK_W-1:0] track_data;
-  wire               burst_done = r_valid_reg && r_last_reg;
+  wire [2:0] track_len = track_data[2:0];
+  wire count_last = (count_reg == track_len);
+
+  // Frame every burst by its length. A beat with RLAST before the count ends
+  // the burst with error beats made here, and the beats past a count without
+  // RLAST are taken and dropped.
+  wire beat = r_valid_reg && !drop_reg;
+  wire out_valid = beat || fill_reg;
+  wire burst_done = out_valid && count_last;
+  wire fill_next = (fill_reg || (beat && r_last_reg)) && !count_last;
+  wire drop_next = (beat && !r_last_reg && count_last) || (drop_reg && !(r_valid_reg && r_last_reg));
 
   // Keep the client known while no burst is tracked, because the fetch compares
   // it before the response valid masks the result
@@ -112,7 +129,7 @@ module mw_rd_mgr #(
       .rst_n  (rst_n),
       .s_valid(ar_load),
       .s_ready(track_ready),
-      .s_data ({grant_index, grant_addr[`MW_AXI_ADDR_W-1:5]}),
+      .s_data ({grant_index, grant_addr[`MW_AXI_ADDR_W-1:5], grant_beats[2:0] - 1'b1}),
       .m_valid(track_valid),
       .m_ready(burst_done),
       .m_data (track_data),
@@ -149,22 +166,37 @@ module mw_rd_mgr #(
   // Register every R beat
   always @(posedge clk) begin
     if (!rst_n) r_valid_reg <= 1'b0;
-    else r_valid_reg <= m_axi_rd_rvalid;
+    else r_valid_reg <= m_axi_rd_rvalid && m_axi_rd_rready;
   end
 
   // Zero the data of a failed beat here, once for every client of the port
   always @(posedge clk) begin
-    if (m_axi_rd_rvalid) r_data_reg <= m_axi_rd_rresp[1] ? {`MW_AXI_DATA_W{1'b0}} : m_axi_rd_rdata;
+    if (fill_next) r_data_reg <= {`MW_AXI_DATA_W{1'b0}};
+    else if (m_axi_rd_rvalid)
+      r_data_reg <= m_axi_rd_rresp[1] ? {`MW_AXI_DATA_W{1'b0}} : m_axi_rd_rdata;
   end
 
-  // Reset the beat flags, because the last flag pops the burst tracker
+  // Reset the beat flags, because the last flag ends a fill and a drop
   always @(posedge clk) begin
     if (!rst_n) begin
       r_err_reg  <= 1'b0;
       r_last_reg <= 1'b0;
-    end else if (m_axi_rd_rvalid) begin
+    end else if (m_axi_rd_rvalid && m_axi_rd_rready) begin
       r_err_reg  <= m_axi_rd_rresp[1];
       r_last_reg <= m_axi_rd_rlast;
+    end
+  end
+
+  // Count the beats passed on in the head burst
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= 3'd0;
+      fill_reg  <= 1'b0;
+      drop_reg  <= 1'b0;
+    end else begin
+      if (out_valid) count_reg <= count_last ? 3'd0 : count_reg + 1'b1;
+      fill_reg <= fill_next;
+      drop_reg <= drop_next;
     end
   end
 
@@ -179,15 +211,16 @@ module mw_rd_mgr #(
   assign m_axi_rd_arlock  = 1'b0;
   assign m_axi_rd_arqos   = ar_qos_reg;
 
-  // RREADY follows reset alone because every burst has room reserved.
-  assign m_axi_rd_rready  = rst_n;
+  // RREADY follows reset alone because every burst has room reserved. It
+  // falls only while the beats of a burst ended early are made here.
+  assign m_axi_rd_rready  = rst_n && !fill_next;
 
-  assign m_rsp_valid  = r_valid_reg;
+  assign m_rsp_valid  = out_valid;
   assign m_rsp_client = track_data[TRACK_W-1-:CLIENT_W];
-  assign m_rsp_addr   = {track_data[BEAT_ADDR_W-1:0], 5'd0};
+  assign m_rsp_addr   = {track_data[BEAT_ADDR_W+2:3], 5'd0};
   assign m_rsp_data   = r_data_reg;
-  assign m_rsp_err    = r_err_reg;
-  assign m_rsp_last   = r_last_reg;
+  assign m_rsp_err    = r_err_reg || fill_reg || (r_last_reg != count_last);
+  assign m_rsp_last   = count_last;
 
   // OKAY and EXOKAY pass, SLVERR and DECERR fail
   /* verilator lint_off UNUSEDSIGNAL */
@@ -202,6 +235,6 @@ module mw_rd_mgr #(
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = !ar_valid_reg && !track_valid && !r_valid_reg;
+  assign idle = !ar_valid_reg && !track_valid && !r_valid_reg && !fill_reg && !drop_reg;
 
 endmodule
