@@ -29,6 +29,33 @@ module mw_rd_mgr_axi_chk #(
     else outstanding <= outstanding + 32'(arvalid && arready) - 32'(rvalid && rready && rlast);
   end
 
+  // Follow the memory's beats against the burst lengths. RREADY falls after a
+  // beat with RLAST ahead of its length, for as many cycles as beats were
+  // missing, and stays high for every other beat.
+  int unsigned lengths[$];
+  int unsigned memory_beat;
+  int unsigned hold_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lengths.delete();
+      memory_beat <= 0;
+      hold_left   <= 0;
+    end else begin
+      if (hold_left != 0) hold_left <= hold_left - 1;
+      if (rvalid && rready && lengths.size() != 0) begin
+        if (rlast && memory_beat < lengths[0]) hold_left <= lengths[0] - memory_beat;
+        if (rlast) begin
+          void'(lengths.pop_front());
+          memory_beat <= 0;
+        end else begin
+          memory_beat <= memory_beat + 1;
+        end
+      end
+      if (arvalid && arready) lengths.push_back(int'(arlen));
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -52,8 +79,18 @@ module mw_rd_mgr_axi_chk #(
   assert property (arvalid && arready |-> outstanding < OUTSTANDING)
   else $error("mw_rd_mgr_axi_chk %m: burst issued with %0d outstanding", outstanding);
 
+  // Check that RREADY falls only to make the beats of a burst ended early
+  a_r_ready :
+  assert property (rready == (hold_left == 0))
+  else $error("mw_rd_mgr_axi_chk %m: RREADY %0d with %0d beats to make", rready, hold_left);
+  a_r_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rready)
+  else $error("mw_rd_mgr_axi_chk %m: RREADY in reset");
+
   c_full :
   cover property (outstanding == OUTSTANDING);
+  c_early :
+  cover property (hold_left != 0);
 
 endmodule
 
