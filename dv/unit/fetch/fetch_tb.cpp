@@ -99,6 +99,7 @@ struct Burst {
   int beats;
   uint64_t ready_at;
   bool error;
+  int sent;
 };
 
 struct PortModel {
@@ -112,6 +113,12 @@ struct Settings {
   bool gaps = false;
   bool ar_stall = false;
   uint64_t error_addr = ~0ULL;
+
+  // One burst framed against its length: RLAST after the first half of its
+  // beats (early) or two beats past its length (late)
+  enum Frame { kFramed, kEarly, kLate } frame = kFramed;
+  uint64_t frame_lo = 0, frame_hi = 0;
+  bool frame_table = false;
 };
 
 // Lane stream job description
@@ -184,6 +191,12 @@ struct Bench {
   uint64_t bulk_yold_addr = 0;
   uint64_t xload_first = 0, xload_last = 0, yold_first = 0, yold_last = 0;
 
+  // Misframed burst and RREADY low cycles, made and expected
+  uint64_t frame_burst = ~0ULL;
+  int frame_port = -1;
+  uint64_t ready_low = 0, ready_low_expect = 0;
+  std::deque<bool> tbl_err, tbl_zero;
+
   // Read errors seen
   int err_reports = 0;
   uint64_t err_addr = 0;
@@ -234,7 +247,7 @@ struct Bench {
         set_bits(top->m_axi_rd_rdata.data(), p * 256 + 64 * w, 64, mem_word(addr + 8 * w));
       }
       if (burst.error) top->m_axi_rd_rresp |= 2u << (2 * p);
-      if (port.beat == burst.beats - 1) top->m_axi_rd_rlast |= 1u << p;
+      if (port.beat == burst.sent - 1) top->m_axi_rd_rlast |= 1u << p;
     }
     top->m_axi_rd_arready = 0;
     for (int p = 0; p < kPorts; p++) {
@@ -259,8 +272,12 @@ struct Bench {
         uint64_t latency = settings.random_latency ? rand_range(50, 400) : 200;
         uint64_t ready_at = g_cycle + latency;
         if (ready_at <= port.last_end) ready_at = port.last_end + 1;
-        Burst burst{ar_addr[p], ar_len[p] + 1, ready_at, false};
+        Burst burst{ar_addr[p], ar_len[p] + 1, ready_at, false, ar_len[p] + 1};
         uint64_t end = burst.addr + uint64_t(burst.beats) * kBeatBytes;
+        if (frame_burst == ~0ULL && misframe(burst)) {
+          frame_burst = burst.addr;
+          frame_port = p;
+        }
         burst.error = settings.error_addr >= burst.addr && settings.error_addr < end;
         if (burst.error && error_port < 0) {
           error_burst = burst.addr;
@@ -271,11 +288,43 @@ struct Bench {
           zero_lo = burst.addr;
           zero_hi = end;
         }
-        port.last_end = ready_at + uint64_t(burst.beats);
+        port.last_end = ready_at + uint64_t(burst.sent);
         port.bursts.push_back(burst);
         outstanding++;
       }
     }
+  }
+
+  // Frame a burst of the chosen region against its length, and expect its
+  // beats at the client as the read manager makes them
+  bool misframe(Burst& burst) {
+    if (settings.frame == Settings::kFramed) return false;
+    if (burst.addr < settings.frame_lo || burst.addr >= settings.frame_hi) return false;
+    if (settings.frame == Settings::kEarly && burst.beats < 2) return false;
+    if (settings.frame == Settings::kEarly) {
+      burst.sent = burst.beats / 2;
+      ready_low_expect += uint64_t(burst.beats - burst.sent);
+      zero_lo = burst.addr + uint64_t(burst.sent) * kBeatBytes;
+      zero_hi = burst.addr + uint64_t(burst.beats) * kBeatBytes;
+    } else {
+      burst.sent = burst.beats + 2;
+    }
+    if (settings.frame_table) {
+      CHECK(tbl_expect.size() == size_t(burst.beats) && tbl_expect.front() == burst.addr,
+            "table burst 0x%llx is not the one request in flight", (unsigned long long)burst.addr);
+      for (int b = 0; b < burst.beats && b < int(tbl_err.size()); b++) {
+        if (settings.frame == Settings::kEarly) {
+          tbl_err[b] = b >= burst.sent - 1;
+          tbl_zero[b] = b >= burst.sent;
+        } else {
+          tbl_err[b] = b == burst.beats - 1;
+        }
+      }
+    }
+    std::printf("  %s RLAST on burst 0x%llx of %d beats: RLAST on beat %d\n",
+                settings.frame == Settings::kEarly ? "early" : "late", (unsigned long long)burst.addr,
+                burst.beats, burst.sent - 1);
+    return true;
   }
 
   void check_ar() {
@@ -423,12 +472,17 @@ struct Bench {
       top->m_tbl_rsp_ready = 1;
       CHECK(!tbl_expect.empty(), "table beat not requested");
       if (!tbl_expect.empty()) {
-        CHECK(beat_matches(top->m_tbl_rsp_data.data(), 0, tbl_expect.front()), "table data at 0x%llx",
+        bool zero = tbl_zero.front();
+        for (int w = 0; zero && w < 8; w++) CHECK(top->m_tbl_rsp_data[w] == 0, "table data of a made beat");
+        CHECK(zero || beat_matches(top->m_tbl_rsp_data.data(), 0, tbl_expect.front()), "table data at 0x%llx",
               (unsigned long long)tbl_expect.front());
         CHECK(top->m_tbl_rsp_last == tbl_last.front(), "table last");
-        CHECK(!top->m_tbl_rsp_err, "table err");
+        CHECK(top->m_tbl_rsp_err == tbl_err.front(), "table err %d at 0x%llx", int(top->m_tbl_rsp_err),
+              (unsigned long long)tbl_expect.front());
         tbl_expect.pop_front();
         tbl_last.pop_front();
+        tbl_err.pop_front();
+        tbl_zero.pop_front();
         tbl_beats++;
       }
     }
@@ -540,6 +594,8 @@ struct Bench {
       for (int b = 0; b < beats; b++) {
         tbl_expect.push_back(addr + 32 * b);
         tbl_last.push_back(b == beats - 1);
+        tbl_err.push_back(false);
+        tbl_zero.push_back(false);
       }
       side_requests--;
     }
@@ -627,7 +683,11 @@ struct Bench {
     top->eval();
     if (top->rst_n) {
       check_ar();
-      CHECK(top->m_axi_rd_rready == (1u << kPorts) - 1, "rready low outside reset");
+      if (top->m_axi_rd_rready != (1u << kPorts) - 1) {
+        ready_low++;
+        CHECK(frame_port >= 0 && top->m_axi_rd_rready == (((1u << kPorts) - 1) & ~(1u << frame_port)),
+              "rready low on a port other than the misframed burst's");
+      }
       CHECK(!(top->idle && (outstanding > 0 || top->m_axi_rd_arvalid)), "idle while a burst is outstanding");
       if (top->m_rd_err_valid) {
         err_reports++;
@@ -854,7 +914,8 @@ bool test_slverr() {
   bench.make_job(false, 4000, 3, false);
   int error_lane = int(bench.rng() % kLanes);
   bench.settings.error_addr = bench.lanes[error_lane].val_addr + 8 * 1500 + 40;
-  while (bench.err_reports == 0 && g_cycle < 100000) bench.step();
+  uint64_t start = g_cycle;
+  while (bench.err_reports == 0 && g_cycle - start < 100000) bench.step();
   CHECK(bench.err_reports == 1, "no read error reported");
   CHECK(bench.err_port == error_lane / 2 && bench.err_port == bench.error_port, "read error port %d",
         bench.err_port);
@@ -864,7 +925,7 @@ bool test_slverr() {
 
   // Later values of the lane must stay aligned, so keep checking past the error
   uint64_t past = std::min<uint64_t>(1500 + 300, bench.lanes[error_lane].nnz);
-  while (bench.sinks[error_lane].val_done < past && g_cycle < 200000) bench.step();
+  while (bench.sinks[error_lane].val_done < past && g_cycle - start < 200000) bench.step();
   CHECK(bench.sinks[error_lane].val_done >= past, "lane %d stalled after the read error", error_lane);
   std::printf("  lane %d delivered %llu values past the failing burst\n", error_lane,
               (unsigned long long)(bench.sinks[error_lane].val_done - 1500));
@@ -875,6 +936,8 @@ bool test_slverr() {
   // Descriptor reads belong to no job and complete; the rest is dropped
   bench.tbl_expect.clear();
   bench.tbl_last.clear();
+  bench.tbl_err.clear();
+  bench.tbl_zero.clear();
   bench.yold_expect.clear();
   bench.xloads.clear();
   for (int i = 0; i < 50; i++) bench.step();
@@ -889,6 +952,85 @@ bool test_slverr() {
 
   CHECK(bench.dsc_beats > 0, "no descriptor read completed");
   bench.settings.error_addr = ~0ULL;
+  bench.zero_lo = bench.zero_hi = 0;
+  bench.checking = true;
+  bench.side_traffic = true;
+  bench.side_requests = 20;
+  bench.make_job(false, 2000, 2, false);
+  return bench.run_until_done(100000, "after abort");
+}
+
+// RLAST early or late on one value stream or table burst in mid-job, then
+// abort and a clean job. The burst reads as an error response on the beat
+// with the wrong framing, and every later beat stays in its own burst.
+bool test_rlast(bool table, bool early) {
+  const char* where = table ? "table" : "stream";
+  std::printf("rlast: %s RLAST on a %s burst in mid-job, abort and recovery\n", early ? "early" : "late", where);
+  Bench bench(kSeed * 16 + (table ? 13 : 17) + (early ? 0 : 2));
+  bench.settings.random_latency = true;
+  bench.settings.gaps = true;
+  bench.side_traffic = true;
+  bench.side_requests = 1000;
+  bench.reset(4);
+  bench.make_job(false, 4000, 3, false);
+  int lane = int(bench.rng() % kLanes);
+  bench.settings.frame = early ? Settings::kEarly : Settings::kLate;
+  bench.settings.frame_table = table;
+  if (table) {
+    bench.settings.frame_lo = 0x74000000ULL;
+    bench.settings.frame_hi = 0x78000000ULL;
+  } else {
+    bench.settings.frame_lo = bench.lanes[lane].val_addr + 8 * 1500;
+    bench.settings.frame_hi = bench.lanes[lane].val_addr + 8 * bench.lanes[lane].nnz;
+  }
+
+  // Read error reported once, for the misframed burst
+  uint64_t start = g_cycle;
+  while (bench.err_reports == 0 && g_cycle - start < 100000) bench.step();
+  CHECK(bench.frame_burst != ~0ULL, "no %s burst was misframed", where);
+  CHECK(bench.err_reports == 1, "no read error reported");
+  CHECK(bench.err_port == bench.frame_port, "read error port %d for port %d", bench.err_port, bench.frame_port);
+  CHECK(bench.err_addr == bench.frame_burst, "read error address 0x%llx for burst 0x%llx",
+        (unsigned long long)bench.err_addr, (unsigned long long)bench.frame_burst);
+  std::printf("  read error reported on port %d at 0x%llx\n", bench.err_port, (unsigned long long)bench.err_addr);
+
+  // Later beats must stay in their own bursts, so keep checking past the error
+  if (table) {
+    uint64_t past = bench.tbl_beats + 20;
+    while (bench.tbl_beats < past && g_cycle - start < 200000) bench.step();
+    CHECK(bench.tbl_beats >= past, "table beats stalled after the misframed burst");
+    std::printf("  20 table beats checked past the misframed burst\n");
+  } else {
+    uint64_t past = std::min<uint64_t>(1500 + 300, bench.lanes[lane].nnz);
+    while (bench.sinks[lane].val_done < past && g_cycle - start < 200000) bench.step();
+    CHECK(bench.sinks[lane].val_done >= past, "lane %d stalled after the misframed burst", lane);
+    std::printf("  lane %d delivered %llu values past the start of the region\n", lane,
+                (unsigned long long)(bench.sinks[lane].val_done - 1500));
+  }
+  CHECK(bench.ready_low == bench.ready_low_expect, "RREADY low %llu cycles, expected %llu",
+        (unsigned long long)bench.ready_low, (unsigned long long)bench.ready_low_expect);
+  std::printf("  RREADY low %llu cycles\n", (unsigned long long)bench.ready_low);
+  bench.checking = false;
+  bench.top->abort_port = 1;
+  uint64_t abort_start = g_cycle;
+
+  // Drop job traffic, let descriptor reads complete, then run a clean job
+  bench.tbl_expect.clear();
+  bench.tbl_last.clear();
+  bench.tbl_err.clear();
+  bench.tbl_zero.clear();
+  bench.yold_expect.clear();
+  bench.xloads.clear();
+  for (int i = 0; i < 50; i++) bench.step();
+  bench.side_traffic = false;
+  while (!(bench.top->idle && bench.outstanding == 0) && g_cycle - abort_start < 5000) bench.step();
+  CHECK(bench.top->idle, "not idle after abort");
+  CHECK(bench.outstanding == 0, "bursts outstanding after abort");
+  CHECK(bench.err_reports == 1, "read error reported %d times", bench.err_reports);
+  bench.top->abort_port = 0;
+  bench.step();
+
+  bench.settings.frame = Settings::kFramed;
   bench.zero_lo = bench.zero_hi = 0;
   bench.checking = true;
   bench.side_traffic = true;
@@ -917,6 +1059,8 @@ bool test_reset() {
   bench.dsc_last.clear();
   bench.tbl_expect.clear();
   bench.tbl_last.clear();
+  bench.tbl_err.clear();
+  bench.tbl_zero.clear();
   bench.yold_expect.clear();
   bench.xloads.clear();
   bench.side_requests = 20;
@@ -932,7 +1076,7 @@ bool test_reset() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   if (argc < 3) {
-    std::printf("usage: %s <rate|window|bulk|random|slverr|reset|all> <seed file>\nFAIL\n", argv[0]);
+    std::printf("usage: %s <rate|window|bulk|random|slverr|rlast|reset|all> <seed file>\nFAIL\n", argv[0]);
     return 1;
   }
   std::string only = argv[1];
@@ -952,7 +1096,7 @@ int main(int argc, char** argv) {
   if (only.empty() || only == "rate") test_rate();
   if (only.empty() || only == "window") test_window();
   if (only.empty() || only == "bulk") test_bulk();
-  bool seeded = only.empty() || only == "random" || only == "slverr" || only == "reset";
+  bool seeded = only.empty() || only == "random" || only == "slverr" || only == "rlast" || only == "reset";
   for (uint64_t seed : seeds) {
     if (!seeded) break;
     kSeed = seed;
@@ -962,6 +1106,12 @@ int main(int argc, char** argv) {
       test_random(false, kSeed * 16 + 2);
     }
     if (only.empty() || only == "slverr") test_slverr();
+    if (only.empty() || only == "rlast") {
+      test_rlast(false, true);
+      test_rlast(false, false);
+      test_rlast(true, true);
+      test_rlast(true, false);
+    }
     if (only.empty() || only == "reset") test_reset();
   }
   if (g_failures) {

@@ -28,7 +28,7 @@ FETCH_VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style
 FETCH_small := 4 2 4096
 FETCH_large := 16 8 16384
 FETCH_RUN_small := all
-FETCH_RUN_large := rate bulk random
+FETCH_RUN_large := rate bulk random rlast
 
 .PHONY: test-fetch test-fetch-small test-fetch-large
 
