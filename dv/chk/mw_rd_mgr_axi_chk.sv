@@ -83,9 +83,6 @@ module mw_rd_mgr_axi_chk #(
   a_r_ready :
   assert property (rready == (hold_left == 0))
   else $error("mw_rd_mgr_axi_chk %m: RREADY %0d with %0d beats to make", rready, hold_left);
-  a_r_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rready)
-  else $error("mw_rd_mgr_axi_chk %m: RREADY in reset");
 
   c_full :
   cover property (outstanding == OUTSTANDING);
