@@ -2,7 +2,7 @@
 
 # Name each proof after its .sby file, with the task after a dash
 FORMAL_PROOFS := mw_ecc_x mw_ecc_y-value mw_ecc_y-word mw_fifo-reg mw_fifo-ram \
-	mw_comb_free-contexts5 mw_comb_free-contexts4 mw_pwr mw_rd_mgr mw_wr_mgr
+	mw_comb_free-contexts5 mw_comb_free-contexts4 mw_pwr mw_rd_mgr-axi mw_rd_mgr-frame mw_wr_mgr
 
 # A listed proof runs and prints its counterexample as KNOWN without failing the target
 FORMAL_KNOWN :=

@@ -1,3 +1,7 @@
+[tasks]
+axi
+frame
+
 [options]
 mode prove
 timeout 600
@@ -6,7 +10,8 @@ timeout 600
 abc pdr
 
 [script]
-read_slang -I . mw_fifo.v mw_ram_1r1w.v mw_rd_mgr.v mw_rd_mgr_formal.sv --top mw_rd_mgr_formal
+axi: read_slang -I . mw_fifo.v mw_ram_1r1w.v mw_rd_mgr.v mw_rd_mgr_formal.sv --top mw_rd_mgr_formal
+frame: read_slang -I . -D FRAME -G OUTSTANDING=4 mw_fifo.v mw_ram_1r1w.v mw_rd_mgr.v mw_rd_mgr_formal.sv --top mw_rd_mgr_formal
 prep -top mw_rd_mgr_formal
 flatten
 memory_map

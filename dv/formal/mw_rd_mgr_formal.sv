@@ -17,7 +17,8 @@ module mw_rd_mgr_formal #(
     input logic [        `MW_AXI_DATA_W-1:0] m_axi_rd_rdata,
     input logic [                       1:0] m_axi_rd_rresp,
     input logic                              m_axi_rd_rlast,
-    input logic [                      31:0] axi_attr
+    input logic [                      31:0] axi_attr,
+    input logic                              watch_pick
 );
 
   localparam int AR_W = `MW_AXI_ADDR_W + `MW_AXI_LEN_W + 3 + 2 + `MW_AXI_ID_W + 4 + 3 + 1 + 4;
@@ -118,6 +119,105 @@ module mw_rd_mgr_formal #(
     stalled_payload <= ar_payload;
   end
 
+  // Count the bursts taken by the tracker that the clients have not ended
+  localparam int CW = $clog2(CLIENTS);
+  localparam int TRACK_W = CW + `MW_AXI_ADDR_W - 5 + 3;
+  localparam int PW = $clog2(OUTSTANDING);
+
+  logic          load;
+  logic          r_take;
+  logic          rsp_end;
+  logic [   7:0] client_pending;
+  logic [CW-1:0] grant_client;
+
+  assign load    = |s_req_ready;
+  assign r_take  = m_axi_rd_rvalid && rready;
+  assign rsp_end = rsp_valid && rsp_last;
+
+  always_comb begin
+    grant_client = '0;
+    for (int c = 0; c < CLIENTS; c++) if (s_req_ready[c]) grant_client = CW'(c);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) client_pending <= '0;
+    else client_pending <= client_pending + 8'(load) - 8'(rsp_end);
+  end
+
+  // Follow one burst, picked freely as the tracker takes it, with the bursts
+  // ahead of it at the memory and at the clients
+  logic          watch_reg;
+  logic [   2:0] watch_len;
+  logic [CW-1:0] watch_client;
+  logic [PW-1:0] watch_slot;
+  logic [   7:0] memory_ahead;
+  logic [   7:0] client_ahead;
+  logic [   3:0] memory_beats;
+  logic [   7:0] memory_err;
+  logic [   7:0] memory_last;
+  logic          memory_ended;
+  logic [   3:0] client_beats;
+  logic          client_ended;
+  logic          memory_on;
+  logic          client_on;
+
+  assign memory_on = watch_reg && memory_ahead == '0 && !memory_ended;
+  assign client_on = watch_reg && client_ahead == '0 && !client_ended;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_reg    <= 1'b0;
+      memory_beats <= '0;
+      memory_ended <= 1'b0;
+      client_beats <= '0;
+      client_ended <= 1'b0;
+    end else begin
+      if (!watch_reg && load && watch_pick) begin
+        watch_reg    <= 1'b1;
+        watch_len    <= 3'(s_req_beats[grant_client*4+:4] - 4'd1);
+        watch_client <= grant_client;
+        watch_slot   <= u_rd_mgr.u_track.g_reg.wr_ptr;
+        memory_ahead <= outstanding + 8'(arvalid) - 8'(r_done);
+        client_ahead <= client_pending - 8'(rsp_end);
+      end else if (watch_reg) begin
+        if (r_done && memory_ahead != '0) memory_ahead <= memory_ahead - 8'd1;
+        if (rsp_end && client_ahead != '0) client_ahead <= client_ahead - 8'd1;
+      end
+      if (memory_on && r_take) begin
+        if (memory_beats != 4'd15) memory_beats <= memory_beats + 4'd1;
+        if (memory_beats < 4'd8) begin
+          memory_err[memory_beats[2:0]]  <= m_axi_rd_rresp[1];
+          memory_last[memory_beats[2:0]] <= m_axi_rd_rlast;
+        end
+        if (m_axi_rd_rlast) memory_ended <= 1'b1;
+      end
+      if (client_on && rsp_valid) begin
+        client_beats <= client_beats + 4'd1;
+        if (rsp_last) client_ended <= 1'b1;
+      end
+    end
+  end
+
+  // Expected flags of the followed burst's beat at the client
+  logic [2:0] beat_index;
+  logic       made_beat;
+  logic       expect_err;
+  logic       expect_last;
+
+  assign beat_index = client_beats[2:0];
+  assign made_beat = memory_ended && memory_beats <= 4'(beat_index);
+  assign expect_last = beat_index == watch_len;
+  assign expect_err = made_beat || memory_err[beat_index] || (memory_last[beat_index] != expect_last);
+
+  // Registered beat states of the read manager
+  logic beat_last;
+  logic fill;
+  logic drop;
+
+  assign beat_last = u_rd_mgr.r_valid_reg && u_rd_mgr.r_last_reg && !u_rd_mgr.drop_reg;
+  assign fill = u_rd_mgr.fill_reg;
+  assign drop = u_rd_mgr.drop_reg && !(u_rd_mgr.r_valid_reg && u_rd_mgr.r_last_reg);
+
   // Check the AXI rules and the outstanding limit
   always_comb begin
     if (!rst_n) begin
@@ -125,15 +225,78 @@ module mw_rd_mgr_formal #(
     end
     if (rst_n) begin
       a_ar_held : assert (!stalled || (arvalid && ar_payload == stalled_payload));
-      a_r_ready : assert (rready);
       a_limit : assert (32'(outstanding) <= OUTSTANDING);
       a_issue_room : assert (!ar_fire || 32'(outstanding) < OUTSTANDING);
-      // State the tracking count as an invariant, so the solver need not find it
-      a_tracked :
-      assert (32'(u_rd_mgr.u_track.cnt) == 32'(outstanding) + 32'(u_rd_mgr.ar_valid_reg) +
-          32'(u_rd_mgr.r_valid_reg && u_rd_mgr.r_last_reg));
       a_grant :
       assert ((s_req_ready & (s_req_ready - 1'b1)) == '0 && (s_req_ready & ~s_req_valid) == '0);
+
+      // RREADY falls only while the beats of a burst that RLAST ended are made
+      a_r_ready : assert (rready || (rsp_valid && rsp_err && !rsp_last));
+      a_client_owned : assert (!rsp_valid || client_pending != '0);
+
+`ifdef FRAME
+      // Frame the followed burst by its length, flag its beats and keep its client
+      if (client_on && rsp_valid) begin
+        a_watch_client : assert (rsp_client == watch_client);
+        a_watch_last : assert (rsp_last == expect_last);
+        a_watch_beat : assert (made_beat || memory_beats > 4'(beat_index));
+        a_watch_err : assert (rsp_err == expect_err);
+        a_watch_zero : assert (!made_beat || rsp_data == '0);
+      end
+      a_watch_ready :
+      assert (rready || !client_on || (memory_ended && memory_beats <= 4'(watch_len)));
+
+      // The clients end the bursts in the memory's order, at most one apart
+      if (watch_reg && !memory_ended && !client_ended) begin
+        a_watch_order : assert (client_ahead + 8'(drop) == memory_ahead + 8'(beat_last) + 8'(fill));
+      end
+      if (memory_ended && !client_ended) begin
+        a_watch_ended : assert (client_ahead == '0 && !drop && (beat_last || fill));
+      end
+      if (client_ended && !memory_ended) begin
+        a_watch_dropped : assert (memory_ahead == '0 && drop);
+      end
+
+`endif
+
+      // State the tracking count and the followed burst's entry as invariants,
+      // so the solver need not find them
+      a_tracked :
+      assert (32'(u_rd_mgr.u_track.cnt) == 32'(client_pending) &&
+          32'(client_pending) + 32'(drop) ==
+          32'(outstanding) + 32'(u_rd_mgr.ar_valid_reg) + 32'(beat_last) + 32'(fill));
+      a_fill_state : assert (!fill || (!u_rd_mgr.r_valid_reg && !u_rd_mgr.drop_reg && rsp_data == '0));
+`ifdef FRAME
+      if (watch_reg && !client_ended) begin
+        a_watch_entry :
+        assert (u_rd_mgr.u_track.g_reg.mem[watch_slot][2:0] == watch_len &&
+            u_rd_mgr.u_track.g_reg.mem[watch_slot][TRACK_W-1-:CW] == watch_client);
+        a_watch_slot :
+        assert (PW'(watch_slot - u_rd_mgr.u_track.g_reg.rd_ptr) == PW'(client_ahead) &&
+            client_ahead < client_pending);
+      end
+      if (client_on) begin
+        a_watch_count : assert (u_rd_mgr.count_reg == client_beats[2:0] && client_beats < 4'd8);
+      end
+      if (client_on && memory_on) begin
+        a_watch_memory :
+        assert (memory_beats == client_beats + 4'(u_rd_mgr.r_valid_reg && !u_rd_mgr.drop_reg) &&
+            (!u_rd_mgr.r_valid_reg || u_rd_mgr.drop_reg ||
+            (u_rd_mgr.r_err_reg == memory_err[beat_index] && !u_rd_mgr.r_last_reg)));
+      end
+      if (client_on && memory_ended) begin
+        a_watch_tail :
+        assert (fill ? (memory_beats <= client_beats && memory_beats != '0) :
+            (memory_beats == client_beats + 4'd1 && u_rd_mgr.r_valid_reg && !u_rd_mgr.drop_reg &&
+            u_rd_mgr.r_err_reg == memory_err[beat_index] && u_rd_mgr.r_last_reg));
+      end
+      if (watch_reg && !memory_ended && memory_ahead == '0 && client_ahead != '0) begin
+        a_watch_first : assert (memory_beats == '0);
+      end
+      if (client_on && memory_ahead != '0) begin
+        a_watch_wait : assert (client_beats == '0 && drop && !fill);
+      end
+`endif
     end
   end
 
