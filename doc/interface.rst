@@ -128,8 +128,9 @@ Every read and write burst uses ID 0, ``size`` 5 (32 bytes), INCR bursts of
 1 to 8 beats that never cross a 256-byte boundary, ``lock`` 0 and the cache,
 protection and QoS values of ``AXI_ATTR``. Read data of one port return in
 order. ``rready`` is high at all times outside reset, because a read burst is
-issued only when its destination has room for all of it. ``rid`` and ``bid``
-are not checked.
+issued only when its destination has room for all of it. The one exception is
+a read burst that ends early (see Errors). ``rid`` and ``bid`` are not
+checked.
 
 Registers
 ---------
@@ -661,7 +662,8 @@ Errors
      - A descriptor or lane table field fails validation
    * - 0x02
      - ``READ_ERROR``
-     - SLVERR or DECERR on any read beat of the job
+     - SLVERR or DECERR on any read beat of the job, or a read burst of the
+       job whose ``rlast`` is not on its last beat
    * - 0x03
      - ``WRITE_ERROR``
      - SLVERR or DECERR on a y write response of the job
@@ -707,11 +709,19 @@ descriptor's ``FENCE`` and ``IRQ`` flags are taken as 0, so the record does
 not set ``IRQ_STATUS.DONE``. After an error on a later beat the record
 carries the posted tag, and the flags are those posted.
 
-A descriptor read whose last beat (``rlast``) arrives before the fourth beat of
-the descriptor ends that descriptor exactly as an error response on one of its
-beats does. It gives ``READ_ERROR`` with the same record, unit, detail,
-``IRQ_STATUS.ERROR`` and ring halt, none of its fields is checked and it never
-starts. The tag and flags follow the rule above for the beats that returned.
+Every read burst is framed by the length it requested, not by ``rlast``. A
+beat with ``rlast`` before the burst's last beat is an error response on that
+beat. The read port then supplies the burst's remaining beats itself, each as
+an error response with zero data, one per cycle, and holds ``rready`` low
+meanwhile. The burst's last beat by count, when it arrives without ``rlast``,
+is an error response on that beat, and the port then takes and discards the
+memory's beats up to and including the next one with ``rlast``. It issues no
+read burst until then. Either case is reported exactly as an error response
+from the memory on the same beat. A job gets ``READ_ERROR`` with the same
+record, unit and detail, and a descriptor gets ``READ_ERROR`` under the rule
+above, so a descriptor read whose ``rlast`` arrives with its first beat
+carries tag 0. Unlike SLVERR or DECERR data, the data of a beat that fails only
+by its ``rlast`` is passed on as it arrived.
 
 No write of an aborted job lands outside its y rows (M elements from its y
 address) and its completion slot, and no write burst of the job is issued

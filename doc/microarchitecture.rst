@@ -409,6 +409,64 @@ staging of a port holds 256 beats in the small build and 128 in the large
 one, so a half-tile load of the small build is issued in one memory round
 trip.
 
+Each read manager frames every burst by the length it requested. Its burst
+tracker (``u_track``, 32 entries) holds the client, beat address and length of
+every issued burst in issue order, and a beat counter (``count_reg``) marks the
+beat at the length as the client's last beat and pops the tracker on it. With
+a memory that keeps the AXI rules ``rlast`` falls on that same beat, so every
+beat, ``rready`` and the tracker behave exactly as if ``rlast`` framed the
+burst, and no beat waits an extra cycle. The R beat is registered before the
+count is compared, so each case below is handled one cycle after the beat
+arrives.
+
+.. list-table:: Read burst framing
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case at the registered beat
+     - Read manager action
+   * - ``rlast`` on the beat at the length
+     - The beat is passed on as the last one with the memory's response
+   * - ``rlast`` before the length
+     - The beat is passed on as an error. ``fill_reg`` then makes the missing
+       beats, one per cycle, with zero data and the error flag, the final one
+       as the last beat. ``rready`` is low from the cycle in which the
+       ``rlast`` beat is passed on to the cycle before the final made beat,
+       one cycle per missing beat
+   * - No ``rlast`` on the beat at the length
+     - The beat is passed on as an error and as the last beat, and the tracker
+       pops. ``drop_reg`` then takes the memory's beats without passing them
+       on, up to and including the one with ``rlast``, and no burst is taken
+       into the tracker meanwhile
+
+A dropped burst is still outstanding at the memory after it has left the
+tracker, so the port takes no burst during a drop and never has more than 32
+bursts outstanding. ``rready`` is decoded from registers (``fill_reg``, the
+registered beat's valid and ``rlast``, ``count_reg`` and the tracker's head
+length) and not from the R channel inputs. The clients in ``mw_fetch`` and
+its read error report take the error beats like any SLVERR beat, so the fetch
+needs no change for this rule.
+
+The length costs 3 bits in each tracker entry, which grows from 47 to 50 bits,
+so the tracker of a port holds 1,600 bits and is still built from flops, below
+the 4,096 bits at which ``mw_fifo`` uses a RAM.
+
+.. list-table:: Read manager framing registers
+   :header-rows: 1
+
+   * - Registers
+     - Per port (bits)
+     - Small build, 2 ports (bits)
+     - Large build, 8 ports (bits)
+   * - Tracker entry lengths (``u_track``)
+     - 96
+     - 192
+     - 768
+   * - ``count_reg``, ``fill_reg``, ``drop_reg``
+     - 5
+     - 10
+     - 40
+
 Every stream buffers its beats in a RAM (``mw_fetch_stage``) and reads the
 head beat into a register. A structure stream keeps two head beats, because
 its window of four entries can span a beat boundary. A value or index stream
@@ -1666,7 +1724,7 @@ the first job, and ``cols_reg`` then holds a known value. The status of
 every record queue entry and the held descriptor's control word and status
 are reset, because the halt logic and the job offer compare them before the
 queue count or the hold state masks the result. The R beat flags of
-``mw_rd_mgr`` are reset because ``r_last_reg`` pops the burst tracker.
+``mw_rd_mgr`` are reset because ``r_last_reg`` starts a fill and ends a drop.
 
 The entries of a FIFO are never reset, so an empty FIFO's ``m_data`` can
 show an unwritten entry. A FIFO whose reader decodes ``m_data`` before it
@@ -1676,7 +1734,8 @@ reads zero while it is empty, and a RAM FIFO resets its output word
 this way:
 
 * ``u_track`` in ``mw_rd_mgr``, whose client ``mw_fetch`` compares before
-  ``m_rsp_valid`` masks the result.
+  ``m_rsp_valid`` masks the result, and whose burst length the read manager
+  compares with ``count_reg`` on the way to ``rready``.
 * ``u_desc_fifo`` in ``mw_ybuf_wb``, whose burst length enters the released
   beat count before the AW handshake masks it.
 * ``u_stage`` of the x beats in ``mw_fetch_chunk``, whose entry and count

@@ -1966,12 +1966,21 @@ checkers of ``dv/chk/`` and run in the Verilator tests.
        synchronized request is high and the channel runs, and ``qactive``
        equal to the registered pending work or ``s_apb_psel``
      - ``abc pdr``, prove
-   * - ``mw_rd_mgr``
+   * - ``mw_rd_mgr-axi``
      - ``mw_rd_mgr``, 3 clients, 32 bursts outstanding
      - ``arvalid`` held until ``arready`` with every AR field stable, no AR
-       and no ``rready`` in reset, ``rready`` high outside reset, at most 32
-       bursts between AR and the last R beat, and one granted client at most,
-       a requesting one
+       and no ``rready`` in reset, ``rready`` low only while an error beat
+       that is not the last is passed on, at most 32 bursts between AR and
+       the last R beat, and one granted client at most, a requesting one
+     - ``abc pdr``, prove
+   * - ``mw_rd_mgr-frame``
+     - ``mw_rd_mgr``, 3 clients, 4 bursts outstanding
+     - For one burst picked freely: its client receives exactly its length
+       in beats, the last one by count, each with the error flag of the
+       memory's response or of the early and late ``rlast`` rules of the
+       interface specification's Errors section, zero data on a beat the
+       manager makes, and ``rready`` high unless the memory ended the burst
+       early. The clients end the bursts in the memory's order
      - ``abc pdr``, prove
    * - ``mw_wr_mgr``
      - ``mw_wr_mgr``, 32 writes outstanding
@@ -2026,7 +2035,9 @@ other side keeps its own rules. In the Q-channel proof the controller holds
 ``qreq_n`` high in reset, lowers it only in the run state and raises it only
 once the request is accepted or denied, as the AMBA Low Power Interface
 specification's Q-channel section requires. The memory side of ``mw_rd_mgr``
-returns data only while a burst is outstanding, and that of ``mw_wr_mgr``
+returns data only while a burst is outstanding, counted by its own ``rlast``,
+which it sets freely, so bursts that it ends early or late are part of both
+read manager proofs. That of ``mw_wr_mgr``
 responds only to a write whose address and last beat it has taken. The
 combiner takes no more contexts than are free and retires only contexts it
 holds, each once.
@@ -2040,8 +2051,14 @@ The FIFO, the free list, the Q-channel and the managers are proved unbounded
 by ``abc pdr``. The wrappers of the two managers state the count of their
 tracking FIFO as an invariant, by a hierarchical reference. Without it the
 read manager proof took from 79 s to over 300 s as the machine load changed,
-and the write manager proof did not finish in 300 s. These invariants only
-help the proof and have no bound checker.
+and the write manager proof did not finish in 300 s. The read manager's
+wrapper also states how fills and drops shift that count against the bursts
+outstanding, and its frame task states the followed burst's tracker entry and
+slot and how its beats at the memory and at the client relate. These
+invariants only help the proof and have no bound checker. The frame task uses
+a 4-deep tracker, because the framing logic does not depend on the depth,
+so a fault that shows only with more than 4 bursts outstanding is left to
+``mw_rd_mgr-axi`` and the bound checkers.
 
 The SECDED proofs are bounded. K-induction with yices did not finish the x
 word in 300 s, and ``abc pdr`` did not finish the y word in 300 s and took
