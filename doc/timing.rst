@@ -615,11 +615,11 @@ starts at ``abort`` and passes only the final multiplexer (4 cells,
 Most of the large units' area is storage and arithmetic that their rates
 need. ``mw_ram_1r1w`` uses a macro from 4,096 bits, so smaller arrays are
 flops: the burst tracking FIFO of each read manager (32 bursts with their
-43-bit beat address, 1,504 bits), the row accumulator's reorder buffer
-(32 rows of 79 bits, written at two places per cycle) and value pool, the
-decoder's lane job FIFOs, and the 16-entry reorder buffer of each x buffer
-lane, which is written twice per cycle by its own lane and so cannot share a
-RAM. In the y buffer's unit run on 9490dca the eight writeback multipliers
+client, 43-bit beat address and length, 1,600 bits), the row accumulator's
+reorder buffer (32 rows of 79 bits, written at two places per cycle) and value
+pool, the decoder's lane job FIFOs, and the 16-entry reorder buffer of each x
+buffer lane, which is written twice per cycle by its own lane and so cannot
+share a RAM. In the y buffer's unit run on 9490dca the eight writeback multipliers
 and four writeback adders take about three quarters of its cells.
 
 Top level
