@@ -2056,9 +2056,10 @@ wrapper also states how fills and drops shift that count against the bursts
 outstanding, and its frame task states the followed burst's tracker entry and
 slot and how its beats at the memory and at the client relate. These
 invariants only help the proof and have no bound checker. The frame task uses
-a 4-deep tracker, because the framing logic does not depend on the depth,
-so a fault that shows only with more than 4 bursts outstanding is left to
-``mw_rd_mgr-axi`` and the bound checkers.
+a 4-deep tracker, because with 32 entries it did not finish in 600 s. The
+framing logic does not depend on the depth, but a fault that shows only with
+more than 4 bursts outstanding is left to ``mw_rd_mgr-axi`` and the bound
+checkers.
 
 The SECDED proofs are bounded. K-induction with yices did not finish the x
 word in 300 s, and ``abc pdr`` did not finish the y word in 300 s and took

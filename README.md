@@ -232,7 +232,7 @@ Failing top-level tests are listed with their reason in
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
-| Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, and the Q-channel proof takes the command processor's `quiet` as an input. |
+| Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | `TIMEOUT` is not drawn, a dropped and a duplicated product of equal bits in one row cannot be seen, and the time at which a planted error is detected is not checked. |
 | Descriptor read ended early | The descriptor client of port 0 (`mw_fetch_block`) counts the four beats it asked for and does not take `rlast`, so a slave that ends a descriptor read early with OKAY, against the AXI protocol, leaves the fetch waiting for beats that never come. The ring then stalls with no record and no error, because no `TIMEOUT` applies to a descriptor read. `mw_cmd_dsc` ends a descriptor whose last beat comes early with `READ_ERROR`, as the Errors section of the interface specification gives, but the fetch unit never hands it an early last beat. This was read from the RTL and not simulated. |
 | Counter wrap not tested | No simulation runs past 2^32 events. |
