@@ -2023,12 +2023,19 @@ other jobs kept at a load average of about 30. The whole run took 2 minutes
    * - ``mw_pwr``
      - Pass
      - 2 s
-   * - ``mw_rd_mgr``
+   * - ``mw_rd_mgr-axi``
      - Pass
-     - 14 s
+     - 83 s
+   * - ``mw_rd_mgr-frame``
+     - Pass
+     - 157 s
    * - ``mw_wr_mgr``
      - Pass
      - 26 s
+
+The two read manager rows come from a later ``make formal -j2`` on commit
+b6148fe, run on cores 0 to 5 beside a ``make test-top-small``, in which all
+11 proofs passed in 5 minutes 24 seconds.
 
 The wrappers assume that reset is asserted in the first cycle and that the
 other side keeps its own rules. In the Q-channel proof the controller holds
