@@ -117,8 +117,9 @@ module mw_rd_mgr #(
   wire fill_next = (fill_reg || (beat && r_last_reg)) && !count_last;
   wire drop_next = (beat && !r_last_reg && count_last) || (drop_reg && !(r_valid_reg && r_last_reg));
 
-  // Keep the client known while no burst is tracked, because the fetch compares
-  // it before the response valid masks the result
+  // Keep the client and length known while no burst is tracked, because the
+  // fetch compares the client and the length feeds RREADY before a valid masks
+  // them
   /* verilator lint_off PINCONNECTEMPTY */
   mw_fifo #(
       .WIDTH      (TRACK_W),
