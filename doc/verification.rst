@@ -2034,7 +2034,7 @@ other jobs kept at a load average of about 30. The whole run took 2 minutes
      - 26 s
 
 The two read manager rows come from a later ``make formal -j2`` on commit
-b6148fe, run on cores 0 to 5 beside a ``make test-top-small``, in which all
+5b15f44, run on cores 0 to 5 beside a ``make test-top-small``, in which all
 11 proofs passed in 5 minutes 24 seconds.
 
 The wrappers assume that reset is asserted in the first cycle and that the
