@@ -268,8 +268,10 @@ module mw_wr_mgr #(
           busy_cnt_q[gs] <= {OCW{1'b0}};
           err_q[gs]      <= 1'b0;
         end else begin
-          if (inc && !dec) busy_cnt_q[gs] <= busy_cnt_q[gs] + 1'b1;
-          else if (dec && !inc) busy_cnt_q[gs] <= busy_cnt_q[gs] - 1'b1;
+          // Step the count with one sum of +1, -1 or 0. Written as two guarded steps, the count
+          // was mapped so that its reset passed through its own bits, and a netlist simulated
+          // from unknown flops never cleared it.
+          busy_cnt_q[gs] <= busy_cnt_q[gs] + {{(OCW - 1) {dec && !inc}}, inc != dec};
           if (dec && b_err) err_q[gs] <= 1'b1;
           else if (wr_clear[gs]) err_q[gs] <= 1'b0;
         end
