@@ -1413,7 +1413,12 @@ of the empty descriptor FIFO of ``mw_ybuf_wb`` made ``released_reg`` and the
 y buffer's ``idle`` unknown from the first cycle after reset, and an idle
 lane's unwritten structure window made the decoder's row sums and error
 report unknown. The descriptor FIFO reads zero while it is empty, and the
-decoder records zero for the structure entries past a lane's pop.
+decoder records zero for the structure entries past a lane's pop. The burst
+counters of ``mw_wr_mgr`` (``busy_cnt_q``) stayed unknown through reset in
+that netlist, because synthesis had expanded each counter bit on its own
+value, so that the reset reached the flop only through the flop itself. The
+counter is written as one sum, and ``mw_wr_mgr`` synthesized alone from
+that form clears it in reset.
 
 The results below were measured on commit af5c871, except the top-level
 suites and the mutant runs, which were run on commit 9fc5cf6. That commit
