@@ -10,9 +10,9 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+from mw_cases import load_cases  # noqa: E402
 from mw_recipes import BUILDS, FLOAT_TYPES, build_matrix, draw_values, round_up, scalar  # noqa: E402
 
-CASE_DIR = Path(__file__).resolve().parents[2] / "dv" / "tests" / "cases"
 
 ST_OK = 0x00
 ST_DESC_INVALID = 0x01
@@ -78,18 +78,6 @@ PLANT_STATUS = {
     "continuation_pair": ST_LENGTH_MISMATCH,
     "desc": ST_DESC_INVALID,
 }
-
-
-def load_cases():
-    cases = {}
-    for path in sorted(CASE_DIR.glob("*.json")):
-        with open(path) as handle:
-            group = json.load(handle)
-        for name, definition in group["cases"].items():
-            if name in cases:
-                raise SystemExit(f"case {name} defined twice")
-            cases[name] = definition
-    return cases
 
 
 # Tile cutting

@@ -67,8 +67,8 @@ tb-small: $(BUILD)/tb-small/Vmw_spmv_top
 
 TB_RUN_FLAGS ?=
 TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py --cases $(MW_CASE_OUT) --python $(PYTHON) $(TB_RUN_FLAGS)
-TB_CASES_LARGE := $(shell $(PYTHON) $(MW_PACK) --list --build large --skip-tag throughput)
-TB_CASES_SMALL := $(shell $(PYTHON) $(MW_PACK) --list --build small --skip-tag throughput)
+TB_CASES_LARGE := $(MW_CASES_LARGE)
+TB_CASES_SMALL := $(MW_CASES_SMALL)
 
 # Directed and random top-level suite
 test-top-large: tb-large $(TB_CASES_LARGE:%=$(MW_CASE_OUT)/%.img)

@@ -6,18 +6,28 @@ CXX ?= g++
 
 MW_CASE_DEFS := $(wildcard dv/tests/cases/*.json)
 MW_PACK := dv/packer/mw_pack.py
-MW_PACK_SRC := $(MW_PACK) dv/packer/mw_recipes.py
+MW_PACK_SRC := $(MW_PACK) dv/packer/mw_recipes.py dv/packer/mw_cases.py
 MW_CASE_OUT := $(BUILD)/cases
 MW_MODEL := $(BUILD)/model/mw_ref_main
 MW_MODEL_SRC := dv/model/mw_ref_model.h dv/model/mw_ref_model.cpp dv/model/mw_ref_main.cpp sw/include/mw_spmv_regs.h
 MW_MODEL_FLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off -Isw/include
 
-MW_CASES := $(shell $(PYTHON) $(MW_PACK) --list --skip-tag throughput)
-MW_THROUGHPUT_CASES := $(shell $(PYTHON) $(MW_PACK) --list --tag throughput)
+# List the cases by build, with the throughput cases apart, from one light call
+MW_CASE_LIST := $(shell $(PYTHON) dv/packer/mw_cases.py)
+MW_CASES_LARGE := $(patsubst large:%,%,$(filter large:%,$(MW_CASE_LIST)))
+MW_CASES_SMALL := $(patsubst small:%,%,$(filter small:%,$(MW_CASE_LIST)))
+MW_CASES := $(patsubst large:%,%,$(patsubst small:%,%,$(filter large:% small:%,$(MW_CASE_LIST))))
+MW_THROUGHPUT_CASES := $(patsubst throughput:%,%,$(filter throughput:%,$(MW_CASE_LIST)))
 
 # Pack one case
 $(MW_CASE_OUT)/%.img $(MW_CASE_OUT)/%.json $(MW_CASE_OUT)/%.npz: $(MW_CASE_DEFS) $(MW_PACK_SRC)
 	$(PYTHON) $(MW_PACK) --out $(MW_CASE_OUT) $*
+
+# Pack every case but the throughput ones in one call
+# The packer's start-up (Python and NumPy) costs more than most cases, so one call
+# for all of them takes about a fifth of the CPU time of one call per case.
+$(MW_CASES:%=$(MW_CASE_OUT)/%.img) &: $(MW_CASE_DEFS) $(MW_PACK_SRC)
+	$(PYTHON) $(MW_PACK) --out $(MW_CASE_OUT) $(MW_CASES)
 
 # Build the model driver
 $(MW_MODEL): $(MW_MODEL_SRC)
