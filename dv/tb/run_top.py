@@ -3,9 +3,13 @@
 
 import argparse
 import concurrent.futures
+import contextlib
+import io
 import json
+import multiprocessing
 import subprocess
 import sys
+import traceback
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -13,7 +17,8 @@ PACKER = ROOT / "dv" / "packer" / "mw_pack.py"
 CHECKER = ROOT / "dv" / "check" / "mw_check.py"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 sys.path.insert(0, str(PACKER.parent))
-from mw_pack import load_cases  # noqa: E402
+sys.path.insert(0, str(CHECKER.parent))
+from mw_cases import load_cases  # noqa: E402
 
 TARGETS = {"row": 85.0, "block": 80.0}
 SKIP_IN_CI = {"throughput", "long"}
@@ -147,7 +152,23 @@ def plan(suite, build, definitions, chosen, seed):
     return runs
 
 
-def execute(run, index, args, case_dir):
+# Run the checker's main on one dump in a worker, as the command line would
+def check_dump(setup, dump):
+    import mw_check
+    output = io.StringIO()
+    sys.argv = [str(CHECKER), str(setup), "--y", str(dump)]
+    with contextlib.redirect_stdout(output), contextlib.redirect_stderr(output):
+        try:
+            status = mw_check.main()
+        except SystemExit as stop:
+            status = stop.code if isinstance(stop.code, int) else 1
+        except Exception:
+            traceback.print_exc()
+            status = 1
+    return status, output.getvalue()
+
+
+def execute(run, index, args, case_dir, checks):
     log_dir = args.out / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     dump_dir = args.out / "dumps" / str(index)
@@ -168,14 +189,13 @@ def execute(run, index, args, case_dir):
 
     # Check y against SciPy and exact sums
     if passed and run.check:
-        check = subprocess.run([args.python, str(CHECKER), str(case_dir / f"{run.case}.json"),
-                                "--y", str(dump_dir / f"{run.case}.y.bin")],
-                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        status, text = checks.submit(check_dump, case_dir / f"{run.case}.json",
+                                     dump_dir / f"{run.case}.y.bin").result()
         with open(log_path, "a") as log:
-            log.write(check.stdout)
-        if check.returncode:
+            log.write(text)
+        if status:
             passed = False
-            failure = next((line for line in check.stdout.splitlines() if "FAIL" in line), "check failed")
+            failure = next((line for line in text.splitlines() if "FAIL" in line), "check failed")
     if failure is None and result.returncode != 0:
         failure = f"exit code {result.returncode}"
 
@@ -251,8 +271,14 @@ def main():
     passed = 0
     failed = 0
     unexpected = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(execute, run, index, args, case_dir): run for index, run in enumerate(runs)}
+    # Check y in worker processes that load NumPy and SciPy once
+    # A new Python per check spent most of its CPU time on those imports. The workers are
+    # spawned, because forking this threaded process is unsafe, and a fork server would
+    # leave their CPU time out of the times that CI reports.
+    context = multiprocessing.get_context("spawn")
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs, mp_context=context) as checks, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(execute, run, index, args, case_dir, checks): run for index, run in enumerate(runs)}
         for future in concurrent.futures.as_completed(futures):
             run = futures[future]
             ok, failure, summary, log_path = future.result()
