@@ -124,10 +124,11 @@ log=$work/run.log
 echo "mutant $id: running $test"
 SECONDS=0
 # Keep each copy's harness compile and runs narrow, since several mutants run at once
-# A top-level suite stops at its first failure, which is all a kill needs. The copy's
-# make drops the caller's flags, because a -k from CI would run the other parts of a
-# unit test (the second build of test-decode, say) after the part that killed the row.
-timeout 2400 env -u MAKEFLAGS make -C "$work" BUILD=build TB_COMPILE_JOBS=2 TB_JOBS=2 TB_RUN_FLAGS=--fail-fast \
+# A top-level suite and the decoder and combiner benches stop at their first failure,
+# which is all a kill needs. The copy's make drops the caller's flags, because a -k from
+# CI would run the other parts of a unit test (the second build of test-decode, say)
+# after the part that killed the row.
+timeout 2400 env -u MAKEFLAGS MW_STOP_AT_FAILURE=1 make -C "$work" BUILD=build TB_COMPILE_JOBS=2 TB_JOBS=2 TB_RUN_FLAGS=--fail-fast \
   "${cases[@]}" "$test" >"$log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then

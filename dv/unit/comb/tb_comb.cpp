@@ -281,9 +281,15 @@ class Bench {
   double last_paced() const { return last_paced_; }
 
  private:
+  // Stop at the first error when MW_STOP_AT_FAILURE is set, as a mutant run does
   bool fail(const char *what) {
     std::printf("comb: error at cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what);
     ++errors_;
+    const char *stop = std::getenv("MW_STOP_AT_FAILURE");
+    if (stop && *stop && std::string(stop) != "0") {
+      std::printf("comb: FAIL, stopping after the first error\n");
+      std::exit(1);
+    }
     return false;
   }
 

@@ -1081,10 +1081,17 @@ class Bench {
 
 int total_failures = 0;
 
+// Stop at the first failed case when MW_STOP_AT_FAILURE is set, as a mutant run does
 void report(const char* name, bool ok) {
   std::printf("  %-56s %s\n", name, ok ? "ok" : "FAILED");
   std::fflush(stdout);
-  if (!ok) ++total_failures;
+  if (ok) return;
+  ++total_failures;
+  const char* stop = std::getenv("MW_STOP_AT_FAILURE");
+  if (stop && *stop && std::string(stop) != "0") {
+    std::printf("FAIL: stopping after the first failed case\n");
+    std::exit(1);
+  }
 }
 
 Tile tile_of(bool fmt, const std::vector<uint16_t>& entries) {
