@@ -85,8 +85,15 @@ MUTANTS_SELECTED := $(if $(strip $(MUTANT_ONLY)),$(strip $(MUTANT_ONLY)),$(MUTAN
 MUTANT_PROOF_ORDER := $(shell awk -F'\t' '/^M/ && !seen[$$1]++ {print $$1}' dv/mutants/proofs.tsv 2>/dev/null)
 MUTANTS_PROOF_RUN := $(filter $(MUTANTS_SELECTED),$(filter $(MUTANTS_PROOF),$(MUTANT_PROOF_ORDER)) \
   $(filter-out $(MUTANT_PROOF_ORDER),$(MUTANTS_PROOF)))
-MUTANTS_ORDER := $(filter $(MUTANTS_SELECTED),$(MUTANTS_TOP)) \
-  $(filter-out $(MUTANTS_TOP) $(MUTANTS_PROOF),$(MUTANTS_SELECTED))
+
+# Start the rows of the costliest tests first, the top-level rows ahead of the unit rows.
+# A name that is not in the table stays in the list, so that run.sh fails it.
+MUTANT_TEST_ORDER := test-top-large test-top-small test-xbuf test-fetch test-comb test-decode test-ybuf \
+  test-racc test-pwr
+mutant_rows_of = $(foreach row,$(MUTANT_ROWS),$(if $(filter $(1),$(call mutant_test,$(row))),$(call mutant_id,$(row))))
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+MUTANTS_ORDER := $(filter $(MUTANTS_SELECTED),$(filter $(MUTANTS_RUN),$(call unique,$(foreach test,\
+  $(MUTANT_TEST_ORDER),$(call mutant_rows_of,$(test))) $(MUTANTS_RUN)))) $(filter-out $(MUTANTS_ALL),$(MUTANTS_SELECTED))
 
 # Count the outcomes that the rows wrote, so that a row's failure still lets the count print
 mutants: MUTANT_KEEP_GOING := 1
@@ -107,10 +114,8 @@ $(foreach row,$(MUTANT_ROWS),$(if $(filter $(call mutant_id,$(row)),$(MUTANTS_RU
   $(if $(filter test-top-%,$(call mutant_test,$(row))),tb-$(patsubst test-top-%,%,$(call mutant_test,$(row))) cases,$(call mutant_test,$(row))))))
 
 # When the same make also runs the tests, the other test rows wait for both harnesses as
-# well. Make walks all of its goals before it comes back to a target that has become
-# ready, so rows started while the harnesses build would hold back the top-level suites
-# until every row had a job slot. The proofs need no harness and hold the longest single
-# job, so they do not wait.
+# well, so that their copies find the unchanged harness objects in ccache. The proofs need
+# no harness and hold the longest single job, so they do not wait.
 ifneq ($(filter test,$(MAKECMDGOALS)),)
 $(addprefix mutant-,$(filter-out $(MUTANTS_TOP),$(MUTANTS_ALL))): | $(BUILD)/tb-large/Vmw_spmv_top $(BUILD)/tb-small/Vmw_spmv_top
 endif
@@ -172,3 +177,17 @@ power: tb-large tb-small $(MW_THROUGHPUT_CASES:%=$(MW_CASE_OUT)/%.img)
 	-$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/power-small \
 		-j 2 --suite throughput
 	$(PYTHON) dv/tb/power_report.py large=$(BUILD)/power-large small=$(BUILD)/power-small
+
+# When one make runs both the tests and the mutants, as CI does, the short jobs wait for
+# the large harness. Make starts every ready target of its walk before it comes back to
+# one that has become ready, so the large suite would otherwise start behind hundreds of
+# short jobs and mutant rows. Only the proofs, the case images, both harness builds and
+# the small suite and seeds start at once, and the large suite leads the walk as soon as
+# its harness is built.
+ifneq ($(and $(filter test,$(MAKECMDGOALS)),$(filter mutants,$(MAKECMDGOALS))),)
+CI_AFTER_LARGE_HARNESS := regress-ci-large $(filter-out test-comb test-decode test-fetch,$(UNIT_TESTS)) \
+  test-comb-16 test-comb-4 test-decode-16 test-decode-4 test-fetch-small test-fetch-large \
+  header-check $(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok) gate-rtl lint-format $(addprefix lint-,$(BUILDS)) \
+  $(addprefix elab-,$(BUILDS)) formal $(addprefix mutant-,$(MUTANTS_RUN))
+$(CI_AFTER_LARGE_HARNESS): | $(BUILD)/tb-large/Vmw_spmv_top
+endif
