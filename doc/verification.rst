@@ -1193,6 +1193,11 @@ To pack or check one case by hand::
 ``--build`` filter them. The scripts print their progress, and the check
 ends with ``PASS`` or ``FAIL`` and exits with status 1 on any failure.
 
+Make packs every case but the throughput ones in one call of the packer,
+because Python and NumPy take longer to start than most cases take to pack.
+It reads the case lists from ``dv/packer/mw_cases.py``, which imports neither,
+since every mutant copy's make reads them again.
+
 Unit tests
 ~~~~~~~~~~
 
@@ -1329,6 +1334,13 @@ testbench compiles with one job per core (``TB_COMPILE_JOBS``, from
 ``nproc``). Only the code that runs every cycle and the harness are
 optimized (``TB_OPT``). The slow code that Verilator generates for
 constructors, reset and initial blocks runs once and is compiled at -O0.
+Verilator splits every generated function at 2,000 statements
+(``--output-split-cfuncs``), because gcc's time grows faster than the size of
+a function. The split small harness compiles in about a fifth less CPU time
+and simulates about an eighth slower. Without the split, the copy of mutant
+M64, which ties ``test_en`` of every clock gate high and so merges the clock
+domains, held one function of 10,510 lines that gcc did not finish in six
+CPU-minutes.
 When ccache is installed, every C++ compile goes through it (``OBJCACHE``),
 so a rebuild after a small RTL change recompiles only the generated files
 that changed. The large testbench is the longest build, so you should
@@ -1627,7 +1639,10 @@ A ``test`` or ``waived`` row runs its catching test in the copy. A failing
 test kills the mutant. A build error or a wall-clock time-out (2,400 seconds)
 is no kill, while the harness's cycle watchdog is. A top-level suite run for a
 mutant stops at its first failure (``--fail-fast``), because one failure kills
-the mutant. The copy's make runs without the flags of the make that called it,
+the mutant. For the same reason ``run.sh`` sets ``MW_STOP_AT_FAILURE=1``, which
+makes the decoder bench stop at its first failed case and the combiner bench at
+its first error. Without it, as in ``make test``, both benches run every case.
+The copy's make runs without the flags of the make that called it,
 so a catching test of several parts (``test-decode`` builds and runs the
 decoder at 16 and then at 4 lanes) also stops at the first part that fails,
 even under the ``make -k`` of CI. The copy of a killed row is deleted and its
@@ -1696,16 +1711,27 @@ CI runs the rows in the same make as the tests. A ``test`` or ``waived`` row
 waits for its own catching test, or for a top-level row for the harness build
 and the packed cases, so that the copies find the objects of the unchanged RTL
 in ccache. In that make every other ``test`` or ``waived`` row also waits for
-both top-level harnesses. Make comes back to a target that has become ready
-only after it has walked all of its goals, so rows started during the harness
-builds would otherwise take the job slots ahead of the top-level suites. The
-``proof`` rows run from one job of the make (``mutant-proofs``), two at a time
-through ``xargs -P 2``, because one proof can take several GB. They need no
-harness, and ``.ci/run`` names ``mutant-proofs`` as its first goal, so that
-M38's large-build proof, the longest single job of CI, starts at once. A place
-that comes free takes the next row at once, so the slowest proof, which
-``proofs.tsv`` lists first, runs beside all the others. A chain of make targets would not do this, because make comes back to
-the next row of a chain only after it has walked its goals again.
+both top-level harnesses. The ``proof`` rows run from one job of the make
+(``mutant-proofs``), two at a time through ``xargs -P 2``, because one proof
+can take several GB. They need no harness, and ``.ci/run`` names
+``mutant-proofs`` as its first goal, so that M38's large-build proof, the
+longest single job of CI, starts at once beside the large harness build. A
+place that comes free takes the next row at once, so the slowest proof, which
+``proofs.tsv`` lists first, runs beside all the others. A chain of make targets
+would not do this, because make comes back to the next row of a chain only
+after it has walked its goals again.
+
+Make starts every target that is ready in its walk before it comes back to
+one that has become ready since, so the order of the walk decides which long
+job runs beside which. When one make runs both ``test`` and ``mutants``, as in
+CI, only the proofs, the case packing, both harness builds, the small suite and
+its seeds start at once. The unit tests, the model checks, lint, elab, formal,
+``make gate-rtl``, the large seeds and every row wait for the large harness, so
+that the large suite leads the walk as soon as its harness is built and does
+not queue behind hundreds of short jobs. The rows are walked with the
+top-level rows first and then by the cost of their catching test (``test-xbuf``
+first). ``.ci/run`` gives make one job more than the machine has cores, because
+the proof job spends most of its time on one single-threaded proof.
 
 Rows killed by a checker
 ~~~~~~~~~~~~~~~~~~~~~~~~

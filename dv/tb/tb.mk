@@ -29,8 +29,11 @@ TB_CFLAGS := -ffp-contract=off -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/
 TB_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 # Fail on an implicit net, which a bind to a renamed port would otherwise leave undriven
+# Split the generated functions at 2,000 statements, because gcc's time grows faster than
+# the size of a function. With M64 (every clock gate's test_en tied high) the unsplit
+# model held one function of 10,510 lines that took gcc more than six CPU-minutes alone.
 TB_VFLAGS := --cc --exe --assert --no-timing -Wno-fatal -Wno-lint -Wno-style \
-	-Wwarn-IMPLICIT -Werror-IMPLICIT --top-module mw_spmv_top -Irtl -O3
+	-Wwarn-IMPLICIT -Werror-IMPLICIT --top-module mw_spmv_top -Irtl -O3 --output-split-cfuncs 2000
 
 # Verilate when the RTL changes, and recompile only the harness when it alone changes
 # Both targets are touched because Verilator and the inner make leave an up-to-date file alone,
