@@ -787,9 +787,19 @@ for them.
 Large build, whole
 ^^^^^^^^^^^^^^^^^^
 
-The large build is synthesized whole like the small build. With shared
-modules the netlist holds 70 modules. The 24 multipliers (16 lanes and 8
-writeback rows, 26,716 cells each) take 641,184 of its cells.
+The large build is synthesized whole like the small build::
+
+    make synth UNIT=mw_spmv_top \
+      THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*" \
+      BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"
+
+With shared modules the netlist holds 70 modules, and Yosys maps each of
+them once. The 24 multipliers (16 lanes and 8 writeback rows) take about a
+fifth of the cells. The sequencer's ``abort`` leaves a flop and reaches each
+unit through its own ``mw_fanout_buf`` (see the microarchitecture guide),
+because hierarchical synthesis inserts no buffer on a net that crosses a
+module boundary. Driven from one state decode, that net had 810 loads in
+this build, and every path through it missed the clock before placement.
 
 .. list-table::
    :header-rows: 1
@@ -799,35 +809,58 @@ writeback rows, 26,716 cells each) take 641,184 of its cells.
    * - Make target
      - ``make synth UNIT=mw_spmv_top``
    * - Commit
-     - 8ac5387 (RTL of e44a43f)
-   * - Outcome
-     - Fails on negative slack before placement (known issue)
+     - a2dc226
    * - Cells
-     - 3,285,570
+     - 3,295,974
    * - Macros
      - 951
-   * - WNS (ps)
-     - -1,677.0
+   * - WNS, TNS (ps)
+     - 0, 0
    * - Worst register path
-     - -1,677.0 ps, ``u_seq/state_reg[2]`` to ``u_xbuf/beat_sum_reg[5]``
+     - 335.3 ps, ``u_comb/g_adder[1].tag_ctx_reg[35]`` to
+       ``u_comb/ctx_next_reg[48][0]``, 42 cells
    * - Worst port path
-     - 495.2 ps
-   * - Clock gating checks (22 gates)
-     - -1,166.0 ps (the fetch) to -205.1 ps, every gate failing
+     - 495.2 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[25]``, 10 cells
+   * - Worst clock gating check (22 gates, none unconstrained)
+     - 580.5 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[29]`` to
+       the enable of the fetch's gate
    * - Fetch credit
-     - -1,147.1 ps
-   * - ``u_fetch`` to ``u_decode`` and inside ``u_fetch``
-     - 455.0 ps and 464.2 ps
+     - 755.7 ps, from ``u_seq/abort`` through ``u_fetch/s_credit_valid``
+   * - Structure pop
+     - 580.5 ps, through ``u_decode/m_str_pop``
+   * - Between units
+     - ``u_seq`` to ``u_fetch`` 755.7 ps, ``u_decode`` to ``u_fetch``
+       1,039.2 ps, ``u_fetch`` to ``u_decode`` 449.7 ps, inside ``u_fetch``
+       613.9 ps
    * - Run time and peak memory
-     - 2 hours 44 minutes (Yosys 2 hours 29 minutes, 1.84 GB), 12.0 GB in
-       OpenSTA
+     - Yosys 1 hour 15 minutes at 1.8 GB, OpenSTA 14 minutes at 12.1 GB
 
-Every failing path runs from ``u_seq/state_reg[2]`` through one buffer of
-the sequencer's job state decode (``u_seq/_6677_``), which drives 810 loads
-with a slew of 3,657 ps and takes 1,673.5 ps before placement. In the small
-build's run on 9490dca the same net had 241 loads and took 474.5 ps. The
-paths that avoid that net meet, the ports and the paths between the decoder
-and the fetch included.
+The largest instances of the same run are listed below. As in the small
+build the row accumulators dissolve into the top level apart from their
+``u_ctx``, ``u_pool`` and ``u_rob``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+   * - ``u_fetch``
+     - 377,242
+   * - ``u_xbuf``
+     - 373,231 (each ``g_replica[i].u_replica`` 168,426)
+   * - ``u_ybuf``
+     - 329,533
+   * - ``u_comb``
+     - 307,951
+   * - ``u_decode``
+     - 137,522 (``u_scan`` 44,926)
+   * - ``g_lane[0..15].u_lane``, each
+     - 46,592
+   * - ``u_seq``
+     - 37,719
+
+OpenSTA needs about 12 GB for this netlist, so the run must not share the
+machine with another job of that size.
 
 Layout results
 ~~~~~~~~~~~~~~
