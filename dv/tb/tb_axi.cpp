@@ -32,6 +32,7 @@ void AxiMemory::reset() {
     port.drive = AxiReadPortIn();
     port.ar_waiting = false;
     port.presenting = false;
+    port.early_last = false;
     port.last_ar = AxiAddress();
   }
   write_addresses_.clear();
@@ -102,17 +103,31 @@ void AxiMemory::prepare_beat(ReadPort &port) {
   port.drive.rvalid = true;
   port.drive.rlast = burst.beat == burst.ar.len;
   port.drive.rresp = kRespOkay;
+  port.early_last = false;
   for (int i = 0; i < kBeatBytes; i++) port.drive.rdata[i] = memory_.read(beat_addr + i);
 
   // Replace the data of an injected error beat so that any use of it shows
   for (auto &injection : injections_) {
     if (injection.write || injection.used) continue;
-    if (injection.addr >= beat_addr && injection.addr < beat_addr + kBeatBytes) {
-      injection.used = true;
+    if (injection.addr < beat_addr || injection.addr >= beat_addr + kBeatBytes) continue;
+    injection.used = true;
+    if (!injection.early_last) {
       port.drive.rresp = injection.resp;
       std::memset(port.drive.rdata, 0xEE, kBeatBytes);
       break;
     }
+
+    // End the burst here with good data and drop its later beats
+    if (burst.beat == burst.ar.len) {
+      std::ostringstream message;
+      message << "early RLAST injected at 0x" << std::hex << injection.addr << " falls on the last beat of the burst at 0x"
+              << burst.ar.addr << std::dec << " (len " << burst.ar.len << "), so no read ends early";
+      fail(message.str());
+      break;
+    }
+    port.drive.rlast = true;
+    port.early_last = true;
+    break;
   }
   port.presenting = true;
 }
@@ -215,21 +230,22 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       ReadBurst &burst = port.bursts.front();
       uint64_t beat_addr = (burst.ar.addr & ~static_cast<uint64_t>(kBeatBytes - 1)) +
                            static_cast<uint64_t>(burst.beat) * kBeatBytes;
-      if (port.drive.rresp != kRespOkay) {
+      if (port.drive.rresp != kRespOkay || port.early_last) {
         for (auto &injection : injections_) {
           if (!injection.write && injection.used && injection.fired_cycle == 0 &&
               injection.addr >= beat_addr && injection.addr < beat_addr + kBeatBytes)
             injection.fired_cycle = cycle;
         }
       }
-      if (events_.on_read_beat) events_.on_read_beat(p, beat_addr, port.drive.rresp, cycle);
+      if (events_.on_read_beat) events_.on_read_beat(p, beat_addr, port.drive.rresp, port.early_last, cycle);
       cover_read_beat(beat_addr, port.drive.rresp, cycle);
       read_beats_++;
       last_handshake_ = cycle;
       port.presenting = false;
       port.drive.rvalid = false;
-      if (burst.beat == burst.ar.len) {
+      if (burst.beat == burst.ar.len || port.early_last) {
         port.bursts.pop_front();
+        port.early_last = false;
       } else {
         burst.beat++;
       }

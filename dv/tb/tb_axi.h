@@ -73,9 +73,10 @@ struct AxiWritePortIn {
   unsigned bresp = 0;
 };
 
-// Injected error response
+// Injected error response, or a read burst cut short by an early RLAST with OKAY
 struct AxiInjection {
   bool write = false;
+  bool early_last = false;
   uint64_t addr = 0;
   unsigned resp = 2;
   int job = -1;
@@ -110,7 +111,7 @@ struct AxiConfig {
 // Events reported to the monitors
 struct AxiEvents {
   std::function<void(int port, const AxiAddress &ar, uint64_t cycle)> on_read_address;
-  std::function<void(int port, uint64_t addr, unsigned resp, uint64_t cycle)> on_read_beat;
+  std::function<void(int port, uint64_t addr, unsigned resp, bool early_last, uint64_t cycle)> on_read_beat;
   std::function<void(const AxiAddress &aw, uint64_t valid_since, uint64_t cycle)> on_write_address;
   std::function<void(const AxiAddress &aw, const std::vector<AxiWriteBeat> &beats, uint64_t cycle)>
       on_write_burst;
@@ -165,6 +166,7 @@ class AxiMemory {
     AxiAddress last_ar;
     bool ar_waiting = false;
     bool presenting = false;
+    bool early_last = false;
   };
 
   struct WriteBurst {

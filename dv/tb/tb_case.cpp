@@ -65,7 +65,13 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
                        entry.at("or_discarded").boolean;
     for (const auto &item : entry.at("inject").items) {
       AxiInjection injection;
-      injection.write = item.at("kind").as_string() == "bresp";
+      std::string kind = item.at("kind").as_string();
+      if (kind != "rresp" && kind != "bresp" && kind != "rlast") {
+        error = base + ".json: job " + std::to_string(index) + " injects an unknown kind '" + kind + "'";
+        return false;
+      }
+      injection.write = kind == "bresp";
+      injection.early_last = kind == "rlast";
       injection.addr = item.at("addr").as_int();
       injection.resp = static_cast<unsigned>(item.at("resp").as_int(2));
       injection.job = static_cast<int>(index);

@@ -523,7 +523,7 @@ void test_qchannel(const Options &options, const CaseSetup &setup) {
 size_t read_error_job(const CaseSetup &setup, uint64_t *addr = nullptr) {
   for (size_t j = 0; j < setup.jobs.size(); j++) {
     for (const auto &injection : setup.jobs[j].inject) {
-      if (injection.write) continue;
+      if (injection.write || injection.early_last) continue;
       if (addr != nullptr) *addr = injection.addr;
       return j;
     }

@@ -30,7 +30,9 @@ JobMonitor::JobMonitor(Sim &sim, const CaseSetup &setup, unsigned error_grace)
   events.on_read_address = [this](int port, const AxiAddress &ar, uint64_t cycle) {
     on_read_address(port, ar, cycle);
   };
-  events.on_read_beat = [this](int, uint64_t addr, unsigned resp, uint64_t) { on_read_beat(addr, resp); };
+  events.on_read_beat = [this](int, uint64_t addr, unsigned resp, bool early_last, uint64_t) {
+    on_read_beat(addr, resp, early_last);
+  };
   events.on_write_address = [this](const AxiAddress &aw, uint64_t since, uint64_t cycle) {
     on_write_address(aw, since, cycle);
   };
@@ -102,14 +104,17 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
 }
 
 // Follow the reads of every descriptor ring entry, the first beat holding the tag
-void JobMonitor::on_read_beat(uint64_t addr, unsigned resp) {
+// A read cut short by an early RLAST before the entry's final beat fails like an error beat,
+// but it leaves the tag of a good first beat in the record.
+void JobMonitor::on_read_beat(uint64_t addr, unsigned resp, bool early_last) {
   uint64_t ring_bytes = static_cast<uint64_t>(setup_.dring_size) * MW_DESC_BYTES;
   if (addr < setup_.dring_base || addr >= setup_.dring_base + ring_bytes) return;
   uint64_t offset = addr - setup_.dring_base;
   EntryRead &entry = entries_[offset / MW_DESC_BYTES];
-  bool failed = resp != kRespOkay;
+  bool ended_early = early_last && offset % MW_DESC_BYTES + kBeatBytes < MW_DESC_BYTES;
+  bool failed = resp != kRespOkay || ended_early;
   if (offset % MW_DESC_BYTES == 0) {
-    entry.tag_failed = failed;
+    entry.tag_failed = resp != kRespOkay;
     entry.any_failed = failed;
   } else {
     entry.any_failed = entry.any_failed || failed;

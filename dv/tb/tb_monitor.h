@@ -57,7 +57,7 @@ class JobMonitor {
   };
 
   void on_read_address(int port, const AxiAddress &ar, uint64_t cycle);
-  void on_read_beat(uint64_t addr, unsigned resp);
+  void on_read_beat(uint64_t addr, unsigned resp, bool early_last);
   void on_write_address(const AxiAddress &aw, uint64_t valid_since, uint64_t cycle);
   void on_write_burst(const AxiAddress &aw, const std::vector<AxiWriteBeat> &beats, uint64_t cycle);
   void on_write_response(const AxiAddress &aw, unsigned resp, uint64_t cycle);
