@@ -569,9 +569,10 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
     inject = []
     for item in job.get("inject", []):
         address = inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count)
-        inject.append({"kind": item["kind"], "addr": address, "resp": item.get("resp", 2)})
+        resp = 0 if item["kind"] == "rlast" else item.get("resp", 2)
+        inject.append({"kind": item["kind"], "addr": address, "resp": resp})
         if "expect_status" not in job and not plant:
-            expect = ST_READ_ERROR if item["kind"] == "rresp" else ST_WRITE_ERROR
+            expect = ST_WRITE_ERROR if item["kind"] == "bresp" else ST_READ_ERROR
 
     setup = {"tag": tag, "prec": prec, "fmt": fmt, "m": m, "y_addr": y_addr,
              "expect_status": expect, "inject": inject, "n": n, "h": h, "w": w,
@@ -707,6 +708,10 @@ def corrupt_descriptor(fields, plant, lane_table, lane_table_addr, image, job_in
 def inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count):
     target = item["target"]
     element = item.get("element", 0)
+    if item["kind"] not in ("rresp", "bresp", "rlast"):
+        raise ValueError(f"unknown injection kind {item['kind']}")
+    if item["kind"] == "rlast" and target != "descriptor":
+        raise ValueError(f"an early RLAST needs the descriptor target, not {target}")
     if target in ("value", "index", "structure"):
         lane = item.get("lane", 0)
         counts = dict(zip(("value", "index", "structure"), stream_addr[lane]["counts"]))
@@ -729,6 +734,8 @@ def inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count):
         element = int(element * limit)
     if not 0 <= element < limit:
         raise ValueError(f"injection element {element} outside {target}")
+    if item["kind"] == "rlast" and element == limit - 1:
+        raise ValueError("an early RLAST on the descriptor's final beat ends nothing early")
     address = base + element * step
     return address - address % BEAT
 
