@@ -84,9 +84,12 @@ as extra.
    * - ``expect_status``
      - Status code of the job's record
    * - ``inject``
-     - List of ``{"kind": "rresp"|"bresp", "addr": a, "resp": 2|3}``. The
-       memory model answers the read beat, or the write burst, that contains
-       byte ``a`` with that response, once.
+     - List of ``{"kind": "rresp"|"bresp"|"rlast", "addr": a, "resp":
+       0|2|3}``. The memory model answers the read beat, or the write burst,
+       that contains byte ``a`` with that response, once. With ``rlast``
+       (``resp`` 0) it instead ends the read burst at that beat with RLAST
+       and OKAY and never sends the burst's later beats. The run fails if
+       that beat is already the last of its burst.
    * - ``n``, ``h``, ``w``, ``nnz``, ``tiles`` (extra)
      - Descriptor dimensions, nonzeros and tile count. ``nnz`` is the count
        that a record with status ``OK`` must carry.
@@ -230,7 +233,9 @@ block-interleaved jobs keeps its name and carries the tag as well.
        ``value``, ``index``, ``structure``, ``lane_table``, ``tile_table``,
        ``x``, ``y``), ``lane`` and ``element`` (a number, ``middle``,
        ``last`` or a fraction of the target below 1.0). A descriptor
-       element is one of its four beats.
+       element is one of its four beats. The kind ``rlast`` (a read that
+       ends early with OKAY) takes only the ``descriptor`` target and an
+       element below the last, and the job then expects ``READ_ERROR``.
    * - ``expect_status``, ``or_discarded``
      - Override the expected status
    * - ``ecc``
@@ -666,6 +671,14 @@ to the design review.
      - SLVERR on a y_old beat
      - SLVERR on a read
      - R7
+   * - ``rlast_descriptor_first``, ``rlast_descriptor_third``
+     - A descriptor read that ends with RLAST and OKAY after its first or
+       third beat, between an OK job and a job that must not start while
+       the ring is halted and must complete after ``RESUME``. The record
+       must carry ``READ_ERROR``, the posted tag, unit 0, the ring entry
+       as detail and no cycles or nonzeros.
+     - Error status, command processor
+     -
    * - ``bresp_y``
      - Write error on the first, middle and last y burst
      - Error status
