@@ -194,8 +194,13 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
   for (int p = 0; p < read_ports_; p++) {
     ReadPort &port = ports_[p];
     const AxiAddress &ar = read_out[p].ar;
-    if (!read_out[p].rready)
-      fail("rready low outside reset on port " + std::to_string(p) + ", cycle " + std::to_string(cycle));
+    // Allow one cycle of rready low for every beat that the engine supplies itself after an early RLAST
+    if (!read_out[p].rready) {
+      if (port.rready_low_left > 0)
+        port.rready_low_left--;
+      else
+        fail("rready low outside reset on port " + std::to_string(p) + ", cycle " + std::to_string(cycle));
+    }
     if (port.ar_waiting && (!ar.valid || !ar.same_payload(port.last_ar)))
       fail("AR port " + std::to_string(p) + " dropped or changed before arready, cycle " +
            std::to_string(cycle));
@@ -244,6 +249,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       port.presenting = false;
       port.drive.rvalid = false;
       if (burst.beat == burst.ar.len || port.early_last) {
+        if (port.early_last) port.rready_low_left += static_cast<int>(burst.ar.len - burst.beat);
         port.bursts.pop_front();
         port.early_last = false;
       } else {

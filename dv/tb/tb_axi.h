@@ -167,6 +167,7 @@ class AxiMemory {
     bool ar_waiting = false;
     bool presenting = false;
     bool early_last = false;
+    int rready_low_left = 0;
   };
 
   struct WriteBurst {
