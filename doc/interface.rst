@@ -718,10 +718,10 @@ is an error response on that beat, and the port then takes and discards the
 memory's beats up to and including the next one with ``rlast``. Either case
 is reported exactly as an error response from the memory on the same beat. A
 job gets ``READ_ERROR`` with the same record, unit and detail, and a
-descriptor gets ``READ_ERROR`` under the rule above, so a descriptor read
-whose ``rlast`` arrives with its first beat carries tag 0. Unlike SLVERR or
-DECERR data, the data of a beat that fails only by its ``rlast`` is passed on
-as it arrived.
+descriptor gets ``READ_ERROR`` under the rule above. Unlike SLVERR or DECERR
+data, the data of a beat that fails only by its ``rlast`` is passed on as it
+arrived, so a descriptor read whose ``rlast`` arrives with its first beat
+carries the posted tag and flags.
 
 No write of an aborted job lands outside its y rows (M elements from its y
 address) and its completion slot, and no write burst of the job is issued

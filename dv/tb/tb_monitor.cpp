@@ -105,7 +105,7 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
 
 // Follow the reads of every descriptor ring entry, the first beat holding the tag
 // A beat that carries an early RLAST before the entry's final beat fails like an error beat,
-// so an entry cut after its first beat loses its tag as well.
+// but its data passes as it arrived, so an entry cut after its first beat keeps its tag.
 void JobMonitor::on_read_beat(uint64_t addr, unsigned resp, bool early_last) {
   uint64_t ring_bytes = static_cast<uint64_t>(setup_.dring_size) * MW_DESC_BYTES;
   if (addr < setup_.dring_base || addr >= setup_.dring_base + ring_bytes) return;
@@ -114,7 +114,7 @@ void JobMonitor::on_read_beat(uint64_t addr, unsigned resp, bool early_last) {
   bool ended_early = early_last && offset % MW_DESC_BYTES + kBeatBytes < MW_DESC_BYTES;
   bool failed = resp != kRespOkay || ended_early;
   if (offset % MW_DESC_BYTES == 0) {
-    entry.tag_failed = failed;
+    entry.tag_failed = resp != kRespOkay;
     entry.any_failed = failed;
   } else {
     entry.any_failed = entry.any_failed || failed;
