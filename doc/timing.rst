@@ -714,9 +714,8 @@ The small build is synthesized whole, with no black boxes::
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
 The netlist holds 65 modules and maps ``mw_fp_mul`` once for the four lanes
-and the four writeback multipliers of the y buffer. On d8841a7 Yosys took
-1 hour 4 minutes with a peak of 0.81 GB, and the whole target 1 hour
-11 minutes with a peak of 3.3 GB in OpenSTA, on two cores.
+and the four writeback multipliers of the y buffer. On 3f31e02 the whole
+target took 25 minutes with a peak of 3.3 GB in OpenSTA, on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -726,37 +725,28 @@ and the four writeback multipliers of the y buffer. On d8841a7 Yosys took
    * - Make target
      - ``make synth UNIT=mw_spmv_top BUILD_KIND=small``
    * - Commit
-     - d8841a7 (the release RTL)
+     - 3f31e02 (the release RTL)
    * - Cells
-     - 927,528
+     - 929,000
    * - Macros
      - 208
    * - WNS, TNS (ps)
      - 0, 0
-   * - Worst register path
-     - 413.8 ps, ``u_seq/state_reg[2]`` to
-       ``u_ybuf/u_wb/group_addr_reg[47]``, 29 cells
+   * - Worst register path and clock gating check (10 gates, none
+       unconstrained)
+     - 668.1 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[29]`` to
+       the enable of the fetch's gate, 34 cells
    * - Worst port path
      - 453.6 ps, ``s_apb_paddr[2]`` to ``s_apb_prdata[2]``, 11 cells
-   * - Worst clock gating check (10 gates, none unconstrained)
-     - 673.5 ps, ``u_seq/state_reg[2]`` to the enable of the fetch's gate
    * - Fetch credit
-     - 495.7 ps, ``u_seq/state_reg[2]`` through ``u_fetch/s_credit_valid``
-       to ``u_fetch/g_port[0].g_lane[0].u_val/credit_reg[33]``
+     - 1,144.8 ps, from ``u_seq/abort`` through ``u_fetch/s_credit_valid``
    * - Structure pop
-     - 579.5 ps, ``u_seq/state_reg[2]`` through ``u_decode/m_str_pop`` into
-       the fetch
+     - 668.1 ps, through ``u_decode/m_str_pop`` to the fetch's gate
 
-Every worst path in the table that starts at a flop starts at the
-sequencer's job state. The only unconstrained endpoints are the expected
-ones of Constraints. Behind the fetch's gate come the y buffer's (958.4 ps),
-the x buffer's (1,065.4 ps) and the write manager's (1,067.1 ps), and the
-decoder's has the most slack (1,350.3 ps).
-
-The largest instances of the same run are listed below. Synthesis dissolves
-the row accumulators into the top level apart from their ``u_ctx``,
-``u_pool`` and ``u_rob`` and their adders, so the breakdown gives no total
-for them.
+The only unconstrained endpoints are the expected ones of Constraints. The
+largest instances of the same run are listed below. Synthesis dissolves the
+row accumulators into the top level apart from their ``u_ctx``, ``u_pool``
+and ``u_rob`` and their adders, so the breakdown gives no total for them.
 
 .. list-table::
    :header-rows: 1
@@ -764,25 +754,25 @@ for them.
    * - Instance
      - Cells
    * - ``u_ybuf``
-     - 164,432 (``u_wb`` 141,216, ``u_upd`` 11,833)
+     - 164,486 (``u_wb`` 141,276, ``u_upd`` 11,821)
    * - ``u_fetch``
-     - 108,419 (each of its two ``u_mgr`` 9,987)
+     - 110,220 (each of its two ``u_mgr`` 10,930)
    * - ``u_xbuf``
-     - 77,005 (``g_replica[0].u_replica`` 69,199)
+     - 76,952 (``g_replica[0].u_replica`` 69,250)
    * - ``u_comb``
-     - 62,522
+     - 62,643
    * - ``g_lane[0..3].u_racc``, each
      - ``u_pool`` 20,180, ``u_rob`` 19,654
    * - ``g_lane[0..3].u_lane``, each
-     - 46,401 (``u_mul`` 27,035)
+     - 46,419 (``u_mul`` 27,053)
    * - ``u_seq``
-     - 31,541
+     - 31,395
    * - ``u_decode``
-     - 30,881
+     - 31,008
    * - ``u_cmd``
-     - 20,968
+     - 20,948
    * - ``u_wr_mgr``
-     - 10,497
+     - 10,447
 
 Large build, whole
 ^^^^^^^^^^^^^^^^^^
