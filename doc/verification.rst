@@ -88,8 +88,9 @@ as extra.
        0|2|3}``. The memory model answers the read beat, or the write burst,
        that contains byte ``a`` with that response, once. With ``rlast``
        (``resp`` 0) it instead ends the read burst at that beat with RLAST
-       and OKAY and never sends the burst's later beats. The run fails if
-       that beat is already the last of its burst.
+       and OKAY and never sends the burst's later beats, and the port may
+       then hold ``rready`` low for one cycle per beat not sent. The run
+       fails if that beat is already the last of its burst.
    * - ``n``, ``h``, ``w``, ``nnz``, ``tiles`` (extra)
      - Descriptor dimensions, nonzeros and tile count. ``nnz`` is the count
        that a record with status ``OK`` must carry.
