@@ -395,7 +395,7 @@ cycle watchdog stops it at cycle 3,000. The last line is
 ``rtl/mw_small.f``. It takes about 35 seconds and is part of ``make test``.
 Icarus cannot read the bound checkers of ``dv/chk`` (it stops on their
 concurrent assertions), so both runs leave them out. Building the bench on
-the netlist of d8841a7 took Icarus about 4 minutes and 7.3 GB of memory.
+the netlist of 3f31e02 takes Icarus about 8.3 GB of memory.
 
 You trace an unknown value with a waveform. ``GATE_BUILD_ARGS`` passes
 arguments to ``iverilog``, and with ``-DMW_GATE_DUMP`` set to the argument
@@ -415,7 +415,11 @@ than the RTL. Where the mapped logic combines an unknown bit with its own
 inverse, as in ``(a & b) | !(a & b)``, the result is 1 for every value of
 the bit, but the cell models give unknown. An unknown that the RTL masks can
 therefore reach a control output in the netlist run, and a waveform is
-needed to tell such a case from a register without reset.
+needed to tell such a case from a register without reset. The RTL keeps the
+operands of such logic known where it matters (see Gate-level results).
+To check a fix in one unit without synthesizing the top level again, you
+can synthesize the unit alone and put its modules in place of the unit's
+modules in a copy of the top-level netlist.
 
 Results
 -------
@@ -990,45 +994,51 @@ Gate-level results
        SoftFloat vectors matched at 6 cycles.
    * - Small build's synthesized top level
      - ``make gate UNIT=mw_spmv_top BUILD_KIND=small``
-     - d8841a7
-     - Fail (known issue). The 17 control output bits are known after reset,
-       the APB setup is correct with the doorbell at cycle 40, and the reads
-       follow the RTL run to cycle 250 (18 bursts and 34 beats). The write
-       valids and ``m_axi_wr_wlast`` are unknown from cycle 166, both
-       ``m_axi_rd_arvalid`` bits from 167 and ``irq`` from 183, so the job
-       does not finish.
+     - 3f31e02
+     - Pass. The 17 control output bits are known after reset, the doorbell
+       comes at cycle 40, the interrupt at cycle 382, and every y row and
+       the record match the model at cycle 400, as in the RTL run. The
+       whole run takes 6 minutes and peaks at 8.3 GB in the Icarus build.
    * - Small build's RTL
-     - ``make gate-rtl``
-     - d8841a7
+     - ``make gate-rtl`` in ``.ci/run``
+     - cb45260
      - Pass. Interrupt at cycle 382, every y row and the record match the
        model at cycle 400.
 
-The waveform of the failing netlist run shows the unknown values below.
-The first was traced to its source and is pessimism of zero-delay
-simulation (see Gate-level simulation). The other two were not traced, and
-after cycle 160 they cannot be told apart from the effects of the first.
+Earlier netlists of the same bench failed, and each unknown value was
+traced by waveform and netlist to one of the sources below. Each is fixed
+in the RTL as given, and the microarchitecture guide's Reset section lists
+the registers concerned.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unknown value
-     - What the waveform shows
-   * - ``error_lane``, ``error_any`` of ``mw_decode`` from cycle 159,
-       ``err_reg`` and ``m_err_valid`` from 160
-     - Lane 1's total in the decoder's placement stage comes from bit 11 of
-       ``rows_total`` of ``g_entry[1].u_entry``, which stays unknown when the
-       first tile's entries are computed at cycle 155. Lane 1 has no entry
-       in that record, and its window (``rec_entries_reg[127:64]``, loaded
-       from a structure stream head that has received no data) is unknown in
-       the RTL run as well. The RTL masks the window with a popped count of
-       0, while the mapped sum computes the inverse of
-       ``(e47 & e43) | !(e47 & e43)`` from window bits 43 and 47 (cells
-       ``_0948_`` to ``_0953_`` of ``mw_decode_entry``), which is 1 for every
-       value but unknown in the cell models.
-   * - ``wb_idle`` of ``u_ybuf`` from cycle 9, the first edge after reset
-     - Unknown in cycles 9 and 10, then held low by the tag sweep
-   * - ``s_xld_ready[1]`` of ``u_xbuf`` from cycle 144
-     - Not traced
+   * - Source
+     - Kind
+     - Fix
+   * - An idle lane's unwritten structure window, summed by the mapped row
+       sums of ``mw_decode_entry``
+     - Pessimism: the RTL masks the window with a popped count of 0
+     - The decoder records zero for every window slot past the lane's pop
+   * - The burst length of the empty descriptor FIFO of ``mw_ybuf_wb``,
+       added into ``released_reg`` and the y buffer's idle
+     - Pessimism: the RTL masks it with the AW handshake
+     - The FIFO reads zero while it is empty (``KNOWN_EMPTY``)
+   * - The output word of an idle port's x beat stage, decoded into the x
+       buffer's ready
+     - A register without a reset
+     - The stage resets its output word
+   * - The client and address of the read manager's empty burst tracker
+     - A register FIFO entry never written
+     - The tracker reads zero while it is empty
+   * - ``walk_yaddr_reg`` of ``mw_seq_walk``, whose old value the mapped
+       load mux reads although ``start`` selects the job's address
+     - Pessimism on a register without a reset
+     - The register is reset
+   * - The burst counters of ``mw_wr_mgr``, whose reset the mapped logic
+       passed through the counters' own bits
+     - Pessimism on a reset register
+     - The count steps by one sum of +1, -1 or 0
 
 Throughput
 ----------
@@ -1255,11 +1265,13 @@ kinds of unit left as black boxes and the rest of the engine, the ports of
 ``mw_fetch`` to the x buffer and the lanes among them, are timed only
 against the port budgets of the unit runs.
 
-The whole small build on d8841a7 is the only netlist of the release RTL that
-is timed. The large build's units alone and its top level with black boxes
-were synthesized on the earlier commits of Results, which lack some of the
-release's resets. The large build's whole run used the RTL of e44a43f and
-misses the clock before placement (a listed known issue).
+The whole small build is timed on the release RTL (3f31e02). The large
+build's whole run used a2dc226, which has the registered and buffered abort
+but not the release's later changes: the decoder's zeroed record, the
+known-empty FIFOs, the reset of the x beat stage's output word and of the
+walk's y address, the read burst framing of ``mw_rd_mgr``, the write
+counters stepped as one sum and the descriptor's early last beat check. The
+units that those changes touch are timed alone on 3f31e02 (see Units).
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
@@ -1273,8 +1285,7 @@ for memory. ``mw_decode``, ``mw_comb``, ``mw_xbuf``, ``mw_ybuf``,
 lane, the small build's x buffer bank and the SECDED units alone were not
 run.
 
-The large build is not simulated at gate level, and the small build's
-netlist run fails (see Gate-level results).
+The large build is not simulated at gate level.
 
 The following savings were found and not taken:
 

@@ -121,10 +121,10 @@ with the ASAP7 platform.
 
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
-initial state. The RTL of release 1.0 is that of commit dde1fb5 (tag
-`rtl-release`). Commits 6c4f655, d8841a7, ea36b08 and fa7e4d0 have the same
-RTL. The other figures below were measured on earlier commits (see the known
-issues).
+initial state. The RTL of release 1.0 is `rtl/` of commit 3f31e02, and every
+later commit changes only the testbench, the CI scripts and the documents.
+Figures measured on other commits are named as such, and the known issues
+say what their RTL lacks.
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
@@ -144,12 +144,12 @@ issues).
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | ea36b08 |
 | Formal proofs | Every proof passes | 10 of 10, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | fa7e4d0 |
 | Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | fa7e4d0 |
-| Synthesis, whole small build | No negative slack at 2,500 ps | 927,528 cells, 208 macros, WNS 0, register 413.8 ps, port 453.6 ps, clock gates 673.5 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
-| Synthesis, whole large build | No negative slack at 2,500 ps | Missed (known issue): 3,285,570 cells, 951 macros, WNS -1,677.0 ps before placement, every failing path through one 810-load net of the sequencer; ports 495.2 ps | `make synth UNIT=mw_spmv_top` | 8ac5387 (RTL of e44a43f) |
+| Synthesis, whole small build | No negative slack at 2,500 ps | 929,000 cells, 208 macros, WNS 0, register and clock gates 668.1 ps, port 453.6 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
+| Synthesis, whole large build | No negative slack at 2,500 ps | 3,295,974 cells, 951 macros, WNS 0, register 335.3 ps, port 495.2 ps, clock gates 580.5 ps (known issue: not the release RTL) | `make synth UNIT=mw_spmv_top` | a2dc226 |
 | Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 543,113 cells, 355 macros, WNS 0, register 709.3 ps, port 349.7 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | 9490dca |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
-| Gate-level run, small build | One top-level test passes and every control output is known after reset | Every control output known after reset, the job fails from cycle 166 (known issue) | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | d8841a7 |
+| Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 50 minutes 56 seconds with `make -j6` on a machine shared with other work, warm compiler cache; 28 minutes 22 seconds with eight quiet cores on 8007186 | `.ci/run` | fa7e4d0 |
 | CI on two cores | At most 90 minutes | Passed in 142 minutes 46 seconds, empty HOME and compiler cache, `taskset` on two cores (known issue) | `.ci/run` | 6ba1775 |
@@ -218,13 +218,12 @@ the commit given with each.
 Failing top-level tests are listed with their reason in
 `dv/tests/known_issues.txt`. CI skips a listed test and prints it as KNOWN,
 `make model-check` prints a listed case's failed check as KNOWN, and
-`make test-known` runs the listed tests.
+`make test-known` runs the listed tests. The list holds no test in this
+release.
 
 | Issue | Reason |
 |---|---|
 | Units timed on earlier RTL | The throughput, power, both top-level suites, the model check, the 200-seed regression of both builds, coverage, the formal proofs, the mutants and the whole small build's synthesis and gate-level run were measured on the release RTL. The large build's top level with black boxes and every unit alone were last synthesized on the earlier commits of the tables above, which lack some of this release's resets, and the large build's whole run used the RTL of e44a43f. The laid-out adder, multiplier and buffer banks have none of those changes. |
-| Gate-level test of the top level fails | On the small build's netlist of the release RTL (d8841a7) every control output is known after reset and the reads follow the RTL run to cycle 250, but the write valids turn unknown from cycle 166, the read address valids from 167 and `irq` from 183, so the job does not finish. The first source, shown by waveform and netlist, is pessimism of zero-delay simulation: the decoder's entry check of an idle lane sums window bits that were never written, which the RTL masks with a popped count of 0, and its mapped logic computes `(a & b) \| !(a & b)` from two of them, so an error report that is 0 for every value of those bits is unknown from cycle 160. Known window data (a reset or zero fill of the decoder's structure window) would remove it, and that change is not made. Two later unknowns, the y buffer writeback's idle from cycle 9 and `s_xld_ready[1]` from cycle 144, were not traced. The large build is not simulated at gate level. |
-| Large build's whole top level misses the clock | `make synth UNIT=mw_spmv_top` ran once, on the RTL of e44a43f (commit 8ac5387), which has the resets of `mw_seq_tiles` and `mw_comb_lane` but not the later ones of the release. It took 2 hours 44 minutes and 12.0 GB and gave 3,285,570 cells and 951 macros. Before placement every failing path runs from `u_seq/state_reg[2]` through one unbuffered net of the sequencer's job state decode with 810 loads (slew 3,657 ps): register paths -1,677.0 ps, every one of the 22 clock gate checks -205.1 to -1,166.0 ps, fetch credit -1,147.1 ps. Paths that avoid that net meet (ports 495.2 ps). A registered copy of the decode per unit is the RTL fix, and it is not made. The release RTL is timed whole only in the small build, and the large build's units are timed alone on earlier commits (table above). |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_seq` on the release RTL stopped in global routing with no result, `mw_racc` was not run for memory, larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
 | CI on two cores | `.ci/run` passed in 142 minutes 46 seconds (8,555 s for the make) in a clean clone of 6ba1775 with an empty HOME and compiler cache, pinned to two cores with `taskset`, over the 90-minute aim and the 120-minute limit of CI, so a submission from a two-core machine would not land. Other work shared those two cores during the first part of the run. The make used about 258 CPU-minutes: the mutant rows 8,035 s (M64, whose `test_en` fault changes the whole model so that its copy rebuilds the small harness with nothing from the cache, 1,802 s), the top-level suites 2,053 s, the cold harness builds 2,035 s, the mutant proofs 1,890 s, the unit tests 836 s, the model checks 220 s, the case packs 181 s, and elab, lint, formal and `make gate-rtl` 238 s. `.ci/run` prints this breakdown at its end. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
@@ -234,6 +233,5 @@ Failing top-level tests are listed with their reason in
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | `TIMEOUT` is not drawn, a dropped and a duplicated product of equal bits in one row cannot be seen, and the time at which a planted error is detected is not checked. |
-| Descriptor read ended early | The descriptor client of port 0 (`mw_fetch_block`) counts the four beats it asked for and does not take `rlast`, so a slave that ends a descriptor read early with OKAY, against the AXI protocol, leaves the fetch waiting for beats that never come. The ring then stalls with no record and no error, because no `TIMEOUT` applies to a descriptor read. `mw_cmd_dsc` ends a descriptor whose last beat comes early with `READ_ERROR`, as the Errors section of the interface specification gives, but the fetch unit never hands it an early last beat. This was read from the RTL and not simulated. |
 | Counter wrap not tested | No simulation runs past 2^32 events. |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
