@@ -128,12 +128,12 @@ say what their RTL lacks.
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Row-interleaved throughput, large | At least 85% of peak | 88.45% (14,131 cycles) | `make throughput` | 6c4f655 |
-| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) | `make throughput` | 6c4f655 |
-| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles) | `make throughput` | 6c4f655 |
-| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | 6c4f655 |
-| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | 6c4f655 |
-| Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | 6c4f655 |
+| Row-interleaved throughput, large | At least 85% of peak | 88.45% (14,131 cycles) | `make throughput` | c6258a1 |
+| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) | `make throughput` | c6258a1 |
+| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles) | `make throughput` | c6258a1 |
+| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | c6258a1 |
+| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | c6258a1 |
+| Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | c6258a1 |
 | y bit-identical to the reference model, large | Every test | 132 passed, 0 failed | `make test-top-large` in `.ci/run` | fa7e4d0 |
 | y bit-identical to the reference model, small | Every test | 189 passed, 0 failed | `make test-top-small` in `.ci/run` | fa7e4d0 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 234 of 234 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | fa7e4d0 |
@@ -155,31 +155,33 @@ say what their RTL lacks.
 | CI on two cores | At most 90 minutes | Passed in 142 minutes 46 seconds, empty HOME and compiler cache, `taskset` on two cores (known issue) | `.ci/run` | 6ba1775 |
 
 The large build's top-level run left `mw_xbuf`, `mw_ybuf`, `mw_comb`,
-`mw_lane` and `mw_racc` as black boxes. Every unit was then synthesized alone
-in the large build and timed at the slow corner at 2,500 ps.
+`mw_lane` and `mw_racc` as black boxes. Every unit is also synthesized alone
+in the large build and timed at the slow corner at 2,500 ps, with its ports
+against the SDC's 750 ps budgets.
 
 | Unit | Cells | Macros | WNS (ps) | Register slack (ps) | Commit |
 |---|---|---|---|---|---|
-| `mw_cmd` | 31,263 | 0 | 0 | 1,263.2 | 37a4229 |
-| `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 37a4229 |
-| `mw_seq` | 36,269 | 6 | 0 | 1,280.1 | 9490dca |
-| `mw_fetch` | 384,599 | 349 | 0 | 1,249.5 | 9490dca |
-| `mw_rd_mgr` | 10,268 | 0 | 0 | 1,600.1 | 37a4229 |
-| `mw_decode` | 136,571 | 0 | 0 | 772.2 | 1a634d7 |
-| `mw_lane` | 46,679 | 0 | 0 | 1,062.7 | 35f907d |
+| `mw_cmd` | 31,155 | 0 | 0 | 1,262.6 | 3f31e02 |
+| `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 3f31e02 |
+| `mw_seq` | 38,004 | 6 | 0 | 1,330.2 | 3f31e02 |
+| `mw_fetch` | 389,669 | 349 | 0 | 1,172.6 | 3f31e02 |
+| `mw_rd_mgr` | 10,763 | 0 | 0 | 1,502.0 | 3f31e02 |
+| `mw_decode` | 137,679 | 0 | 0 | 772.2 | 3f31e02 |
+| `mw_lane` | 46,384 | 0 | 0 | 1,045.9 | 3f31e02 |
 | `mw_fp_mul` | 26,542 | 0 | 0 | 997.9 | 37a4229 |
-| `mw_racc` | 56,494 | 0 | 0 | 1,168.1 | 2beedac |
+| `mw_racc` | 57,645 | 0 | 0 | 1,336.3 | 3f31e02 |
 | `mw_fp_add` | 5,663 | 0 | 0 | 1,276.1 | 37a4229 |
-| `mw_comb` | 309,155 | 5 | 0 | 350.7 | f8751bf |
-| `mw_xbuf` | 364,882 | 384 | 0 | 912.2 | 593a145 |
-| `mw_ybuf` | 329,909 | 207 | 0 | 844.3 | 9490dca |
-| `mw_wr_mgr` | 10,490 | 0 | 0 | 1,626.0 | 9490dca |
-| `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | bc0ec56 |
-| `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | bc0ec56 |
+| `mw_comb` | 309,348 | 5 | 0 | 246.6 | 55b4aed |
+| `mw_xbuf` | 370,827 | 384 | 0 | 911.5 | dd1699a |
+| `mw_ybuf` | 326,965 | 207 | 0 | 775.9 | 3f31e02 |
+| `mw_wr_mgr` | 10,445 | 0 | 0 | 1,641.2 | 3f31e02 |
+| `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | 3f31e02 |
+| `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | 3f31e02 |
 
-The commits of `mw_decode`, `mw_lane`, `mw_racc` and `mw_comb` are those that
-recorded their runs. The RTL of `mw_decode`, `mw_racc` and `mw_xbuf` is
-unchanged from those commits to e44a43f.
+The files of `mw_comb` are the same in 55b4aed and 3f31e02, and those of
+`mw_fp_mul` and `mw_fp_add` the same in 37a4229 and 3f31e02. `mw_xbuf` was
+run on dd1699a, before `mw_fifo` gained its `KNOWN_EMPTY` parameter, which
+`mw_xbuf` leaves at 0.
 
 ## Layout
 
@@ -223,7 +225,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Units timed on earlier RTL | The throughput, power, both top-level suites, the model check, the 200-seed regression of both builds, coverage, the formal proofs, the mutants and the whole small build's synthesis and gate-level run were measured on the release RTL. The large build's top level with black boxes and every unit alone were last synthesized on the earlier commits of the tables above, which lack some of this release's resets, and the large build's whole run used the RTL of e44a43f. The laid-out adder, multiplier and buffer banks have none of those changes. |
+| Figures on earlier RTL | The large build's whole synthesis used a2dc226, which has the registered and buffered abort of the release but not its later changes: the decoder's zeroed record, the known-empty FIFOs, the reset of the x beat stage's output word and of the walk's y address, the read burst framing of `mw_rd_mgr`, the write counters stepped as one sum and the descriptor's early last beat check. A second whole run on the release RTL was started and stopped, because it could not end in the time left. Every unit that those changes touch is synthesized alone on 3f31e02 and meets (table below). The large build's top level with black boxes ran on ed34d55, which lacks the read burst framing and the write counter change. The 200-seed regressions of both builds are of 6c4f655 and coverage of ea36b08, whose RTL lacks every change of this release's sign-off (the new resets and known-empty FIFOs, the registered abort and the read burst framing). On the release RTL the small build's 200 seeds passed once from a verification branch, and the large build's were not run. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_seq` on the release RTL stopped in global routing with no result, `mw_racc` was not run for memory, larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
 | CI on two cores | `.ci/run` passed in 142 minutes 46 seconds (8,555 s for the make) in a clean clone of 6ba1775 with an empty HOME and compiler cache, pinned to two cores with `taskset`, over the 90-minute aim and the 120-minute limit of CI, so a submission from a two-core machine would not land. Other work shared those two cores during the first part of the run. The make used about 258 CPU-minutes: the mutant rows 8,035 s (M64, whose `test_en` fault changes the whole model so that its copy rebuilds the small harness with nothing from the cache, 1,802 s), the top-level suites 2,053 s, the cold harness builds 2,035 s, the mutant proofs 1,890 s, the unit tests 836 s, the model checks 220 s, the case packs 181 s, and elab, lint, formal and `make gate-rtl` 238 s. `.ci/run` prints this breakdown at its end. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
