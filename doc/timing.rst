@@ -931,37 +931,47 @@ and tap cells included.
      - 34dc8db
    * - ``mw_cmd``
      - Large
-     - Stopped in global routing, no result
-     - 31,192 in synthesis
+     - Stopped in detailed routing, no result
+     - 31,155 in synthesis
      - 0
      -
      -
      -
      -
-     - f63d16e
+     - 55b4aed
    * - ``mw_seq``
      - Large
-     - Stopped in global routing, no result
-     - 37,988 in synthesis
+     - Failed in clock tree synthesis twice (hold buffer limit)
+     - 37,896 in synthesis
      - 6
      -
      -
      -
      -
-     - f63d16e
+     - 55b4aed
    * - ``mw_racc``
      - Large
-     - Not run
-     - 56,494 in ``make synth`` on 2beedac
+     - Stopped in detailed routing, no result
+     - 57,645 in synthesis
      - 0
      -
      -
      -
      -
-     -
+     - dd1699a
 
 ``mw_cmd`` is laid out with ``mw_pwr`` and the Q-channel synchronizer and
-no clock gate. None of the units that met has changed its RTL since its run,
+no clock gate. Its run and that of ``mw_racc`` routed every net globally
+with no overflow and repaired hold after global routing with no endpoint
+below zero, and both were stopped in detailed routing when the time of the
+run ran out. ``mw_seq`` stops in hold repair after clock tree synthesis with
+``RSZ-0060`` (the flow's limit of hold buffers, 20% of the instances). Its
+worst endpoints are the write data pins of the table store's
+``fakeregfile_32x46`` macros, 67.2 ps short before repair, and a second
+attempt with a hold margin of 5 ps instead of 10 ps ended 0.6 ps short at
+the same limit. The RTL of ``mw_racc`` is the same in dd1699a and 3f31e02,
+that of ``mw_cmd`` in 55b4aed and 3f31e02, and ``mw_seq`` gained the reset
+of the walk's y address after 55b4aed. None of the units that met has changed its RTL since its run,
 and the release RTL leaves them as they are.
 
 Hold repair after clock tree synthesis inserted 874 buffers in the adder,

@@ -201,14 +201,14 @@ the commit given with each.
 | `mw_ybuf_bank` | Small | Met | 6,725 cells and 12 macros, setup 943.6 ps (WC) and 1,493.3 ps (BC), hold 85.4 and 11.4 ps, 31.7% utilization, 15.6 and 16.2 mW | 34dc8db |
 | `mw_xbuf_bank` | Large | Met | 5,919 cells and 12 macros, setup 1,103.8 ps (WC) and 1,429.2 ps (BC), hold 78.8 and 14.0 ps, 31.6% utilization, 14.7 and 14.9 mW | 34dc8db |
 | `mw_xbuf_bank` | Small | Not laid out | 6 macros, cells not counted alone, not run | |
-| `mw_cmd` | Large, small | Not laid out | 31,192 cells (large, release RTL), with `mw_pwr` and the Q-channel synchronizer and no clock gate; its run stopped in global routing and gave no result. 20,968 cells in the small build (d8841a7), not run | f63d16e |
+| `mw_cmd` | Large, small | Not laid out | 31,155 cells (large), with `mw_pwr` and the Q-channel synchronizer and no clock gate; routed globally with no overflow and hold repaired with no endpoint below zero, then stopped in detailed routing for time. 20,948 cells in the small build's whole run (3f31e02), not run | 55b4aed |
 | `mw_pwr` | Large, small | Not laid out | 467 cells (37a4229), inside `u_cmd` in the small build, not run | |
-| `mw_seq` | Large, small | Not laid out | 37,988 cells and 6 macros (large, release RTL); its run stopped in global routing and gave no result. 31,541 cells in the small build (d8841a7), not run | f63d16e |
+| `mw_seq` | Large, small | Not laid out | 37,896 cells and 6 macros (large); failed twice in hold repair after clock tree synthesis at the flow's limit of hold buffers (known issue). 31,395 cells in the small build's whole run (3f31e02), not run | 55b4aed |
 | `mw_rd_mgr` | Large, small | Not laid out | 10,268 cells (37a4229) and 9,987 (d8841a7), not run | |
 | `mw_wr_mgr` | Large, small | Not laid out | 10,490 cells (9490dca) and 10,497 (d8841a7), not run | |
 | `mw_decode` | Large, small | Not laid out | 136,571 cells (1a634d7), past the memory of the machine, and 30,881 (d8841a7), not run | |
 | `mw_lane` | Large, small | Not laid out | 46,679 cells (35f907d) and 46,401 (d8841a7) with its multiplier, not run | |
-| `mw_racc` | Large, small | Not laid out | 56,494 cells (2beedac), no total in the small build's run. Not run, because about 18 GB is expected at that size beside the other work, and the largest layout that ran here peaked at 4.6 GB | |
+| `mw_racc` | Large, small | Not laid out | 57,645 cells (large, RTL the same as 3f31e02); routed globally with no overflow and hold repaired with no endpoint below zero, then stopped in detailed routing for time, at about 1 GB. Not run in the small build | dd1699a |
 | `mw_comb` | Large, small | Not laid out | 309,155 cells (f8751bf) and 62,522 (d8841a7), past the memory of the machine | |
 | `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | |
 | `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | |
@@ -226,7 +226,7 @@ release.
 | Issue | Reason |
 |---|---|
 | Figures on earlier RTL | The large build's whole synthesis used a2dc226, which has the registered and buffered abort of the release but not its later changes: the decoder's zeroed record, the known-empty FIFOs, the reset of the x beat stage's output word and of the walk's y address, the read burst framing of `mw_rd_mgr`, the write counters stepped as one sum and the descriptor's early last beat check. A second whole run on the release RTL was started and stopped, because it could not end in the time left. Every unit that those changes touch is synthesized alone on 3f31e02 and meets (table below). The large build's top level with black boxes ran on ed34d55, which lacks the read burst framing and the write counter change. The 200-seed regressions of both builds are of 6c4f655 and coverage of ea36b08, whose RTL lacks every change of this release's sign-off (the new resets and known-empty FIFOs, the registered abort and the read burst framing). On the release RTL the small build's 200 seeds passed once from a verification branch, and the large build's were not run. |
-| Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_seq` on the release RTL stopped in global routing with no result, `mw_racc` was not run for memory, larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
+| Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out and met. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_racc` routed globally and were stopped in detailed routing when the time ran out, with no result. `mw_seq` failed twice in hold repair after clock tree synthesis with `RSZ-0060`, the flow's limit of hold buffers (20% of the instances): its worst endpoints are the write data pins of the table store's `fakeregfile_32x46` macros, 67.2 ps short before repair, and with a 5 ps hold margin instead of 10 ps it ended 0.6 ps short at the same limit. Larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
 | CI on two cores | `.ci/run` passed in 142 minutes 46 seconds (8,555 s for the make) in a clean clone of 6ba1775 with an empty HOME and compiler cache, pinned to two cores with `taskset`, over the 90-minute aim and the 120-minute limit of CI, so a submission from a two-core machine would not land. Other work shared those two cores during the first part of the run. The make used about 258 CPU-minutes: the mutant rows 8,035 s (M64, whose `test_en` fault changes the whole model so that its copy rebuilds the small harness with nothing from the cache, 1,802 s), the top-level suites 2,053 s, the cold harness builds 2,035 s, the mutant proofs 1,890 s, the unit tests 836 s, the model checks 220 s, the case packs 181 s, and elab, lint, formal and `make gate-rtl` 238 s. `.ci/run` prints this breakdown at its end. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
