@@ -32,9 +32,11 @@ endef
 
 # Build and run a SystemVerilog bench: test name, top module, object folder,
 # log prefix, sources, extra Verilator options
+# A mutant run sets MW_STOP_AT_FAILURE, and a bench that knows +stop_at_failure then
+# stops at its first error.
 define unit_sv_bench
 	$(call unit_build,$(1),$(3),$(4)build.log,$(UNIT_SV_FLAGS) $(6) --top-module $(2) -o $(2) $(5))
-	$(call unit_run,$(1),$(4)run.log,$(3)/$(2))
+	$(call unit_run,$(1),$(4)run.log,$(3)/$(2)$(if $(filter-out 0,$(MW_STOP_AT_FAILURE)), +stop_at_failure))
 endef
 
 endif

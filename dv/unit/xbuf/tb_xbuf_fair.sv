@@ -50,6 +50,7 @@ module tb_xbuf_fair #(
         if (wait_cycles[p] + 1 == RD_PORTS) begin
           $display("FAIL: %s: port %0d load beat refused for %0d cycles with room in its banks at %0t",
                    path, p, RD_PORTS, $time);
+          if ($test$plusargs("stop_at_failure")) $finish;
         end
       end else begin
         if (wait_cycles[p] != 0 && xld_valid[p] && xld_ready[p]) waited_beats <= waited_beats + 1;

@@ -142,9 +142,14 @@ module tb_xbuf_harness #(
   longint             done_cycles     [$];
   longint             inject_cycle;
 
+  // Stop at the first error with +stop_at_failure, as a mutant run does
   task automatic fail(input string msg);
     errors++;
     if (errors <= 10) $display("[%s] ERROR cycle %0d: %s", NAME, cycle, msg);
+    if ($test$plusargs("stop_at_failure")) begin
+      $display("FAIL: x buffer unit test, stopped at the first error");
+      $finish;
+    end
   endtask
 
   // Lanes: request, check returns in order
