@@ -1655,7 +1655,9 @@ is no kill, while the harness's cycle watchdog is. A top-level suite run for a
 mutant stops at its first failure (``--fail-fast``), because one failure kills
 the mutant. For the same reason ``run.sh`` sets ``MW_STOP_AT_FAILURE=1``, which
 makes the decoder bench stop at its first failed case and the combiner bench at
-its first error. Without it, as in ``make test``, both benches run every case.
+its first error, and passes ``+stop_at_failure`` to the SystemVerilog benches,
+so that the x buffer bench finishes at its first error. Without it, as in
+``make test``, these benches run every case.
 The copy's make runs without the flags of the make that called it,
 so a catching test of several parts (``test-decode`` builds and runs the
 decoder at 16 and then at 4 lanes) also stops at the first part that fails,
