@@ -447,117 +447,117 @@ units have no flop, so their only paths run from an input to an output.
      - Port slack (ps)
      - Commit
    * - ``mw_cmd``
-     - 31,263
+     - 31,155
      - 0
      - 0
-     - 1,263.2
-     - 507.9
-     - 37a4229
+     - 1,262.6
+     - 506.8
+     - 3f31e02
    * - ``mw_pwr``
      - 467
      - 0
      - 0
      - 2,112.3
      - 785.9
-     - 37a4229
+     - 3f31e02
    * - ``mw_seq``
-     - 36,269
+     - 38,004
      - 6
      - 0
-     - 1,280.1
-     - 842.7
-     - 9490dca
+     - 1,330.2
+     - 877.7
+     - 3f31e02
    * - ``mw_fetch``
-     - 384,599
+     - 389,669
      - 349
      - 0
-     - 1,249.5
-     - 462.8
-     - 9490dca
+     - 1,172.6
+     - 621.9
+     - 3f31e02
    * - ``mw_rd_mgr``
-     - 10,268
+     - 10,763
      - 0
      - 0
-     - 1,600.1
-     - 560.8
-     - 37a4229
+     - 1,502.0
+     - 569.6
+     - 3f31e02
    * - ``mw_decode``
-     - 136,571
+     - 137,679
      - 0
      - 0
      - 772.2
-     - 45.0
-     - 1a634d7
+     - 50.5
+     - 3f31e02
    * - ``mw_lane``
-     - 46,679
+     - 46,384
      - 0
      - 0
-     - 1,062.7
-     - 632.2
-     - 35f907d
+     - 1,045.9
+     - 550.5
+     - 3f31e02
    * - ``mw_fp_mul``
      - 26,542
      - 0
      - 0
      - 997.9
      - 1,537.8
-     - 37a4229
+     - 3f31e02
    * - ``mw_racc``
-     - 56,494
+     - 57,645
      - 0
      - 0
-     - 1,168.1
+     - 1,336.3
      - 801.6
-     - 2beedac
+     - 3f31e02
    * - ``mw_fp_add``
      - 5,663
      - 0
      - 0
      - 1,276.1
      - 1,537.8
-     - 37a4229
+     - 3f31e02
    * - ``mw_comb``
-     - 309,155
+     - 309,348
      - 5
      - 0
-     - 350.7
-     - 718.8
-     - f8751bf
+     - 246.6
+     - 741.9
+     - a4c2132 (RTL identical to the release)
    * - ``mw_xbuf``
-     - 364,882
+     - 370,827
      - 384
      - 0
-     - 912.2
-     - 234.9
-     - 593a145
+     - 911.5
+     - 223.8
+     - dd1699a (release RTL apart from ``mw_fifo.v``)
    * - ``mw_ybuf``
-     - 329,909
+     - 326,965
      - 207
      - 0
-     - 844.3
-     - 134.1
-     - 9490dca
+     - 775.9
+     - 84.8
+     - 3f31e02
    * - ``mw_wr_mgr``
-     - 10,490
+     - 10,445
      - 0
      - 0
-     - 1,626.0
-     - 697.9
-     - 9490dca
+     - 1,641.2
+     - 711.3
+     - 3f31e02
    * - ``mw_ecc_enc``, x and y word
      - 138 and 156
      - 0
      - 0
      - No flop
      - 704.8 and 704.0
-     - bc0ec56
+     - 3f31e02
    * - ``mw_ecc_dec``, x and y word
      - 431 and 485
      - 0
      - 0
      - No flop
      - 338.7 and 345.2
-     - bc0ec56
+     - 3f31e02
 
 The commits of ``mw_decode``, ``mw_lane``, ``mw_racc`` and ``mw_comb`` are
 those that recorded their runs. The RTL of ``mw_decode``, ``mw_racc`` and
@@ -665,44 +665,42 @@ telling whether it passes through the decoder.
      - ``make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb
        mw_lane mw_racc"``, then ``make -C syn sta`` as above
    * - Commit
-     - 9490dca
+     - ed34d55, the release RTL apart from ``mw_rd_mgr.v`` and ``mw_wr_mgr.v``
    * - Cells (35 of them black boxes)
-     - 543,113
+     - 539,890
    * - Macros
      - 355
    * - WNS, TNS (ps)
      - 0, 0
    * - Worst register path
-     - 709.3 ps, ``u_cmd.u_regs.u_cnt.rd_beats_reg[6]`` to
-       ``u_cmd.u_regs.u_cnt.rd_count_reg[58]``, 31 cells
+     - 595.3 ps, ``u_seq.abort`` to
+       ``u_fetch.g_port[0].g_lane[0].u_idx.credit_reg[39]``, 37 cells
    * - Worst input path
-     - 492.6 ps, ``s_apb_paddr[2]`` to ``s_apb_prdata[13]``, 10 cells
+     - 519.3 ps, ``s_apb_paddr[6]`` to ``s_apb_prdata[3]``, 10 cells
    * - Worst output path
-     - 349.7 ps, ``u_cmd.u_regs.lane_sel_reg[1]`` to ``s_apb_prdata[1]``,
-       24 cells
+     - 236.2 ps, ``u_cmd.u_regs.lane_sel_reg[1]`` to ``s_apb_prdata[1]``, 28
+       cells
    * - Clock gating checks (22 gates, none unconstrained)
-     - 883.4 ps (the fetch) to 1,643.2 ps (the decoder)
+     - 902.3 ps (the fetch) to 1,971.2 ps (the decoder)
    * - Fetch credit (``u_fetch.*credit_reg*/D``)
-     - 729.7 ps, ``u_seq.state_reg[2]`` to
-       ``u_fetch.g_port[4].g_lane[1].u_idx.credit_reg[37]``, 37 cells
+     - 595.3 ps, ``u_seq.abort`` to
+       ``u_fetch.g_port[0].g_lane[0].u_idx.credit_reg[39]``
    * - Into the structure stream heads (``u_fetch.*u_str.u_stage.*head*/D``)
-     - 765.7 ps, ``u_fetch.g_port[1].g_lane[0].u_str.pos_reg[1]`` to
-       ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.g_two_regs.head1_reg[100]``,
-       38 cells
+     - 776.6 ps, ``u_fetch.g_port[0].g_lane[1].u_str.pos_reg[1]`` to
+       ``u_fetch.g_port[6].g_lane[1].u_str.u_stage.head0_reg[100]``
    * - ``u_seq`` to ``u_fetch``
-     - 729.7 ps, the fetch credit path
+     - 595.3 ps, the fetch credit path
    * - ``u_decode`` to ``u_fetch``
-     - 910.8 ps, ``u_decode.g_front[10].left[9]`` to
-       ``u_fetch.g_port[7].g_lane[1].u_str.u_stage.head0_reg[100]``,
-       33 cells
+     - 956.7 ps, ``u_decode.g_front[2].left[13]`` to
+       ``u_fetch.g_port[7].g_lane[0].u_str.u_stage.head0_reg[100]``, 31 cells
    * - ``u_fetch`` to ``u_decode``
-     - 734.4 ps, ``u_fetch.g_port[1].g_lane[0].u_str.pos_reg[1]`` to
-       ``u_decode.g_front[14].left[17]``, 35 cells
+     - 694.1 ps, ``u_fetch.g_port[0].g_lane[1].u_str.pos_reg[1]`` to
+       ``u_decode.g_front[12].left[21]``, 34 cells
    * - ``u_fetch`` to ``u_fetch``
-     - 765.7 ps, the path into the structure stream heads
+     - 776.6 ps, the path into the structure stream heads
 
 The worst gating check runs from a structure stream's position register
-(``u_fetch.g_port[0].g_lane[0].u_str.pos_reg[0]``) to the enable of the
+(``u_fetch.g_port[2].g_lane[1].u_str.pos_reg[1]``) to the enable of the
 fetch's gate (``g_gate[0]``). Besides the expected endpoints of Constraints,
 the counter inputs of ``mw_cmd`` (``class_reg``, ``corr_sum_reg`` and
 ``uncorr_sum_reg``), ``lanes_idle_reg`` in ``mw_pwr``, ``xld_first_reg`` in
@@ -1281,7 +1279,11 @@ but not the release's later changes: the decoder's zeroed record, the
 known-empty FIFOs, the reset of the x beat stage's output word and of the
 walk's y address, the read burst framing of ``mw_rd_mgr``, the write
 counters stepped as one sum and the descriptor's early last beat check. The
-units that those changes touch are timed alone on 3f31e02 (see Units).
+units that those changes touch are timed alone on 3f31e02 (see Units). The
+top level with black boxes ran on ed34d55, which lacks the read burst framing
+and the write counter change, and ``mw_xbuf`` alone on dd1699a, before
+``mw_fifo`` gained its ``KNOWN_EMPTY`` parameter, which the x buffer leaves
+at 0.
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the

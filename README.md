@@ -146,13 +146,13 @@ say what their RTL lacks.
 | Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | fa7e4d0 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 929,000 cells, 208 macros, WNS 0, register and clock gates 668.1 ps, port 453.6 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,295,974 cells, 951 macros, WNS 0, register 335.3 ps, port 495.2 ps, clock gates 580.5 ps (known issue: not the release RTL) | `make synth UNIT=mw_spmv_top` | a2dc226 |
-| Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 543,113 cells, 355 macros, WNS 0, register 709.3 ps, port 349.7 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | 9490dca |
+| Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 539,890 cells, 355 macros, WNS 0, register 595.3 ps, port 236.2 ps, clock gates 902.3 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | ed34d55 (known issue) |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 50 minutes 56 seconds with `make -j6` on a machine shared with other work, warm compiler cache; 28 minutes 22 seconds with eight quiet cores on 8007186 | `.ci/run` | fa7e4d0 |
-| CI on two cores | At most 90 minutes | Passed in 142 minutes 46 seconds, empty HOME and compiler cache, `taskset` on two cores (known issue) | `.ci/run` | 6ba1775 |
+| CI on two cores | At most 90 minutes | Passed in 120 minutes 25 seconds (231 CPU-minutes), empty HOME and compiler cache, `taskset` on two otherwise idle cores (known issue) | `.ci/run` | e6e8244 (the CI changes of 4e424af on the RTL of dd1699a) |
 
 The large build's top-level run left `mw_xbuf`, `mw_ybuf`, `mw_comb`,
 `mw_lane` and `mw_racc` as black boxes. Every unit is also synthesized alone
@@ -168,9 +168,9 @@ against the SDC's 750 ps budgets.
 | `mw_rd_mgr` | 10,763 | 0 | 0 | 1,502.0 | 3f31e02 |
 | `mw_decode` | 137,679 | 0 | 0 | 772.2 | 3f31e02 |
 | `mw_lane` | 46,384 | 0 | 0 | 1,045.9 | 3f31e02 |
-| `mw_fp_mul` | 26,542 | 0 | 0 | 997.9 | 37a4229 |
+| `mw_fp_mul` | 26,542 | 0 | 0 | 997.9 | 3f31e02 |
 | `mw_racc` | 57,645 | 0 | 0 | 1,336.3 | 3f31e02 |
-| `mw_fp_add` | 5,663 | 0 | 0 | 1,276.1 | 37a4229 |
+| `mw_fp_add` | 5,663 | 0 | 0 | 1,276.1 | 3f31e02 |
 | `mw_comb` | 309,348 | 5 | 0 | 246.6 | 55b4aed |
 | `mw_xbuf` | 370,827 | 384 | 0 | 911.5 | dd1699a |
 | `mw_ybuf` | 326,965 | 207 | 0 | 775.9 | 3f31e02 |
@@ -178,10 +178,12 @@ against the SDC's 750 ps budgets.
 | `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | 3f31e02 |
 | `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | 3f31e02 |
 
-The files of `mw_comb` are the same in 55b4aed and 3f31e02, and those of
-`mw_fp_mul` and `mw_fp_add` the same in 37a4229 and 3f31e02. `mw_xbuf` was
+The files of `mw_comb` are the same in 55b4aed and 3f31e02. `mw_xbuf` was
 run on dd1699a, before `mw_fifo` gained its `KNOWN_EMPTY` parameter, which
-`mw_xbuf` leaves at 0.
+`mw_xbuf` leaves at 0. The tightest port paths are those of `mw_decode`
+(50.5 ps, `s_str_data` to `m_str_pop`) and `mw_ybuf` (84.8 ps, `job_beta`
+to the writeback's burst address), both against the 750 ps budgets at each
+end.
 
 ## Layout
 
@@ -227,7 +229,7 @@ release.
 |---|---|
 | Figures on earlier RTL | The large build's whole synthesis used a2dc226, which has the registered and buffered abort of the release but not its later changes: the decoder's zeroed record, the known-empty FIFOs, the reset of the x beat stage's output word and of the walk's y address, the read burst framing of `mw_rd_mgr`, the write counters stepped as one sum and the descriptor's early last beat check. A second whole run on the release RTL was started and stopped, because it could not end in the time left. Every unit that those changes touch is synthesized alone on 3f31e02 and meets (table below). The large build's top level with black boxes ran on ed34d55, which lacks the read burst framing and the write counter change. The 200-seed regressions of both builds are of 6c4f655 and coverage of ea36b08, whose RTL lacks every change of this release's sign-off (the new resets and known-empty FIFOs, the registered abort and the read burst framing). On the release RTL the small build's 200 seeds passed once from a verification branch, and the large build's were not run. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out and met. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_racc` routed globally and were stopped in detailed routing when the time ran out, with no result. `mw_seq` failed twice in hold repair after clock tree synthesis with `RSZ-0060`, the flow's limit of hold buffers (20% of the instances): its worst endpoints are the write data pins of the table store's `fakeregfile_32x46` macros, 67.2 ps short before repair, and with a 5 ps hold margin instead of 10 ps it ended 0.6 ps short at the same limit. Larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
-| CI on two cores | `.ci/run` passed in 142 minutes 46 seconds (8,555 s for the make) in a clean clone of 6ba1775 with an empty HOME and compiler cache, pinned to two cores with `taskset`, over the 90-minute aim and the 120-minute limit of CI, so a submission from a two-core machine would not land. Other work shared those two cores during the first part of the run. The make used about 258 CPU-minutes: the mutant rows 8,035 s (M64, whose `test_en` fault changes the whole model so that its copy rebuilds the small harness with nothing from the cache, 1,802 s), the top-level suites 2,053 s, the cold harness builds 2,035 s, the mutant proofs 1,890 s, the unit tests 836 s, the model checks 220 s, the case packs 181 s, and elab, lint, formal and `make gate-rtl` 238 s. `.ci/run` prints this breakdown at its end. |
+| CI on two cores | In the second of two attempts `.ci/run` passed in 120 minutes 25 seconds (7,215 s for the make, 231 CPU-minutes) in a clean clone of e6e8244 with an empty HOME and compiler cache, pinned to two otherwise idle cores with `taskset`. That is over the 90-minute aim and 25 seconds over CI's 120-minute limit, so a submission from a two-core machine may not land. The first attempt (6ba1775) took 142 minutes 46 seconds and 258 CPU-minutes. The run kept both cores busy to its end, so its time is set by CPU: mutant rows 6,401 CPU-s, top-level suites 2,693, mutant proofs 2,040, harness builds 1,227, unit tests 998, model checks 215, case packs 45, and elab, lint, formal and `make gate-rtl` 227. Since then the x buffer bench stops at its first error in a mutant run, which was not measured in a full run. Reaching 90 minutes needs about 60 fewer CPU-minutes. `.ci/run` prints this breakdown at its end. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
