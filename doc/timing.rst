@@ -1289,9 +1289,9 @@ A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
 multiplier, both builds' y buffer banks and the large build's x buffer bank
 are laid out, and the x buffer bank holds the SECDED words without their
-encoder and decoder. The layouts of ``mw_cmd`` and ``mw_seq`` stopped in
-global routing with no result, and ``mw_racc`` (56,494 cells) was not run
-for memory. ``mw_decode``, ``mw_comb``, ``mw_xbuf``, ``mw_ybuf``,
+encoder and decoder. The layouts of ``mw_cmd`` and ``mw_racc`` were stopped
+in detailed routing with no result, and ``mw_seq`` fails hold repair at the
+flow's buffer limit (see Layout results). ``mw_decode``, ``mw_comb``, ``mw_xbuf``, ``mw_ybuf``,
 ``mw_fetch`` and both top levels do not fit the machine. ``mw_lane``,
 ``mw_wr_mgr``, ``mw_rd_mgr``, ``mw_pwr`` alone, the x buffer replica and
 lane, the small build's x buffer bank and the SECDED units alone were not
