@@ -1369,9 +1369,8 @@ AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
 ``make gate UNIT=mw_spmv_top BUILD_KIND=small`` on the synthesized netlist.
 Its checks are under Gate-level simulation in the timing guide, and its
 results under Gate-level results in the same guide. ``make test``, and so
-CI, runs ``make gate-rtl``, which passes on commit d8841a7. The netlist run
-needs a synthesized netlist, so it is not part of CI. It fails on the
-netlist of that commit and is listed under the known issues.
+CI, runs ``make gate-rtl``. The netlist run needs a synthesized netlist, so
+it is not part of CI. Both pass on the release RTL (commit 3f31e02).
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2374,8 +2373,9 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make -j3 coverage TB_JOBS=3
-TB_COMPILE_JOBS=2`` on commit ea36b08, whose ``rtl/`` is that of the release
-(tag ``rtl-release``), on a shared machine at a load average between 8 and 27.
+TB_COMPILE_JOBS=2`` on commit ea36b08, whose ``rtl/`` lacks this release's
+registered abort, known-empty FIFOs, later resets and read burst framing, on
+a shared machine at a load average between 8 and 27.
 It built both coverage harnesses and the nine unit benches, ran the nine unit
 tests, the small CI suite (187 passed, 0 failed) and the large CI suite (129
 passed, 0 failed), and the report ended with ``coverage: PASS`` after 73

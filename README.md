@@ -215,7 +215,7 @@ the commit given with each.
 | `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | |
 | `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | |
 | `mw_fetch` | Large, small | Not laid out | 384,599 cells (9490dca) and 108,419 (d8841a7), past the memory of the machine | |
-| `mw_spmv_top` | Large, small | Not laid out | Never synthesized whole (large) and 927,528 cells (d8841a7), past the memory of the machine | |
+| `mw_spmv_top` | Large, small | Not laid out | 3,295,974 cells (a2dc226) and 929,000 (3f31e02), past the memory of the machine | |
 
 ## Known issues
 
