@@ -210,7 +210,7 @@ the commit given with each.
 | `mw_wr_mgr` | Large, small | Not laid out | 10,490 cells (9490dca) and 10,497 (d8841a7), not run | |
 | `mw_decode` | Large, small | Not laid out | 136,571 cells (1a634d7), past the memory of the machine, and 30,881 (d8841a7), not run | |
 | `mw_lane` | Large, small | Not laid out | 46,679 cells (35f907d) and 46,401 (d8841a7) with its multiplier, not run | |
-| `mw_racc` | Large, small | Not laid out | 57,645 cells (large, RTL the same as 3f31e02); routed globally with no overflow and hold repaired with no endpoint below zero, then stopped in detailed routing for time, at about 1 GB. Not run in the small build | dd1699a |
+| `mw_racc` | Large, small | Not laid out | 57,645 cells (large, RTL the same as 3f31e02); routed globally with no overflow and hold repaired with no endpoint below zero, then stopped in detailed routing for time, at 2.6 GB and rising. Not run in the small build | dd1699a |
 | `mw_comb` | Large, small | Not laid out | 309,155 cells (f8751bf) and 62,522 (d8841a7), past the memory of the machine | |
 | `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | |
 | `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | |
