@@ -122,8 +122,8 @@ with the ASAP7 platform.
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
 initial state. The RTL of release 1.0 is `rtl/` of commit 3f31e02 (tag
-`rtl-release`), and every
-later commit changes only the testbench, the CI scripts and the documents.
+`rtl-release`), and every later commit changes only the testbench, the CI
+scripts and the documents.
 Figures measured on other commits are named as such, and the known issues
 say what their RTL lacks.
 
