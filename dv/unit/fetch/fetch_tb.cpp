@@ -903,6 +903,39 @@ bool test_bulk() {
   return true;
 }
 
+// Abort after a read error and drain. Descriptor reads belong to no job and
+// complete; the rest of the job's traffic is dropped.
+void abort_and_drain(Bench& bench) {
+  bench.checking = false;
+  bench.top->abort_port = 1;
+  uint64_t abort_start = g_cycle;
+  bench.tbl_expect.clear();
+  bench.tbl_last.clear();
+  bench.tbl_err.clear();
+  bench.tbl_zero.clear();
+  bench.yold_expect.clear();
+  bench.xloads.clear();
+  for (int i = 0; i < 50; i++) bench.step();
+  bench.side_traffic = false;
+  while (!(bench.top->idle && bench.outstanding == 0) && g_cycle - abort_start < 5000) bench.step();
+  CHECK(bench.top->idle, "not idle after abort");
+  CHECK(bench.outstanding == 0, "bursts outstanding after abort");
+  std::printf("  idle %llu cycles after abort\n", (unsigned long long)(g_cycle - abort_start));
+  CHECK(bench.err_reports == 1, "read error reported %d times", bench.err_reports);
+  bench.top->abort_port = 0;
+  bench.step();
+}
+
+// Run a clean job after an abort
+bool run_job_after_abort(Bench& bench) {
+  bench.zero_lo = bench.zero_hi = 0;
+  bench.checking = true;
+  bench.side_traffic = true;
+  bench.side_requests = 20;
+  bench.make_job(false, 2000, 2, false);
+  return bench.run_until_done(100000, "after abort");
+}
+
 // SLVERR in mid-job, abort, then a clean job
 bool test_slverr() {
   std::printf("slverr: read error in mid-job, abort and recovery\n");
@@ -929,35 +962,11 @@ bool test_slverr() {
   CHECK(bench.sinks[error_lane].val_done >= past, "lane %d stalled after the read error", error_lane);
   std::printf("  lane %d delivered %llu values past the failing burst\n", error_lane,
               (unsigned long long)(bench.sinks[error_lane].val_done - 1500));
-  bench.checking = false;
-  bench.top->abort_port = 1;
-  uint64_t abort_start = g_cycle;
-
-  // Descriptor reads belong to no job and complete; the rest is dropped
-  bench.tbl_expect.clear();
-  bench.tbl_last.clear();
-  bench.tbl_err.clear();
-  bench.tbl_zero.clear();
-  bench.yold_expect.clear();
-  bench.xloads.clear();
-  for (int i = 0; i < 50; i++) bench.step();
-  bench.side_traffic = false;
-  while (!(bench.top->idle && bench.outstanding == 0) && g_cycle - abort_start < 5000) bench.step();
-  CHECK(bench.top->idle, "not idle after abort");
-  CHECK(bench.outstanding == 0, "bursts outstanding after abort");
-  std::printf("  idle %llu cycles after abort\n", (unsigned long long)(g_cycle - abort_start));
-  CHECK(bench.err_reports == 1, "read error reported %d times", bench.err_reports);
-  bench.top->abort_port = 0;
-  bench.step();
+  abort_and_drain(bench);
 
   CHECK(bench.dsc_beats > 0, "no descriptor read completed");
   bench.settings.error_addr = ~0ULL;
-  bench.zero_lo = bench.zero_hi = 0;
-  bench.checking = true;
-  bench.side_traffic = true;
-  bench.side_requests = 20;
-  bench.make_job(false, 2000, 2, false);
-  return bench.run_until_done(100000, "after abort");
+  return run_job_after_abort(bench);
 }
 
 // RLAST early or late on one value stream or table burst in mid-job, then
@@ -1010,33 +1019,10 @@ bool test_rlast(bool table, bool early) {
   CHECK(bench.ready_low == bench.ready_low_expect, "RREADY low %llu cycles, expected %llu",
         (unsigned long long)bench.ready_low, (unsigned long long)bench.ready_low_expect);
   std::printf("  RREADY low %llu cycles\n", (unsigned long long)bench.ready_low);
-  bench.checking = false;
-  bench.top->abort_port = 1;
-  uint64_t abort_start = g_cycle;
-
-  // Drop job traffic, let descriptor reads complete, then run a clean job
-  bench.tbl_expect.clear();
-  bench.tbl_last.clear();
-  bench.tbl_err.clear();
-  bench.tbl_zero.clear();
-  bench.yold_expect.clear();
-  bench.xloads.clear();
-  for (int i = 0; i < 50; i++) bench.step();
-  bench.side_traffic = false;
-  while (!(bench.top->idle && bench.outstanding == 0) && g_cycle - abort_start < 5000) bench.step();
-  CHECK(bench.top->idle, "not idle after abort");
-  CHECK(bench.outstanding == 0, "bursts outstanding after abort");
-  CHECK(bench.err_reports == 1, "read error reported %d times", bench.err_reports);
-  bench.top->abort_port = 0;
-  bench.step();
+  abort_and_drain(bench);
 
   bench.settings.frame = Settings::kFramed;
-  bench.zero_lo = bench.zero_hi = 0;
-  bench.checking = true;
-  bench.side_traffic = true;
-  bench.side_requests = 20;
-  bench.make_job(false, 2000, 2, false);
-  return bench.run_until_done(100000, "after abort");
+  return run_job_after_abort(bench);
 }
 
 // Reset in mid-traffic, then an access in the first cycle after reset
