@@ -344,7 +344,7 @@ values at or above the build's ``LANES`` read zero from every lane counter.
 
 A lane is busy from the cycle its job enters the datapath until the end of its
 last tile passes its multiplier issue point, or, when the job is aborted,
-until the job leaves the datapath. Every busy cycle of a lane is
+until the abort starts. Every busy cycle of a lane is
 counted under exactly one of four classes, in this order of priority:
 
 .. list-table::
@@ -368,10 +368,10 @@ counted under exactly one of four classes, in this order of priority:
      - has no nonzero waiting: a value, index or structure stream is empty,
        the decoder has not dealt the lane's next row, or a tile end passes
 
-So ``CNT_LANE_BUSY`` equals the sum of the other four lane counters whenever
-the lane is not busy, and over a job that completes with ``OK``,
-``CNT_LANE_NNZ`` of lane ``l`` equals the nonzeros dealt to lane ``l``. An
-aborted job can leave it lower.
+``CNT_LANE_BUSY`` is formed as the sum of the other four lane counters, so
+the five reads agree whenever the lane is not busy. Over a job that completes
+with ``OK``, ``CNT_LANE_NNZ`` of lane ``l`` equals the nonzeros dealt to lane
+``l``, and an aborted job can leave it lower.
 ``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` count words as read from a bank: a
 read shared by several lanes of one replica counts once, and each replica
 counts its own reads. ``ECC_STATUS[15:0]`` counts the same corrected words
@@ -927,6 +927,9 @@ Outputs are driven from flops, with these exceptions:
 
 * ``pready`` and every AXI valid and ready output are ANDed with ``rst_n``,
   so they are low from the first cycle of a reset.
+* ``rready`` is also decoded from the read manager's burst state, and it is
+  low while a port supplies the beats of a burst that ended early (see
+  Errors).
 * ``prdata`` and ``pslverr`` follow the APB inputs in the access phase.
 * ``qactive`` ORs ``s_apb_psel`` into a registered term (see Q-channel).
 
@@ -937,8 +940,9 @@ Test enable
 else. While it is high every gate passes ``clk``, so that scan insertion can
 reach every gated flop. It does not bypass the reset, the synchronizer or the
 memories. You must hold it low in functional use, whether it is tied or
-driven by a test controller. No test of the project runs with ``test_en``
-high.
+driven by a test controller. Every testbench holds ``test_en`` low. Only
+mutant M64 of the test plan ties the gates' test enable high, in its own
+copy of the RTL.
 
 SRAM macros
 ~~~~~~~~~~~
