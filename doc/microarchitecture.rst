@@ -172,13 +172,15 @@ with ``PRIOR_WRITE_ERROR``. The power manager (``mw_pwr``), with the
 Q-channel logic and the unit clock enables, sits inside the command
 processor's hierarchy.
 
-The counters are in ``mw_cmd_cnt``, under the register file. Each event input
-is registered once before it is counted, so a counter trails its event by two
-cycles. The byte counters count beats and read as bytes with five zero bits
-below. Every 64-bit pair has its own high-half latch, so you can interleave the
-reads of two pairs. A write of ``CTRL.CNT_CLEAR`` zeroes every counter and
-latch at the end of the access, and an event of the cycle before the access
-can still be counted after it.
+The counters are in ``mw_cmd_cnt``, under the register file. The read and
+write beats, the SECDED counts and the lane classes are registered once
+before they are counted, so those counters trail their events by two cycles.
+The job, nonzero and busy counters take their inputs directly. The byte
+counters count beats and read as bytes with five zero bits below. Every
+64-bit pair has its own high-half latch, so you can interleave the reads of
+two pairs. A write of ``CTRL.CNT_CLEAR`` zeroes every counter and latch at
+the end of the access phase, and a registered event of that cycle is
+counted after the clear.
 
 A lane keeps four 32-bit counters, one per cycle class. ``CNT_LANE_BUSY`` is
 their sum, because every busy cycle is in exactly one class. The counts of
@@ -441,15 +443,15 @@ arrives.
 
 A dropped burst is still outstanding at the memory after it has left the
 tracker, so the port takes no burst during a drop and never has more than 32
-bursts outstanding. ``rready`` is decoded from registers (``fill_reg``, the
-registered beat's valid and ``rlast``, ``count_reg`` and the tracker's head
-length) and not from the R channel inputs. The clients in ``mw_fetch`` and
-its read error report take the error beats like any SLVERR beat, so the fetch
-needs no change for this rule.
+bursts outstanding. ``rready`` is decoded from registers (``fill_reg``,
+``drop_reg``, the registered beat's valid and ``rlast``, ``count_reg`` and the
+tracker's head length) and not from the R channel inputs. The clients in
+``mw_fetch`` and its read error report take the error beats like any SLVERR
+beat.
 
-The length costs 3 bits in each tracker entry, which grows from 47 to 50 bits,
-so the tracker of a port holds 1,600 bits and is still built from flops, below
-the 4,096 bits at which ``mw_fifo`` uses a RAM.
+A tracker entry holds 50 bits, 3 of them the length, so the tracker of a port
+holds 1,600 bits and is built from flops, below the 4,096 bits at which
+``mw_fifo`` uses a RAM.
 
 .. list-table:: Read manager framing registers
    :header-rows: 1
@@ -799,9 +801,9 @@ When a window entry is removed, only the occupied entries above it move down.
      - A finished row is sent on the port
 
 A context is finished when it is closed, its next position equals its segment
-count and its sum is not busy. Every allocated context is also queued in
-allocation order, up to two per cycle, and only the head of that queue and the
-context behind it can be sent. A turn register names the port of the next row.
+count, its sum is not busy and its parity is that of the tile being output.
+Every allocated context is also queued in allocation order, up to two per
+cycle, and only the head of that queue and the context behind it can be sent. A turn register names the port of the next row.
 The head goes to that port when it is finished and the port's output register
 has room, and in the same cycle the context behind it goes to the other port
 if it is finished too and that port has room. A sent context leaves the queue
@@ -1741,8 +1743,8 @@ this way:
 * ``u_stage`` of the x beats in ``mw_fetch_chunk``, whose entry and count
   the x buffer decodes into ``s_xld_ready`` before the valid masks it.
 
-Two readers still compare an unwritten entry and mask the result with a
-valid bit afterwards: the beat count of ``u_tags`` in ``mw_seq_tbl`` and the
+Two readers compare an unwritten entry and mask the result with a valid
+bit afterwards: the beat count of ``u_tags`` in ``mw_seq_tbl`` and the
 burst length of ``u_wo_fifo`` in ``mw_wr_mgr``. In a gate-level simulation
 from unknown flops that AND masks the unknown value only as long as the
 synthesized logic keeps it as the last gate. The zero of a ``KNOWN_EMPTY``
