@@ -186,7 +186,7 @@ A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
 name is unique across the files. A case gives ``build``, ``seed``, optional
 ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
 ``resume``, ``block``, ``sleep``, ``sleep_write``, ``power``, ``counters``,
-``gate``), an optional ``reset_reads`` (the read bursts a
+``gate``, ``stall``, ``regress``), an optional ``reset_reads`` (the read bursts a
 ``reset`` or ``reset_idle`` run waits for before it asserts ``rst_n``, 4 by
 default) and a
 list of ``jobs``. The seed of job ``i`` is
@@ -440,7 +440,7 @@ fields to read back, so a field that the header gives too narrow or too wide
 fails as well.
 
 The packer is Python and keeps its own constants. ``make model-check`` first
-runs ``dv/packer/check_header.py``, which evaluates the header's macros and
+runs ``dv/packer/check_header.py`` (``make header-check``), which evaluates the header's macros and
 structures and compares them with the packer's status codes, descriptor,
 lane table, tile table and structure entry constants, every 16-bit structure
 entry word and the ``ECC_INJECT`` fields. It fails on any difference and on
@@ -762,7 +762,8 @@ to the design review.
      - Single flips of y tag bits on a row read by the read-modify-write
        and on a row read only by the writeback, and double flips within the
        tag and across the tag and the check or value bits, each double
-       followed by a good job after ``RESUME``, in both precisions
+       followed by a good job after ``RESUME``, in both precisions. The
+       block-format case exists in the small build only.
      - SECDED of the y tag
      - R7
    * - ``secded_x_halves``
@@ -1183,7 +1184,10 @@ case's ``plusargs`` key, which the top-level runner appends to the plain
 run. The case is then listed in ``dv/tests/known_issues.txt`` with its
 reason until the RTL is fixed. The regression reports a listed seed as
 ``KNOWN`` and not as a failure, and a listed seed that passes as
-``UNEXPECTED PASS``.
+``UNEXPECTED PASS``. ``dv/tests/cases/regress_large.json`` holds one kept
+seed, ``large_regress_362`` (four block-interleaved jobs, tagged ``regress``),
+which is not listed and runs in the large build's CI suite as
+``run large_regress_362`` with its seed's harness settings.
 
 Running
 -------
@@ -1238,13 +1242,18 @@ a bench are listed in ``dv/tests/cases/``.
      - ``racc_seeds.txt``
    * - ``test-comb``
      - ``mw_comb``
-     - 16 and 4 lanes, ``comb_seeds.txt``
+     - 16 and 4 lanes (``test-comb-16``, ``test-comb-4``),
+       ``comb_seeds.txt``
    * - ``test-decode``
      - ``mw_decode``
-     - 16 and 4 lanes, ``decode_seeds.txt``
+     - 16 and 4 lanes (``test-decode-16``, ``test-decode-4``),
+       ``decode_seeds.txt``
    * - ``test-fetch``
      - ``mw_fetch`` with its read managers
-     - Both builds, ``fetch_seeds.txt``
+     - The small build (``test-fetch-small``) runs every test (``rate``,
+       ``window``, ``bulk``, ``random``, ``slverr``, ``rlast``, ``reset``)
+       and the large build (``test-fetch-large``) ``rate``, ``bulk``,
+       ``random`` and ``rlast``, ``fetch_seeds.txt``
    * - ``test-xbuf``
      - ``mw_xbuf``
      -
@@ -1271,7 +1280,10 @@ Top-level suite
 The top-level targets build the testbench for a build, pack the cases they
 need and run them through ``dv/tb/run_top.py``. Every run prints ``PASS`` or
 ``FAIL`` with its test name as it finishes, and the log of a failing run is
-named on the same line.
+named on the same line. The runner's ``--suite`` is ``ci``, ``throughput`` or
+``known`` in the targets below. Called by hand it defaults to ``quick``, which
+makes only the plain ``run <case>`` of every case of the build that is not
+tagged ``throughput``, and ``--case`` limits any suite to the cases named.
 
 .. list-table::
    :header-rows: 1
@@ -1289,7 +1301,14 @@ named on the same line.
      - The throughput cases of both builds, known issues included, then
        ``dv/tb/throughput_report.py``
      - 1 on any failure and on any missed target, a known one included
-   * - ``regress``, ``regress-ci-large``, ``regress-ci-small``
+   * - ``power``
+     - The throughput cases of both builds, then ``dv/tb/power_report.py`` on
+       their enable probes (see Enable probes in the microarchitecture guide)
+     - 1 on a missed power target, a missing probe kind, a probe line that
+       does not parse or a run whose log reports a failure, but not on a
+       missed throughput target
+   * - ``regress``, ``regress-large``, ``regress-small``, ``regress-ci``,
+       ``regress-ci-large``, ``regress-ci-small``
      - Random regression seeds (see Random regression)
      - 1 on any failure that is not a known issue
 
@@ -2585,11 +2604,10 @@ copy of the accumulator bench with its eight profiles and five more full-rate
 profiles of long and mixed segments, found at most 16 entries in use, so the
 file is listed as known.
 
-The two bins of ``ECC_ERROR`` before the first nonzero were listed as
-unreachable before. They are hit by the SECDED cases, because the moment of
-an error that is not an injected response is the job's last read address,
-and in these jobs every read address issues before the first value beat
-returns. They left the known list.
+The two bins of ``ECC_ERROR`` before the first nonzero are hit by the
+SECDED cases and are not listed. The moment of an error that is not an
+injected response is the job's last read address, and in these jobs every
+read address issues before the first value beat returns.
 
 .. list-table::
    :header-rows: 1
