@@ -17,7 +17,7 @@ load in flight was first left out of the RTL and went in once T1 to T3 were
 settled. A row of severity *Holds* records a case that the review worked
 through and found correct, and its fix column says why. Rows T22 and T23 are
 weaknesses shown by the cycle account of ``make throughput``. Rows T24 to T43 come from a
-review of the next changes, made before their RTL was read: the decoder's
+review of three later changes, made before their RTL was read: the decoder's
 double step (a cycle that serves the lanes due at finish time t also serves
 those due at t+1, with deeper lane job queues), the combiner's storage
 resized for the decoder's lead, and a second x load in flight with the
