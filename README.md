@@ -95,9 +95,9 @@ make lint test elab
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible and Icarus
 Verilog must be on PATH, with the Python packages of `dv/requirements.txt`.
 When ccache is installed, every C++ compile goes through it. `.ci/run`
-installs the packages and runs `make test lint elab formal mutants` in one
-make. The synthesis, layout and gate-level targets need the OpenROAD flow
-with the ASAP7 platform.
+installs the packages and runs `make mutant-proofs test lint elab formal
+mutants` in one make. The synthesis, layout and gate-level targets need the
+OpenROAD flow with the ASAP7 platform.
 
 | Target | What it does |
 |---|---|
