@@ -2054,9 +2054,9 @@ checkers of ``dv/chk/`` and run in the Verilator tests.
        at most 32 writes between AW and B
      - ``abc pdr``, prove
 
-The results below were measured with ``make formal -j2`` on 8 cores that
-other jobs kept at a load average of about 30. The whole run took 2 minutes
-21 seconds.
+The results below were measured with ``make formal -j2`` on commit 7748b77,
+whose RTL is that of the release, on 6 cores shared with other jobs. The
+whole run took 2 minutes 1 second.
 
 .. list-table::
    :header-rows: 1
@@ -2066,41 +2066,37 @@ other jobs kept at a load average of about 30. The whole run took 2 minutes
      - Time
    * - ``mw_ecc_x``
      - Pass, depth 8
-     - 22 s
+     - 16 s
    * - ``mw_ecc_y-value``
      - Pass, depth 8
-     - 25 s
+     - 18 s
    * - ``mw_ecc_y-word``
      - Pass, depth 8
-     - 13 s
+     - 22 s
    * - ``mw_fifo-reg``
      - Pass
-     - 14 s
+     - 6 s
    * - ``mw_fifo-ram``
      - Pass
-     - 26 s
+     - 14 s
    * - ``mw_comb_free-contexts5``
      - Pass
-     - 53 s
+     - 37 s
    * - ``mw_comb_free-contexts4``
      - Pass
-     - 11 s
+     - 6 s
    * - ``mw_pwr``
      - Pass
      - 2 s
    * - ``mw_rd_mgr-axi``
      - Pass
-     - 83 s
+     - 43 s
    * - ``mw_rd_mgr-frame``
      - Pass
-     - 157 s
+     - 45 s
    * - ``mw_wr_mgr``
      - Pass
-     - 26 s
-
-The two read manager rows come from a later ``make formal -j2`` on commit
-5b15f44, run on cores 0 to 5 beside a ``make test-top-small``, in which all
-11 proofs passed in 5 minutes 24 seconds.
+     - 20 s
 
 The wrappers assume that reset is asserted in the first cycle and that the
 other side keeps its own rules. In the Q-channel proof the controller holds
