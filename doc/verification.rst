@@ -1464,36 +1464,24 @@ value, so that the reset reached the flop only through the flop itself. The
 counter is written as one sum, and ``mw_wr_mgr`` synthesized alone from
 that form clears it in reset.
 
-The results below were measured on commit af5c871, except the top-level
-suites and the mutant runs, which were run on commit 9fc5cf6. That commit
-changes only documents.
+The bench gives these results on the release RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
+     - Commit
      - Result
    * - ``make gate-rtl``
+     - 7748b77
      - Passes. All 17 control output bits are known after 8 reset cycles,
        the doorbell is at cycle 40, the interrupt at cycle 382, and the 16
        y rows and the record match the model at cycle 400
-   * - ``make lint``, ``make elab``, ``make test-ybuf``
-     - Pass
-   * - ``make test-top-small TB_JOBS=3``
-     - 187 passed, 0 failed, in 7.5 minutes
-   * - ``make test-top-large TB_JOBS=3``
-     - 129 passed, 0 failed, and ``large_regress_362`` skipped as a known
-       issue, in 12.3 minutes
-   * - ``dv/mutants/run.sh`` on the rows next to the changed lines
-     - M7 and M17 (``mw_wr_mgr.v``) still apply and are killed by
-       ``test-top-small``, and M41, M46 and M80 (``mw_ybuf_store.v``) by
-       ``test-ybuf``
-   * - The bench built by hand with Verilator 5.052 (``--binary --timing
-       --x-initial unique --x-assign unique``), run with
-       ``+verilator+rand+reset+2`` and seeds 1 to 10
-     - All 10 seeds pass. With only ``mw_ybuf_store.v`` taken back to its
-       unreset port select, seeds 1, 2, 4, 5 and 9 end with ``STATUS``
-       0x602 (``ECC_ERROR``) and the other five pass
+   * - ``make gate UNIT=mw_spmv_top BUILD_KIND=small``
+     - 3f31e02
+     - Passes on the netlist of the small build's whole synthesis, with
+       every control output known after reset, the interrupt at cycle 382
+       and the 16 rows and the record matching the model at cycle 400
 
 Known issues
 ~~~~~~~~~~~~
