@@ -555,7 +555,8 @@ or the combiner order halts it, and a halt is taken out of the queued jobs
 rather than the lanes' time. ``make test-decode`` measures the rate on full
 blocks whose finish times cover every residue modulo eight. The testbench's
 model applies the same pairing rule, and with starved windows it accepts any
-record that pairs fewer steps.
+record that pairs fewer steps. The table gives its figures on commit
+38881b7, whose RTL is that of the release.
 
 .. list-table::
    :header-rows: 1
