@@ -522,14 +522,14 @@ units have no flop, so their only paths run from an input to an output.
      - 0
      - 246.6
      - 741.9
-     - a4c2132 (RTL identical to the release)
+     - 02b2e02
    * - ``mw_xbuf``
      - 370,827
      - 384
      - 0
      - 911.5
      - 223.8
-     - dd1699a (release RTL apart from ``mw_fifo.v``)
+     - 02b2e02
    * - ``mw_ybuf``
      - 326,965
      - 207
@@ -559,9 +559,8 @@ units have no flop, so their only paths run from an input to an output.
      - 338.7 and 345.2
      - 3f31e02
 
-The commits of ``mw_decode``, ``mw_lane``, ``mw_racc`` and ``mw_comb`` are
-those that recorded their runs. The RTL of ``mw_decode``, ``mw_racc`` and
-``mw_xbuf`` is unchanged from those commits to e44a43f.
+Commit 02b2e02 carries the release RTL, and its ``rtl/`` and ``syn/`` are
+those of 3f31e02.
 
 The tightest port path is that of ``mw_decode`` on 1a634d7, from
 ``s_str_data[49]`` through 20 cells of window and pop logic to

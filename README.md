@@ -172,16 +172,15 @@ against the SDC's 750 ps budgets.
 | `mw_fp_mul` | 26,542 | 0 | 0 | 997.9 | 3f31e02 |
 | `mw_racc` | 57,645 | 0 | 0 | 1,336.3 | 3f31e02 |
 | `mw_fp_add` | 5,663 | 0 | 0 | 1,276.1 | 3f31e02 |
-| `mw_comb` | 309,348 | 5 | 0 | 246.6 | 55b4aed |
-| `mw_xbuf` | 370,827 | 384 | 0 | 911.5 | dd1699a |
+| `mw_comb` | 309,348 | 5 | 0 | 246.6 | 02b2e02 |
+| `mw_xbuf` | 370,827 | 384 | 0 | 911.5 | 02b2e02 |
 | `mw_ybuf` | 326,965 | 207 | 0 | 775.9 | 3f31e02 |
 | `mw_wr_mgr` | 10,445 | 0 | 0 | 1,641.2 | 3f31e02 |
 | `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | 3f31e02 |
 | `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | 3f31e02 |
 
-The files of `mw_comb` are the same in 55b4aed and 3f31e02. `mw_xbuf` was
-run on dd1699a, before `mw_fifo` gained its `KNOWN_EMPTY` parameter, which
-`mw_xbuf` leaves at 0. The tightest port paths are those of `mw_decode`
+Commit 02b2e02 carries the release RTL, and its `rtl/` and `syn/` are
+those of 3f31e02. The tightest port paths are those of `mw_decode`
 (50.5 ps, `s_str_data` to `m_str_pop`) and `mw_ybuf` (84.8 ps, `job_beta`
 to the writeback's burst address), both against the 750 ps budgets at each
 end.
