@@ -800,55 +800,88 @@ this build, and every path through it missed the clock before placement.
    * - Make target
      - ``make synth UNIT=mw_spmv_top``
    * - Commit
-     - a2dc226
+     - 02b2e02 (the release RTL)
    * - Cells
-     - 3,295,974
+     - 3,306,316
    * - Macros
      - 951
    * - WNS, TNS (ps)
      - 0, 0
    * - Worst register path
-     - 335.3 ps, ``u_comb/g_adder[1].tag_ctx_reg[35]`` to
-       ``u_comb/ctx_next_reg[48][0]``, 42 cells
+     - 330.1 ps, ``u_comb/g_adder[1].tag_ctx_reg[33]`` to
+       ``u_comb/ctx_next_reg[38][1]``, 45 cells
    * - Worst port path
      - 495.2 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[25]``, 10 cells
    * - Worst clock gating check (22 gates, none unconstrained)
-     - 580.5 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[29]`` to
-       the enable of the fetch's gate
+     - 537.3 ps, ``u_fetch/g_port[1].g_lane[1].u_str/credit_reg[29]`` to
+       the enable of the fetch's gate, 37 cells
    * - Fetch credit
-     - 755.7 ps, from ``u_seq/abort`` through ``u_fetch/s_credit_valid``
+     - 768.2 ps, from ``u_seq/abort`` through ``u_fetch/s_credit_valid``
+       to ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[32]``, 19 cells
    * - Structure pop
-     - 580.5 ps, through ``u_decode/m_str_pop``
+     - 537.3 ps, through ``u_decode/m_str_pop``, the worst clock gating
+       check
    * - Between units
-     - ``u_seq`` to ``u_fetch`` 755.7 ps, ``u_decode`` to ``u_fetch``
-       1,039.2 ps, ``u_fetch`` to ``u_decode`` 449.7 ps, inside ``u_fetch``
-       613.9 ps
+     - ``u_seq`` to ``u_fetch`` 768.2 ps (the fetch credit path),
+       ``u_decode`` to ``u_fetch`` 1,009.5 ps, ``u_fetch`` to ``u_decode``
+       488.1 ps, inside ``u_fetch`` 582.6 ps
    * - Run time and peak memory
-     - Yosys 1 hour 15 minutes at 1.8 GB, OpenSTA 14 minutes at 12.1 GB
+     - Yosys 1 hour 5 minutes at 1.7 GiB, OpenSTA 14 minutes at 11.6 GiB
+
+The worst path from ``u_fetch`` to ``u_decode`` runs from
+``u_fetch/g_port[1].g_lane[0].u_str/credit_reg[29]`` to
+``u_decode/g_front[10].left[28]`` through 39 cells, and the worst path
+inside ``u_fetch`` runs from the same register through 40 cells into
+``u_fetch/g_port[6].g_lane[1].u_str/u_stage/g_two_regs.head1_reg[105]``.
+The worst path from ``u_decode`` to ``u_fetch`` ends at the same register.
+The only unconstrained endpoints are the expected ones of Constraints.
 
 The largest instances of the same run are listed below. As in the small
 build the row accumulators dissolve into the top level apart from their
-``u_ctx``, ``u_pool`` and ``u_rob``.
+``u_ctx``, ``u_pool`` and ``u_rob`` and their adders, so the breakdown
+gives no total for them. The counts that the summary's breakdown leaves
+out (``u_cmd``, ``u_wr_mgr``, the read managers, the multipliers and the
+parts of the row accumulators) are summed from the modules of the netlist.
+The top level's own logic, with the clock gates and the rest of the row
+accumulators, is 17,762 cells.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
      - Cells
+     - Macros
    * - ``u_fetch``
-     - 377,242
+     - 388,898 (each of its eight ``u_mgr`` 10,729)
+     - 349
    * - ``u_xbuf``
-     - 373,231 (each ``g_replica[i].u_replica`` 168,426)
+     - 372,550 (each ``g_replica[i].u_replica`` 168,523)
+     - 384 (192 per replica)
    * - ``u_ybuf``
-     - 329,533
+     - 328,920 (``u_wb`` 265,206)
+     - 207
    * - ``u_comb``
-     - 307,951
+     - 308,669
+     - 5
    * - ``u_decode``
-     - 137,522 (``u_scan`` 44,926)
+     - 137,245 (``u_scan`` 44,926)
+     - 0
    * - ``g_lane[0..15].u_lane``, each
-     - 46,592
+     - 46,592 (``u_mul`` 27,280)
+     - 0
+   * - ``g_lane[0..15].u_racc``, each
+     - ``u_pool`` 20,432, ``u_rob`` 19,665, ``u_ctx`` 6,334, and two
+       adders of 5,773
+     - 0
    * - ``u_seq``
-     - 37,719
+     - 37,640
+     - 6
+   * - ``u_cmd``
+     - 31,081
+     - 0
+   * - ``u_wr_mgr``
+     - 10,447
+     - 0
 
 OpenSTA needs about 12 GB for this netlist, so the run must not share the
 machine with another job of that size.
@@ -1267,22 +1300,14 @@ Limits
 ------
 
 The synthesis figures have no wire delay, clock skew or reset tree, and hold
-is checked only in layout. In the large build the paths between the five
-kinds of unit left as black boxes and the rest of the engine, the ports of
-``mw_fetch`` to the x buffer and the lanes among them, are timed only
-against the port budgets of the unit runs.
+is checked only in layout.
 
-The whole small build is timed on the release RTL (3f31e02). The large
-build's whole run used a2dc226, which has the registered and buffered abort
-but not the release's later changes: the decoder's zeroed record, the
-known-empty FIFOs, the reset of the x beat stage's output word and of the
-walk's y address, the read burst framing of ``mw_rd_mgr``, the write
-counters stepped as one sum and the descriptor's early last beat check. The
-units that those changes touch are timed alone on 3f31e02 (see Units). The
-top level with black boxes ran on ed34d55, which lacks the read burst framing
-and the write counter change, and ``mw_xbuf`` alone on dd1699a, before
-``mw_fifo`` gained its ``KNOWN_EMPTY`` parameter, which the x buffer leaves
-at 0.
+Both whole builds and every unit are timed on the release RTL. The whole
+large build, ``mw_xbuf`` and ``mw_comb`` ran on 02b2e02, whose ``rtl/`` and
+``syn/`` are those of 3f31e02, and the small build and the other units on
+3f31e02. The top level with black boxes ran on ed34d55, which lacks the
+read burst framing of ``mw_rd_mgr`` and the write counters of ``mw_wr_mgr``
+stepped as one sum.
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
