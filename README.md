@@ -147,7 +147,6 @@ say what their RTL lacks.
 | Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed on the RTL of dd1699a (known issue) | `make mutants` in `.ci/run` | e6e8244 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 929,000 cells, 208 macros, WNS 0, register and clock gates 668.1 ps, port 453.6 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps | `make synth UNIT=mw_spmv_top` | 02b2e02 |
-| Synthesis, large build's top level | No negative slack at 2,500 ps | Five kinds of unit as black boxes (see below), 539,890 cells, 355 macros, WNS 0, register 595.3 ps, port 236.2 ps, clock gates 902.3 ps | `make synth UNIT=mw_spmv_top BLACKBOXES="mw_xbuf mw_ybuf mw_comb mw_lane mw_racc"` | ed34d55 (known issue) |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
@@ -155,10 +154,8 @@ say what their RTL lacks.
 | CI on eight cores | About half an hour | Passed in 50 minutes 56 seconds with `make -j6` on a machine shared with other work, warm compiler cache; 28 minutes 22 seconds with eight quiet cores on 8007186 | `.ci/run` | fa7e4d0 |
 | CI on two cores | At most 90 minutes | Passed in 120 minutes 25 seconds (231 CPU-minutes), empty HOME and compiler cache, `taskset` on two otherwise idle cores (known issue) | `.ci/run` | e6e8244 (the CI changes of 4e424af on the RTL of dd1699a) |
 
-The large build's top-level run left `mw_xbuf`, `mw_ybuf`, `mw_comb`,
-`mw_lane` and `mw_racc` as black boxes. Every unit is also synthesized alone
-in the large build and timed at the slow corner at 2,500 ps, with its ports
-against the SDC's 750 ps budgets.
+Every unit is also synthesized alone in the large build and timed at the
+slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
 
 | Unit | Cells | Macros | WNS (ps) | Register slack (ps) | Commit |
 |---|---|---|---|---|---|
@@ -227,7 +224,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Figures on earlier RTL | The large build's top level with black boxes ran on ed34d55, which lacks the read burst framing of `mw_rd_mgr` and the write counters of `mw_wr_mgr` stepped as one sum. Both units are synthesized alone on 3f31e02 and meet (see Measured results), and the whole large build on 02b2e02 contains them. The 200-seed regressions of both builds are of 6c4f655 and coverage of ea36b08, whose RTL lacks every change of this release's sign-off (the new resets and known-empty FIFOs, the registered abort and the read burst framing). On the release RTL the small build's 200 seeds passed once from a verification branch, and the large build's were not run. |
+| Figures on earlier RTL | The 200-seed regressions of both builds are of 6c4f655 and coverage of ea36b08, whose RTL lacks every change of this release's sign-off (the new resets and known-empty FIFOs, the registered abort and the read burst framing). On the release RTL the small build's 200 seeds passed once from a verification branch, and the large build's were not run. |
 | Release runs not complete | `.ci/run` on the release tree (cb45260, eight cores of a machine shared with the synthesis and layout runs) was stopped for the release before it ended. By then lint, elab, the unit tests it had reached, the model check (238 of 238), both CI regressions, `make gate-rtl`, the small suite (193 passed, 0 failed), 77 runs of the large suite (0 failed), all 11 formal proofs, the proofs of mutants M13, M18, M21, M26, M27 and M28 and the kills of M6 and M73 had passed. The mutant table was otherwise last run whole on the RTL of dd1699a. Of the rows whose lines moved with this release's RTL changes, M10 (`test-fetch`) and M42 (`test-xbuf`, stopping at its first error) were also run again on their branches and keep their verdicts, and every other such row was checked only to apply to its old text. The eight-core CI time of the release tree is not measured. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out and met. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_racc` routed globally and were stopped in detailed routing when the time ran out, with no result. `mw_seq` failed twice in hold repair after clock tree synthesis with `RSZ-0060`, the flow's limit of hold buffers (20% of the instances): its worst endpoints are the write data pins of the table store's `fakeregfile_32x46` macros, 67.2 ps short before repair, and with a 5 ps hold margin instead of 10 ps it ended 0.6 ps short at the same limit. Larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
 | CI on two cores | In the second of two attempts `.ci/run` passed in 120 minutes 25 seconds (7,215 s for the make, 231 CPU-minutes) in a clean clone of e6e8244 with an empty HOME and compiler cache, pinned to two otherwise idle cores with `taskset`. That is over the 90-minute aim and 25 seconds over CI's 120-minute limit, so a submission from a two-core machine may not land. The first attempt (6ba1775) took 142 minutes 46 seconds and 258 CPU-minutes. The run kept both cores busy to its end, so its time is set by CPU: mutant rows 6,401 CPU-s, top-level suites 2,693, mutant proofs 2,040, harness builds 1,227, unit tests 998, model checks 215, case packs 45, and elab, lint, formal and `make gate-rtl` 227. Since then the x buffer bench stops at its first error in a mutant run, which was not measured in a full run. Reaching 90 minutes needs about 60 fewer CPU-minutes. `.ci/run` prints this breakdown at its end. |
