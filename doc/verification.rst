@@ -1631,6 +1631,13 @@ cannot reach the line, the row gets the test that can.
        because their lines lie in the RAM branch of ``mw_seq_store``, which
        only the large build elaborates
      - 5bc62dd
+   * - M12
+     - Catching test changed from ``test-top-small`` to ``test-dsc``, which
+       kills it in 7 seconds (the descriptor fetch never returns to idle
+       after the first case, and the bench's 20,000-cycle time-out fails it,
+       seen with ``dv/mutants/run.sh M12``), so that CI builds no top-level
+       harness for it
+     - 9e90263
 
 The five rows that left came back under their original ids as extra rows at
 the end of the table, each with its original fault on the line that now does
