@@ -423,6 +423,29 @@ def check_accounting(setup_path, products_path):
     return passed
 
 
+def check_setup(setup_path, args):
+    name = setup_path.stem
+    dump = args.y
+    passed = True
+    if args.run_model:
+        setup = json.loads(setup_path.read_text())
+        dump = setup_path.with_suffix(".model.y.bin")
+        command = [str(args.run_model), "--build", setup["build"], "--img", str(setup_path.with_suffix(".img")),
+                   "--out", str(dump)] + [str(job["desc_addr"]) for job in setup["jobs"]]
+        products = setup_path.with_suffix(".products.txt")
+        if args.accounting:
+            command[1:1] = ["--products", str(products)]
+        print(f"[check] {name}: running the reference model", flush=True)
+        run = subprocess.run(command)
+        if run.returncode:
+            print(f"[check] {name}: FAIL, the model exited with {run.returncode}")
+            return False
+        if args.accounting:
+            passed &= check_accounting(setup_path, products)
+    passed &= check_case(setup_path, dump, bool(args.run_model), args.exact_limit)
+    return passed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check Mweru-SpMV y results against SciPy and exact sums")
     parser.add_argument("setup", nargs="+", type=Path, help="case setup files (<case>.json)")
@@ -431,6 +454,8 @@ def main():
     parser.add_argument("--exact-limit", type=int, default=5000, help="largest job checked with fractions")
     parser.add_argument("--accounting", action="store_true",
                         help="with --run-model, check that the model forms every nonzero once in its row")
+    parser.add_argument("--stamp", metavar="SUFFIX",
+                        help="touch <case>SUFFIX beside each setup whose check passes, and go on past a crash")
     args = parser.parse_args()
     if args.y and len(args.setup) != 1:
         parser.error("--y takes one setup")
@@ -439,25 +464,21 @@ def main():
 
     passed = True
     for setup_path in args.setup:
-        name = setup_path.stem
-        dump = args.y
-        if args.run_model:
-            setup = json.loads(setup_path.read_text())
-            dump = setup_path.with_suffix(".model.y.bin")
-            command = [str(args.run_model), "--build", setup["build"], "--img", str(setup_path.with_suffix(".img")),
-                       "--out", str(dump)] + [str(job["desc_addr"]) for job in setup["jobs"]]
-            products = setup_path.with_suffix(".products.txt")
-            if args.accounting:
-                command[1:1] = ["--products", str(products)]
-            print(f"[check] {name}: running the reference model", flush=True)
-            run = subprocess.run(command)
-            if run.returncode:
-                print(f"[check] {name}: FAIL, the model exited with {run.returncode}")
-                passed = False
-                continue
-            if args.accounting:
-                passed &= check_accounting(setup_path, products)
-        passed &= check_case(setup_path, dump, bool(args.run_model), args.exact_limit)
+        if not args.stamp:
+            passed &= check_setup(setup_path, args)
+            continue
+
+        # Stamp each case that passes, so that one call checks many cases
+        stamp = setup_path.with_suffix(args.stamp)
+        stamp.unlink(missing_ok=True)
+        try:
+            case_passed = check_setup(setup_path, args)
+        except (Exception, SystemExit) as error:
+            print(f"[check] {setup_path.stem}: FAIL, the check stopped: {error}", flush=True)
+            case_passed = False
+        if case_passed:
+            stamp.touch()
+        passed &= case_passed
     print("[check] PASS" if passed else "[check] FAIL", flush=True)
     return 0 if passed else 1
 

@@ -34,6 +34,27 @@ $(MW_MODEL): $(MW_MODEL_SRC)
 	mkdir -p $(@D)
 	$(CXX) $(MW_MODEL_FLAGS) -o $@ dv/model/mw_ref_model.cpp dv/model/mw_ref_main.cpp
 
+# Run the model on every case and check its y in one call
+# Each call pays about a CPU-second to load NumPy and SciPy, which is more than most
+# checks take. The checker stamps each case that passes, and a case without a stamp
+# fails here unless the known issues list it.
+$(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok) &: $(MW_CASES:%=$(MW_CASE_OUT)/%.img) $(MW_MODEL) dv/check/mw_check.py \
+		dv/tests/known_issues.txt
+	@$(PYTHON) dv/check/mw_check.py --run-model $(MW_MODEL) --stamp .model.ok $(MW_CASES:%=$(MW_CASE_OUT)/%.json); \
+	status=0; \
+	for case in $(MW_CASES); do \
+	  if [ -e $(MW_CASE_OUT)/$$case.model.ok ]; then \
+	    if grep -Eq '^[a-z]+ '"$$case"'( |$$)' dv/tests/known_issues.txt; then \
+	      echo "[check] $$case: passes, but a run of it is listed in dv/tests/known_issues.txt"; \
+	    fi; \
+	  elif grep -Eq '^[a-z]+ '"$$case"'( |$$)' dv/tests/known_issues.txt; then \
+	    echo "[check] $$case: KNOWN, listed in dv/tests/known_issues.txt"; \
+	  else \
+	    echo "[check] $$case: FAIL"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
 # Run the model on one case and check its y
 # A case listed in the known issues prints KNOWN on a failed check and leaves no
 # stamp, so it runs again next time and reports when it passes.
