@@ -116,8 +116,11 @@ if [ "$check" = proof ]; then
 fi
 
 # Share the packed case images when the caller names them
-cases=()
-[ -n "${MUTANT_CASES:-}" ] && cases=("MW_CASE_OUT=$MUTANT_CASES")
+shared=()
+[ -n "${MUTANT_CASES:-}" ] && shared=("MW_CASE_OUT=$MUTANT_CASES")
+
+# Name the tree's own harness builds, so that a copy with a changed model compiles it at -O0
+shared+=("TB_REFERENCE=$(cd "$build" && pwd)")
 
 # Run the catching test; a build error or a wall-clock time-out is no kill
 log=$work/run.log
@@ -129,7 +132,7 @@ SECONDS=0
 # CI would run the other parts of a unit test (the second build of test-decode, say)
 # after the part that killed the row.
 timeout 2400 env -u MAKEFLAGS MW_STOP_AT_FAILURE=1 make -C "$work" BUILD=build TB_COMPILE_JOBS=2 TB_JOBS=2 TB_RUN_FLAGS=--fail-fast \
-  "${cases[@]}" "$test" >"$log" 2>&1
+  "${shared[@]}" "$test" >"$log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   finish failed 2 "time-out ($test, $SECONDS s)"

@@ -28,6 +28,15 @@ TB_CFLAGS := -ffp-contract=off -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/
 # of the generated C++, so it is compiled at -O0 to shorten the build.
 TB_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
+# A mutant copy names the build folder of the tree's own harness in TB_REFERENCE. When a
+# header of the copy's model differs from that harness's, every file misses ccache, so
+# the copy compiles them all at -O1, which takes about a third less time than -O2 and
+# simulates a few percent slower. At -O0 the compile is shorter still, but the harness
+# runs about four times slower, which costs more than it saves in a row that is killed
+# late in its suite (M85).
+TB_REFERENCE ?=
+TB_OPT_REBUILD ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
 # Fail on an implicit net, which a bind to a renamed port would otherwise leave undriven
 # Split the generated functions at 2,000 statements, because gcc's time grows faster than
 # the size of a function. With M64 (every clock gate's test_en tied high) the unsplit
@@ -49,7 +58,12 @@ $(BUILD)/tb-$(1)/Vmw_spmv_top.mk: $(TB_MODELS) $(TB_CHECKERS) $(TB_RTL_DEPS) $(T
 		-CFLAGS "$(TB_CFLAGS) $(3)" $(abspath $(TB_SOURCES)) -o Vmw_spmv_top > $(BUILD)/tb-$(1).log 2>&1 \
 		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
 	@echo "[tb] compiling the $(1) harness after its verilation"
-	$(MAKE) -s -j $(TB_COMPILE_JOBS) -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk $(TB_OPT) Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
+	@opt='$(TB_OPT)'; \
+	if [ -n '$(TB_REFERENCE)' ] && ! $(TB_DIR)/same_headers.sh $(BUILD)/tb-$(1) $(TB_REFERENCE)/tb-$(1); then \
+	  opt='$(TB_OPT_REBUILD)'; echo "[tb] the $(1) model's headers differ from $(TB_REFERENCE)/tb-$(1), compiling at $$$$opt"; \
+	fi; \
+	echo "$(MAKE) -s -j $(TB_COMPILE_JOBS) -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk $$$$opt Vmw_spmv_top"; \
+	$(MAKE) -s -j $(TB_COMPILE_JOBS) -C $(BUILD)/tb-$(1) -f Vmw_spmv_top.mk $$$$opt Vmw_spmv_top >> $(BUILD)/tb-$(1).log 2>&1 \
 		|| (tail -40 $(BUILD)/tb-$(1).log; exit 1)
 	@touch $$@
 
