@@ -1216,6 +1216,16 @@ because Python and NumPy take longer to start than most cases take to pack.
 It reads the case lists from ``dv/packer/mw_cases.py``, which imports neither,
 since every mutant copy's make reads them again.
 
+The model checks of those cases also run in one call. ``make model-check``
+calls ``mw_check.py --stamp .model.ok`` on every case, which touches
+``<case>.model.ok`` beside each case whose check passes and goes on past a
+case whose check stops with an error. Make then fails on every case without
+a stamp that the known issues do not list, and prints a listed one as
+``KNOWN``. One call per case spent about a CPU-second loading NumPy and SciPy,
+more than most checks take. Note that asking make for the stamp of one such
+case (as ``make gate-rtl`` does for its case) runs the whole call, and only a
+throughput case is checked alone.
+
 Unit tests
 ~~~~~~~~~~
 
@@ -1370,14 +1380,28 @@ constructors, reset and initial blocks runs once and is compiled at -O0.
 Verilator splits every generated function at 2,000 statements
 (``--output-split-cfuncs``), because gcc's time grows faster than the size of
 a function. The split small harness compiles in about a fifth less CPU time
-and simulates about an eighth slower. Without the split, the copy of mutant
-M64, which ties ``test_en`` of every clock gate high and so merges the clock
-domains, held one function of 10,510 lines that gcc did not finish in six
-CPU-minutes.
+and simulates about an eighth slower. The split large harness compiles in
+about half the CPU time, and four runs of the large suite on it took 101.1
+CPU-seconds against 103.2 unsplit (the harnesses of the RTL of dd1699a, run
+one at a time on an idle core), so the split costs the large suite nothing
+measurable. Without the split, the copy of mutant M64, which ties ``test_en``
+of every clock gate high and so merges the clock domains, held one function
+of 10,510 lines that gcc did not finish in six CPU-minutes.
 When ccache is installed, every C++ compile goes through it (``OBJCACHE``),
 so a rebuild after a small RTL change recompiles only the generated files
 that changed. The large testbench is the longest build, so you should
 build it once and reuse the folder.
+
+A mutant copy's make gets the tree's own build folder in ``TB_REFERENCE``.
+When any header of the copy's verilated model differs from that of the tree's
+harness, every file of the copy includes a changed header and misses ccache,
+and the copy is then compiled at ``OPT_FAST=-O1`` (``TB_OPT_REBUILD``). The
+small copy of M85 on 02b2e02 compiled in 192 CPU-seconds at -O1 against 215
+at -O2, one job on an idle core without ccache. At -O0 it compiled in about
+150, but the harness then simulates about four and a half times slower than
+at -O1, which costs more than it saves in M85, whose suite kills it only at
+its 42nd test.
+A copy whose headers match keeps ``TB_OPT`` and its ccache hits.
 
 Gate-level bench
 ~~~~~~~~~~~~~~~~
