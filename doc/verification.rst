@@ -114,6 +114,12 @@ as extra.
    * - ``slow_reads``
      - List of ``{"addr": a, "bytes": b, "extra": c}``. A read burst that
        starts in the region gets c more cycles of latency.
+   * - ``hold``
+     - ``{"addr": a, "timeout": t}``. The testbench programs ``TIMEOUT``
+       to t before the first job and holds the data of the first read
+       burst that contains byte a until ``STATUS.HALTED`` is set. The job
+       then expects ``TIMEOUT`` with unit 0 and detail 0. At most one job
+       of a case has it.
    * - ``lane_nnz`` (extra)
      - Nonzeros the packer dealt to each lane over the whole job, in lane
        order, for the lane counters
@@ -246,6 +252,11 @@ block-interleaved jobs keeps its name and carries the tag as well.
    * - ``slow_lane``
      - ``lane`` and ``extra``: every read burst of that lane's value stream
        gets ``extra`` more cycles of latency (4,000 by default)
+   * - ``hold``
+     - A read held past ``TIMEOUT``: ``target`` (``tile_table``, ``x``,
+       ``y``, ``value``, ``index`` or ``structure``), ``element`` as for
+       ``inject``, ``lane`` (a number or ``busiest``, the lane with the
+       most elements of that stream) and ``timeout``, the value to program
    * - ``report_double_steps``
      - The packer prints, for the job's tiles, how often a replay that serves
        finish times t and t+1 in one cycle would meet each of its cases (see
@@ -1083,9 +1094,26 @@ previous job failed may belong to a fetch that the halt discarded, so that
 job may also end with ``OK``. A draw that the packer refuses, for example
 a column range plant in a tile without nonzeros, is drawn again from a
 derived seed, and the log says so. A refusal is a ``ValueError`` of the
-packer, and any other error of the packer fails the seed. ``TIMEOUT`` is
-not drawn, because the cycle in which a job stops making progress depends
-on the latency draws; the ``delay`` runs of the CI suite cover it.
+packer, and any other error of the packer fails the seed.
+
+In a quarter of the seeds, a job whose read is held past ``TIMEOUT`` is
+appended after these jobs, and in half of those a job with no error follows
+it. The appended jobs come from a generator of their own (the seed's key with
+0x7173 added), so every other draw of a seed is the same with and without
+them. The held job draws its matrix, scalars and flags like the others, a
+``TIMEOUT`` of 6,000 to 12,000 cycles and one read to hold: the first, the
+last or a random element of its tile table, x, y_old (β is then 0.5), or the
+value, index or structure stream of its busiest lane. It gets ``FENCE`` when
+the job before it draws a write error, so that it cannot end with
+``PRIOR_WRITE_ERROR``. The testbench programs ``TIMEOUT`` before the first
+job, so every job of the seed runs with it. The range lies well above the
+longest wait of a job without a held read (400 cycles of latency per burst,
+error responses held for 3,000 cycles). The appended jobs leave the seed's
+``SLEEP_EN`` as drawn.
+
+A descriptor or lane table read is never held, because the specification
+does not say whether the ``TIMEOUT`` watchdog runs while a descriptor and its
+lane table are fetched, before the job starts in the datapath.
 
 Checks
 ~~~~~~
@@ -1118,8 +1146,9 @@ The three job-level invariants are checked as follows.
        completion slot with one beat. Every strobed byte must lie in the
        job's y rows. After an injected error response, ``awvalid`` of the
        job's y bursts (and of the next job's, after a write error) may rise
-       only within four cycles of it. The testbench cannot see when a
-       planted or SECDED error is detected, so those jobs get only the
+       only within four cycles of it, and after ``STATUS.HALTED`` reads set
+       for a job with a held read, not at all. The testbench cannot see when
+       a planted or SECDED error is detected, so those jobs get only the
        range checks.
    * - Every accepted descriptor completes or reports an error within the
        bound
@@ -1135,8 +1164,9 @@ busiest lane and M rows is
    8,000 + 1,000·T + 16·R + 2·P + 4·M cycles
 
 plus any delay the testbench adds on purpose (``+bresp_hold``,
-``+record_delay``, ``+slow_reader`` and slow reads). The terms follow from
-the specification and the memory model:
+``+record_delay``, ``+slow_reader``, slow reads, and for a job with a held
+read ``TIMEOUT`` + 1,000 + 2·P + 4·M). The terms follow from the
+specification and the memory model:
 
 * 8,000 covers the dependent reads before the first product (descriptor,
   lane table, tile table and the first stream and x beats, four round trips
@@ -1161,6 +1191,53 @@ no such line fails, because its bound was never judged.
 The first check has one blind spot: a dropped product and a duplicated
 product with the same bits in the same row leave both the count and y
 unchanged.
+
+Detection and interrupt timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification bounds the time of two events, and the testbench checks
+both in every run that meets them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Specification
+     - Check
+   * - A job with a held read halts the ring
+     - The job fails with ``TIMEOUT`` after ``TIMEOUT`` cycles without
+       progress, ``STATUS.HALTED`` is set when the error is detected, and no
+       write burst of the job is issued after that
+     - While the read is held, ``STATUS`` is read every 4 cycles. ``HALTED``
+       must not read set earlier than ``TIMEOUT`` − 2 cycles after the job's
+       last data beat (an R beat outside the descriptor ring and the lane
+       tables), because a beat that arrives is progress. It must read set by
+       ``TIMEOUT`` cycles after the last handshake on any AXI port plus
+       1,000 + 2·P + 4·M, the terms of the completion bound for the work the
+       job can do without the bus. The read is released once ``HALTED``
+       reads set, and no y burst of the job may issue after that read.
+   * - The record of a job with a held read
+     - Status ``TIMEOUT``, unit 0 and detail 0, cycles from the job's start
+       to its end. Rows written before the abort are undefined.
+     - Status, unit and detail as given, at least ``TIMEOUT`` cycles and at
+       most the job's nonzeros. y of the job is not compared.
+   * - A record's interrupt
+     - ``IRQ_STATUS.DONE`` (descriptor ``IRQ`` flag) and ``ERROR`` (status
+       not ``OK``) are set on the record's write response, and ``irq`` is a
+       registered level
+     - ``irq`` must be high within 4 cycles of the response's handshake when
+       one of its bits is enabled, unless a write to ``IRQ_STATUS`` was in
+       flight then. Every read of ``IRQ_STATUS`` must find ``DONE`` and
+       ``ERROR`` set only where a record response since the previous read
+       sets them.
+
+The specification gives no cycle count from a write response to
+``IRQ_STATUS``, so the 4 cycles are the testbench's own allowance, the same
+that an injected error response has to stop the write port. Each run prints
+the largest delay it saw. The specification bounds no other detection time:
+a planted structure error, a SECDED error or an error response may be
+detected at any point before the record, so for those only the four-cycle
+rule on y bursts after an injected response applies.
 
 Running the regression
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -15,8 +15,9 @@ ST_OK = 0x00
 ST_READ_ERROR = 0x02
 ST_WRITE_ERROR = 0x03
 ST_ECC_ERROR = 0x06
+ST_TIMEOUT = 0x07
 ST_PRIOR_WRITE_ERROR = 0x08
-INJECTED = (ST_READ_ERROR, ST_WRITE_ERROR, ST_ECC_ERROR, ST_PRIOR_WRITE_ERROR)
+INJECTED = (ST_READ_ERROR, ST_WRITE_ERROR, ST_ECC_ERROR, ST_TIMEOUT, ST_PRIOR_WRITE_ERROR)
 
 HEADER_BYTES = 32
 PRECISION = {
@@ -346,7 +347,7 @@ def check_case(setup_path, dump_path, model_run, exact_limit):
         expect = job["expect_status"]
         status = record["status"]
 
-        # The model knows nothing of injected responses or SECDED errors
+        # The model knows nothing of injected responses, held reads or SECDED errors
         if model_run and expect in INJECTED:
             expect = ST_OK
 

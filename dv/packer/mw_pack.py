@@ -21,6 +21,7 @@ ST_WRITE_ERROR = 0x03
 ST_COLUMN_RANGE = 0x04
 ST_LENGTH_MISMATCH = 0x05
 ST_ECC_ERROR = 0x06
+ST_TIMEOUT = 0x07
 
 BEAT = 32
 
@@ -591,6 +592,11 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         if ecc["uncorrectable"] and "expect_status" not in job:
             setup["expect_status"] = ST_ECC_ERROR
             setup["expect_detail"] = ecc["detail"]
+    if "hold" in job:
+        setup["hold"] = hold_read(job["hold"], regions, stream_addr, lanes, size, m, n, tile_count)
+        setup["expect_status"] = job.get("expect_status", ST_TIMEOUT)
+        setup["expect_detail"] = 0
+        setup["expect_unit"] = 0
     if "slow_lane" in job:
         slow = job["slow_lane"]
         lane = slow["lane"]
@@ -738,6 +744,21 @@ def inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count):
         raise ValueError("an early RLAST on the descriptor's final beat ends nothing early")
     address = base + element * step
     return address - address % BEAT
+
+
+def hold_read(spec, regions, stream_addr, lanes, size, m, n, tile_count):
+    """Address of the read burst to hold and the TIMEOUT to program."""
+    item = {"kind": "rresp", "target": spec["target"], "element": spec.get("element", 0)}
+    if spec["target"] not in ("tile_table", "x", "y", "value", "index", "structure"):
+        raise ValueError(f"a held read needs a data target, not {spec['target']}")
+    if spec["target"] in ("value", "index", "structure"):
+        lane = spec.get("lane", 0)
+        if lane == "busiest":
+            position = ("value", "index", "structure").index(spec["target"])
+            lane = max(range(lanes), key=lambda number: stream_addr[number]["counts"][position])
+        item["lane"] = lane
+    address = inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count)
+    return {"addr": address, "timeout": int(spec["timeout"])}
 
 
 def pack_case(name, definition, out_dir):

@@ -27,6 +27,14 @@ SCALARS = ["nan", "inf", "-inf", "-0", "0", "1e-310", "3e38"]
 # Nonzero budget of one job, so that a seed simulates in seconds
 NNZ_BUDGET = {"small": 2500, "large": 5000}
 
+# Timeout draw: share of seeds, TIMEOUT register values and the reads that can be held
+# TIMEOUT stays well above the longest wait of a job without a held read (400 cycles of latency per
+# burst with backpressure, and write error responses held for 3,000 cycles).
+TIMEOUT_SHARE = 0.25
+TIMEOUT_RANGE = (6000, 12000)
+TIMEOUT_STREAM = 0x7173
+HOLD_TARGETS = ["tile_table", "x", "value", "index", "structure", "y"]
+
 
 def pick(rng, items, weights=None):
     if weights is None:
@@ -159,7 +167,8 @@ def draw_error(rng, job, shape_info, fmt, build, previous_error):
     return f"{'double' if double else 'single'}-bit {buffer} flip ({ecc['pick']}, bit {bit0})"
 
 
-def draw_job(rng, fmt, build, previous_error):
+def draw_body(rng, fmt, build):
+    """Matrix, scalars and flags of one job, with no error."""
     shape, m, n, h, w = draw_shape(rng, build)
     runs = draw_rows(rng, m, n, w, build)
     specials = pick(rng, [0.0, 0.0, 0.002, 0.01, 0.05])
@@ -175,12 +184,50 @@ def draw_job(rng, fmt, build, previous_error):
         job["order"] = "shuffled"
     if rng.random() < 0.1:
         job["reserved_bits"] = True
-    error = draw_error(rng, job, (m, n, h, w), fmt, build, previous_error)
     classes = ", ".join(sorted({kind for kind, _ in runs}))
     summary = f"{shape} M {m} N {n} H {h} W {w}, {job['prec']}, rows {classes}"
     if specials:
         summary += f", specials {specials}"
+    return job, shape, (m, n, h, w), summary
+
+
+def draw_job(rng, fmt, build, previous_error):
+    job, shape, shape_info, summary = draw_body(rng, fmt, build)
+    error = draw_error(rng, job, shape_info, fmt, build, previous_error)
     return job, shape, summary, error
+
+
+def draw_timeout(build, seed, fmt, jobs, notes):
+    """Append a job whose read is held past TIMEOUT, and in half of those seeds a clean job after it."""
+    # Draw from a generator of its own, so that every other draw of the seed stays as it was
+    rng = np.random.default_rng([0x5EED, ["large", "small"].index(build), seed, TIMEOUT_STREAM])
+    if rng.random() >= TIMEOUT_SHARE:
+        return
+    timeout = int(rng.integers(TIMEOUT_RANGE[0], TIMEOUT_RANGE[1] + 1))
+    job, shape, _, summary = draw_body(rng, fmt, build)
+
+    # Give the job nonzeros, so that every stream target is read
+    runs = job["matrix"]["rows"]
+    if all(kind in ("zero", "empty_run") for kind, _ in runs):
+        runs[0][0] = "block"
+    target = pick(rng, HOLD_TARGETS)
+    hold = {"target": target, "element": pick(rng, [0, "last", float(rng.random())]), "timeout": timeout}
+    if target in ("value", "index", "structure"):
+        hold["lane"] = "busiest"
+    if target == "y":
+        job["beta"] = 0.5
+    job["hold"] = hold
+
+    # A FENCE keeps a write error of the job before from aborting this one with PRIOR_WRITE_ERROR
+    if jobs and any(item["kind"] == "bresp" for item in jobs[-1].get("inject", [])):
+        job["fence"] = True
+    notes.append(f"job {len(jobs)}: {summary}; {target} read at {hold['element']} held past TIMEOUT {timeout}")
+    jobs.append(job)
+
+    if rng.random() < 0.5:
+        job, shape, _, summary = draw_body(rng, fmt, build)
+        notes.append(f"job {len(jobs)}: {summary}; no error, after the timeout")
+        jobs.append(job)
 
 
 def draw_case(build, seed):
@@ -212,6 +259,7 @@ def draw_case(build, seed):
                 f"+sleep={int(sleep)}"]
     if any(job.get("expect_status") == ST_PRIOR_WRITE_ERROR for job in jobs):
         plusargs.append("+bresp_hold=3000")
+    draw_timeout(build, seed, fmt, jobs, notes)
     definition["plusargs"] = plusargs
     return definition, notes
 

@@ -108,6 +108,16 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
       }
     }
 
+    if (entry.has("hold")) {
+      if (setup.held_job() >= 0) {
+        error = base + ".json: job " + std::to_string(index) + " holds a read, and only one job of a case may";
+        return false;
+      }
+      job.hold = true;
+      job.hold_addr = static_cast<uint64_t>(entry.at("hold").at("addr").as_int());
+      job.hold_timeout = static_cast<uint32_t>(entry.at("hold").at("timeout").as_int());
+    }
+
     // Nonzeros the packer dealt to each lane
     if (entry.has("lane_nnz")) {
       for (const auto &item : entry.at("lane_nnz").items) job.lane_nnz.push_back(static_cast<uint64_t>(item.as_int()));
@@ -123,6 +133,7 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
     job.irq = (control & MW_DESC_IRQ) != 0;
     job.n = static_cast<uint32_t>(setup.image.read_le(job.desc_addr + MW_DESC_N, 4));
     job.x_addr = setup.image.read_le(job.desc_addr + MW_DESC_X_ADDR, 8);
+    job.lane_table = setup.image.read_le(job.desc_addr + MW_DESC_LANE_TABLE, 8);
     job.tile_table = setup.image.read_le(job.desc_addr + MW_DESC_TILE_TABLE, 8);
     setup.jobs.push_back(job);
   }

@@ -44,11 +44,17 @@ struct JobInfo {
   uint64_t beats = 0;
   uint64_t tiles = 0;
 
+  // Read burst held until the ring halts, with the TIMEOUT programmed for it
+  bool hold = false;
+  uint64_t hold_addr = 0;
+  uint32_t hold_timeout = 0;
+
   // Fields of the descriptor
   bool fence = false;
   bool irq = false;
   uint32_t n = 0;
   uint64_t x_addr = 0;
+  uint64_t lane_table = 0;
   uint64_t tile_table = 0;
 
   // Reference results
@@ -81,6 +87,14 @@ struct CaseSetup {
       if (job.ecc.present) return true;
     }
     return false;
+  }
+
+  // Index of the job with a held read, or -1
+  int held_job() const {
+    for (size_t j = 0; j < jobs.size(); j++) {
+      if (jobs[j].hold) return static_cast<int>(j);
+    }
+    return -1;
   }
 
   uint64_t total_nnz() const {

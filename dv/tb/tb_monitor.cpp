@@ -30,8 +30,8 @@ JobMonitor::JobMonitor(Sim &sim, const CaseSetup &setup, unsigned error_grace)
   events.on_read_address = [this](int port, const AxiAddress &ar, uint64_t cycle) {
     on_read_address(port, ar, cycle);
   };
-  events.on_read_beat = [this](int, uint64_t addr, unsigned resp, bool early_last, uint64_t) {
-    on_read_beat(addr, resp, early_last);
+  events.on_read_beat = [this](int, uint64_t addr, unsigned resp, bool early_last, uint64_t cycle) {
+    on_read_beat(addr, resp, early_last, cycle);
   };
   events.on_write_address = [this](const AxiAddress &aw, uint64_t since, uint64_t cycle) {
     on_write_address(aw, since, cycle);
@@ -106,9 +106,17 @@ void JobMonitor::on_read_address(int port, const AxiAddress &ar, uint64_t cycle)
 // Follow the reads of every descriptor ring entry, the first beat holding the tag
 // A beat that carries an early RLAST before the entry's final beat fails like an error beat,
 // but its data passes as it arrived, so an entry cut after its first beat keeps its tag.
-void JobMonitor::on_read_beat(uint64_t addr, unsigned resp, bool early_last) {
+void JobMonitor::on_read_beat(uint64_t addr, unsigned resp, bool early_last, uint64_t cycle) {
   uint64_t ring_bytes = static_cast<uint64_t>(setup_.dring_size) * MW_DESC_BYTES;
-  if (addr < setup_.dring_base || addr >= setup_.dring_base + ring_bytes) return;
+  if (addr < setup_.dring_base || addr >= setup_.dring_base + ring_bytes) {
+    bool lane_table = false;
+    for (const auto &job : setup_.jobs) {
+      lane_table = lane_table || (addr >= job.lane_table &&
+                                  addr < job.lane_table + static_cast<uint64_t>(Sim::kLanes) * MW_LT_ENTRY_BYTES);
+    }
+    if (!lane_table) last_data_beat_ = cycle;
+    return;
+  }
   uint64_t offset = addr - setup_.dring_base;
   EntryRead &entry = entries_[offset / MW_DESC_BYTES];
   bool ended_early = early_last && offset % MW_DESC_BYTES + kBeatBytes < MW_DESC_BYTES;
@@ -181,6 +189,10 @@ void JobMonitor::on_write_address(const AxiAddress &aw, uint64_t valid_since, ui
     sim_.fail("stray write burst at " + hex(aw.addr) + " len " + std::to_string(aw.len) +
               ", cycle " + std::to_string(cycle));
   check_after_error(job, aw.addr, valid_since);
+  if (detected_ && job == detected_job_ && valid_since > detected_cycle_)
+    sim_.fail("y write of job " + std::to_string(job) + " at " + hex(aw.addr) + " issued at cycle " +
+              std::to_string(valid_since) + ", after STATUS.HALTED read set at cycle " +
+              std::to_string(detected_cycle_));
   JobTrace &trace = traces_[job];
   trace.any_y = true;
   trace.last_y_addr = aw.addr;

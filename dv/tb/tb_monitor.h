@@ -43,6 +43,16 @@ class JobMonitor {
   void set_quiet(bool quiet) { quiet_ = quiet; }
   void resumed(uint64_t cycle) { resume_cycle_ = cycle; }
 
+  // STATUS.HALTED read set for a job, after which no y burst of the job may issue
+  void set_detected(size_t job, uint64_t cycle) {
+    detected_job_ = job;
+    detected_cycle_ = cycle;
+    detected_ = true;
+  }
+
+  // Last R beat of a data read, outside the descriptor ring and the lane tables
+  uint64_t last_data_beat() const { return last_data_beat_; }
+
   const JobTrace &trace(size_t job) const { return traces_[job]; }
   const EntryRead &entry_read(size_t job) const { return entries_[job % entries_.size()]; }
   uint64_t records_issued() const { return records_issued_; }
@@ -57,7 +67,7 @@ class JobMonitor {
   };
 
   void on_read_address(int port, const AxiAddress &ar, uint64_t cycle);
-  void on_read_beat(uint64_t addr, unsigned resp, bool early_last);
+  void on_read_beat(uint64_t addr, unsigned resp, bool early_last, uint64_t cycle);
   void on_write_address(const AxiAddress &aw, uint64_t valid_since, uint64_t cycle);
   void on_write_burst(const AxiAddress &aw, const std::vector<AxiWriteBeat> &beats, uint64_t cycle);
   void on_write_response(const AxiAddress &aw, unsigned resp, uint64_t cycle);
@@ -79,6 +89,10 @@ class JobMonitor {
   uint64_t records_issued_ = 0;
   uint64_t records_done_ = 0;
   uint64_t y_bursts_ = 0;
+  uint64_t last_data_beat_ = 0;
+  bool detected_ = false;
+  size_t detected_job_ = 0;
+  uint64_t detected_cycle_ = 0;
 };
 
 #endif

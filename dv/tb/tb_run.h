@@ -46,6 +46,14 @@ static const uint64_t kBoundPerBeat = 16;
 static const uint64_t kBoundPerProduct = 2;
 static const uint64_t kBoundPerRow = 4;
 
+// The record's write response sets IRQ_STATUS, which the registered irq follows
+// The specification gives no cycle count for this, so the pin gets the same four cycles that an
+// injected error response has to reach the write port.
+static const uint64_t kIrqCycles = 4;
+
+// Cycles between the STATUS reads that watch a held read
+static const uint64_t kHoldPoll = 4;
+
 inline std::string hex(uint64_t value) {
   std::ostringstream text;
   text << "0x" << std::hex << value;
@@ -94,12 +102,15 @@ class CaseRun {
     sim.cycle_hooks.push_back([this]() {
       if (sim_.irq() && !irq_previous_) irq_rise_cycle_ = sim_.cycle();
       irq_previous_ = sim_.irq();
+      check_record_irq();
     });
     std::vector<AxiInjection> injections;
     for (const auto &job : setup.jobs) {
       injections.insert(injections.end(), job.inject.begin(), job.inject.end());
     }
     sim.axi.set_injections(injections);
+    hold_index_ = setup.held_job();
+    if (hold_index_ >= 0) sim.axi.set_stall(setup.jobs[hold_index_].hold_addr);
   }
 
   ~CaseRun() { sim_.cycle_hooks.clear(); }
@@ -118,6 +129,12 @@ class CaseRun {
     sim_.write(MW_REG_CRING_BASE_HI, static_cast<uint32_t>(setup_.cring_base >> 32));
     sim_.write(MW_REG_CRING_SIZE, setup_.cring_size);
     sim_.write(MW_REG_IRQ_ENABLE, kIrqBits);
+    if (hold_index_ >= 0) {
+      const JobInfo &held = setup_.jobs[hold_index_];
+      sim_.note("holding the read burst at " + hex(held.hold_addr) + " of job " + std::to_string(hold_index_) +
+                ", TIMEOUT " + std::to_string(held.hold_timeout));
+      sim_.write(MW_REG_TIMEOUT, held.hold_timeout);
+    }
     sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | ctrl_bits_);
     jobs_counted_ = sim_.read(MW_REG_CNT_JOBS);
     if (sim_.read(MW_REG_DRING_SIZE) != setup_.dring_size || sim_.read(MW_REG_CRING_SIZE) != setup_.cring_size)
@@ -183,6 +200,7 @@ class CaseRun {
     uint64_t last_poll = sim_.cycle();
     uint64_t last_sample = sim_.cycle();
     while (records_read_ < setup_.jobs.size() && !fatal_seen_) {
+      watch_hold();
       if (options_.spec_bound) check_bounds();
       if (sim_.cycle() - job_start_ > job_bound(records_read_)) {
         std::string state = "STATUS " + hex(sim_.read(MW_REG_STATUS)) + ", DRING_CONS " +
@@ -206,6 +224,7 @@ class CaseRun {
       }
     }
     if (fatal_seen_) return;
+    check_hold();
     if (options_.spec_bound) {
       check_bounds();
       char text[120];
@@ -215,6 +234,12 @@ class CaseRun {
     }
     check_interrupts();
     check_idle();
+    if (irq_records_ != 0) {
+      sim_.note("interrupt: " + std::to_string(irq_records_) + " records raised irq within " +
+                std::to_string(irq_worst_) + " cycles of their write response" +
+                (irq_excused_ ? ", " + std::to_string(irq_excused_) + " met an IRQ_STATUS clear and were not judged"
+                              : ""));
+    }
   }
 
   // Dump every job's y in the format of the SciPy check
@@ -275,7 +300,119 @@ class CaseRun {
                      kBoundPerProduct * job.busiest_lane_nnz() + kBoundPerRow * job.m;
     for (const auto &region : job.slow_reads)
       bound += static_cast<uint64_t>(region.extra) * ((region.bytes + kBeatBytes - 1) / kBeatBytes);
-    return bound + options_.bresp_hold + 2ULL * options_.record_delay + options_.slow_reader;
+    return bound + hold_window(index) + options_.bresp_hold + 2ULL * options_.record_delay + options_.slow_reader;
+  }
+
+  // Cycles a held read may add: TIMEOUT, and the work the job can still do after its last handshake
+  uint64_t hold_slack(const JobInfo &job) const {
+    return kBoundPerTile + kBoundPerProduct * job.busiest_lane_nnz() + kBoundPerRow * job.m;
+  }
+
+  uint64_t hold_window(size_t index) const {
+    const JobInfo &job = setup_.jobs[index];
+    return job.hold ? job.hold_timeout + hold_slack(job) : 0;
+  }
+
+  // Release the held read once the ring halts, judging the cycle against TIMEOUT
+  // HALTED may not be set before TIMEOUT cycles have passed since the job's last data beat, and must
+  // be set TIMEOUT cycles after the last handshake of any port plus the work left after it.
+  void watch_hold() {
+    if (hold_index_ < 0 || hold_released_ || !sim_.axi.stall_taken() || sim_.cycle() < next_hold_poll_) return;
+    const JobInfo &job = setup_.jobs[hold_index_];
+    uint32_t status = sim_.read(MW_REG_STATUS);
+    uint64_t read_cycle = sim_.apb_last().end_cycle;
+    next_hold_poll_ = sim_.cycle() + kHoldPoll;
+    uint64_t progress = monitor_.last_data_beat();
+    uint64_t latest = sim_.axi.last_handshake() + job.hold_timeout + hold_slack(job);
+    if (status & MW_STATUS_HALTED) {
+      sim_.note("ring halted with job " + std::to_string(hold_index_) + " on the held read, STATUS read at cycle " +
+                std::to_string(read_cycle) + ", " + std::to_string(read_cycle - progress) +
+                " cycles after its last data beat");
+      if (read_cycle + 2 < progress + job.hold_timeout)
+        sim_.fail("job " + std::to_string(hold_index_) + " halted the ring by cycle " + std::to_string(read_cycle) +
+                  ", only " + std::to_string(read_cycle - progress) + " cycles after its last data beat at cycle " +
+                  std::to_string(progress) + ", with TIMEOUT " + std::to_string(job.hold_timeout));
+      monitor_.set_detected(static_cast<size_t>(hold_index_), read_cycle);
+    } else if (read_cycle > latest) {
+      hold_late_cycle_ = read_cycle;
+      hold_quiet_since_ = sim_.axi.last_handshake();
+      sim_.note("ring not halted by cycle " + std::to_string(read_cycle) + ", releasing the held read");
+    } else {
+      return;
+    }
+    sim_.axi.release_stall();
+    hold_released_ = true;
+  }
+
+  // After the last record: the held read was issued, and released by the halt
+  void check_hold() {
+    if (hold_index_ < 0) return;
+    if (!sim_.axi.stall_taken()) sim_.fail("the read burst to hold at " + hex(setup_.jobs[hold_index_].hold_addr) +
+                                           " was never issued");
+    if (hold_late_cycle_ != 0)
+      sim_.fail("STATUS.HALTED still clear at cycle " + std::to_string(hold_late_cycle_) + ", more than TIMEOUT " +
+                std::to_string(setup_.jobs[hold_index_].hold_timeout) + " and " +
+                std::to_string(hold_slack(setup_.jobs[hold_index_])) + " cycles after the last AXI handshake (cycle " +
+                std::to_string(hold_quiet_since_) + "), with job " + std::to_string(hold_index_) +
+                " stalled on the held read");
+  }
+
+  // IRQ_STATUS bits that the write response of a record sets
+  // A descriptor whose first beat fails has its flags taken as 0, so it sets ERROR alone.
+  uint32_t raised_bits(size_t index) const {
+    const JobTrace &trace = monitor_.trace(index);
+    int status = trace.record[MW_REC_STATUS];
+    bool tag_failed = status == MW_ST_READ_ERROR && monitor_.entry_read(index).tag_failed;
+    uint32_t bits = status != MW_ST_OK ? MW_IRQ_ERROR : 0;
+    if (setup_.jobs[index].irq && !tag_failed) bits |= MW_IRQ_DONE;
+    return bits;
+  }
+
+  // IRQ_STATUS.DONE and ERROR may be set only by a record response since the last read of IRQ_STATUS
+  void check_irq_cause(uint32_t irq_status, uint64_t read_cycle) {
+    uint32_t cause = 0;
+    for (uint64_t k = 0; k < monitor_.records_done(); k++) {
+      uint64_t response = monitor_.trace(k).record_done_cycle;
+      if (response + 2 >= irq_read_cycle_ && response <= read_cycle) cause |= raised_bits(k);
+    }
+    uint32_t unexplained = irq_status & (MW_IRQ_DONE | MW_IRQ_ERROR) & ~cause;
+    if (unexplained != 0)
+      sim_.fail("IRQ_STATUS reads " + hex(irq_status) + " at cycle " + std::to_string(read_cycle) +
+                " with no record response since cycle " + std::to_string(irq_read_cycle_) + " that sets " +
+                hex(unexplained));
+    irq_read_cycle_ = read_cycle;
+  }
+
+  // Every record with an enabled interrupt raises irq within kIrqCycles of its write response
+  void check_record_irq() {
+    while (irq_checked_ < monitor_.records_done()) {
+      size_t index = static_cast<size_t>(irq_checked_);
+      const JobTrace &trace = monitor_.trace(index);
+      int status = trace.record[MW_REC_STATUS];
+      uint64_t response = trace.record_done_cycle;
+      uint64_t now = sim_.cycle();
+      if ((raised_bits(index) & sim_.irq_enable()) == 0) {
+        irq_checked_++;
+        continue;
+      }
+      if (now > response && now <= response + kIrqCycles && sim_.irq()) {
+        irq_worst_ = std::max(irq_worst_, now - response);
+        irq_records_++;
+        irq_checked_++;
+        continue;
+      }
+      if (now <= response + kIrqCycles) return;
+
+      // A clear of IRQ_STATUS around the response can take the bit before the pin shows it
+      if (sim_.irq_cleared_between(response, response + kIrqCycles)) {
+        irq_excused_++;
+        irq_checked_++;
+        continue;
+      }
+      sim_.fail("irq still low " + std::to_string(now - response) + " cycles after the write response of job " +
+                std::to_string(index) + "'s record (status " + std::to_string(status) + ") at cycle " +
+                std::to_string(response));
+    }
   }
 
   // First cycle a job may run: posted, its predecessor's record answered, the ring resumed and a slot free
@@ -326,7 +463,8 @@ class CaseRun {
     if (options_.random_latency) factor = 2;
     if (options_.backpressure) factor = 3;
     uint64_t bound = 20000 + 50 * job.nnz / Sim::kLanes + 20ULL * job.m;
-    return bound * factor + options_.bresp_hold + 2ULL * options_.record_delay + options_.slow_reader;
+    return bound * factor + hold_window(index) + options_.bresp_hold + 2ULL * options_.record_delay +
+           options_.slow_reader;
   }
 
   void restart_watchdog() { job_start_ = sim_.cycle(); }
@@ -335,6 +473,7 @@ class CaseRun {
   void service() {
     uint32_t irq_status = sim_.read(MW_REG_IRQ_STATUS);
     bool irq_pin = sim_.irq();
+    check_irq_cause(irq_status, sim_.apb_last().end_cycle);
     if (irq_status != 0) {
       irq_seen_ |= irq_status;
       sim_.write(MW_REG_IRQ_STATUS, irq_status);
@@ -488,6 +627,14 @@ class CaseRun {
     statuses_[index] = status;
     record_nnz_[index] = nnz;
     check_detail(index, status, name);
+    if (job.hold && status == MW_ST_TIMEOUT) {
+      if (cycles < job.hold_timeout)
+        sim_.fail(name + ": TIMEOUT record counts " + std::to_string(cycles) + " cycles, fewer than TIMEOUT " +
+                  std::to_string(job.hold_timeout));
+      if (nnz > job.nnz)
+        sim_.fail(name + ": TIMEOUT record counts " + std::to_string(nnz) + " nonzeros, more than the job's " +
+                  std::to_string(job.nnz));
+    }
     if (after_record_) after_record_(index, status);
     if (setup_.any_ecc()) check_ecc_status(index, name);
     if (status != MW_ST_OK) return true;
@@ -627,6 +774,16 @@ class CaseRun {
   uint32_t irq_seen_ = 0;
   uint32_t jobs_counted_ = 0;
   bool irq_previous_ = false;
+  uint64_t irq_checked_ = 0;
+  uint64_t irq_records_ = 0;
+  uint64_t irq_excused_ = 0;
+  uint64_t irq_worst_ = 0;
+  uint64_t irq_read_cycle_ = 0;
+  int hold_index_ = -1;
+  bool hold_released_ = false;
+  uint64_t next_hold_poll_ = 0;
+  uint64_t hold_late_cycle_ = 0;
+  uint64_t hold_quiet_since_ = 0;
   std::vector<int> statuses_ = std::vector<int>(setup_.jobs.size(), -1);
   std::vector<uint64_t> record_nnz_ = std::vector<uint64_t>(setup_.jobs.size(), 0);
   bool halted_ = false;

@@ -163,6 +163,16 @@ void Sim::step() {
     apb_current_.end_cycle = cycle_;
     apb_done = true;
     if (apb_current_.write) cover_apb_write(apb_current_.addr, apb_current_.wdata, cycle_);
+
+    // Follow the interrupt registers for the record interrupt check
+    if (apb_current_.write && !apb_current_.slverr && (apb_current_.addr & ~3U) == MW_REG_IRQ_ENABLE) {
+      for (int lane = 0; lane < 4; lane++) {
+        uint32_t mask = 0xFFU << (8 * lane);
+        if ((apb_current_.strb >> lane) & 1U) irq_enable_ = (irq_enable_ & ~mask) | (apb_current_.wdata & mask);
+      }
+      irq_enable_ &= kIrqBits;
+    }
+    if (apb_current_.write && (apb_current_.addr & ~3U) == MW_REG_IRQ_STATUS) irq_clear_end_ = cycle_;
   }
 
   for (auto &hook : cycle_hooks) hook();
@@ -190,6 +200,7 @@ void Sim::steps(uint64_t count) {
 
 void Sim::hold_reset(unsigned cycles) {
   rst_n_ = false;
+  irq_enable_ = 0;
   apb_state_ = kApbIdle;
   steps(cycles);
 }
@@ -201,6 +212,10 @@ void Sim::apb_start(bool write, uint32_t addr, uint32_t wdata, uint32_t strb) {
   apb_current_.wdata = wdata;
   apb_current_.strb = strb;
   apb_current_.start_cycle = cycle_;
+  if (write && (addr & ~3U) == MW_REG_IRQ_STATUS) {
+    irq_clear_start_ = cycle_;
+    irq_clear_end_ = UINT64_MAX / 2;
+  }
   apb_prot_ = static_cast<uint32_t>((cycle_ * 5) & 7);
   apb_state_ = kApbSetup;
 }

@@ -76,6 +76,12 @@ class Sim {
   bool qactive() const { return top_->qactive; }
   bool irq() const { return top_->irq; }
 
+  // IRQ_ENABLE as last written, and whether a write to IRQ_STATUS was in flight in a window of cycles
+  uint32_t irq_enable() const { return irq_enable_; }
+  bool irq_cleared_between(uint64_t first, uint64_t last) const {
+    return irq_clear_start_ != 0 && irq_clear_start_ <= last && irq_clear_end_ + 2 >= first;
+  }
+
   // Failures
   void fail(const std::string &message);
   void note(const std::string &message);
@@ -104,6 +110,9 @@ class Sim {
   ApbState apb_state_ = kApbIdle;
   ApbTransfer apb_current_;
   uint32_t apb_prot_ = 0;
+  uint32_t irq_enable_ = 0;
+  uint64_t irq_clear_start_ = 0;
+  uint64_t irq_clear_end_ = 0;
   std::vector<AxiReadPortIn> read_in_;
   AxiWritePortIn write_in_;
 };
