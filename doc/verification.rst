@@ -1035,11 +1035,10 @@ run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
        reads 0, and 0x0A4 and 0x0FC stay unmapped
 
 The ``power_idle`` case is in the row format only, because the runs test
-the power and reset handshakes rather than the stream format. A 64-bit
-counter cannot pass 2\ :sup:`32` within a simulation of this length, so the
-latch of the high half is checked only in that the pairs read low half first
-stay consistent. No test observes a clock enable or a macro sleep input
-directly.
+the power and reset handshakes rather than the stream format. No top-level
+run comes near 2\ :sup:`32` events, so the wrap of the counters is tested in
+the counter bench (see Unit tests). No test observes a clock enable or a
+macro sleep input directly.
 
 Random regression
 -----------------
@@ -1351,7 +1350,8 @@ a bench are listed in ``dv/tests/cases/``.
      - ``mw_pwr`` with its clock gates
      -
    * - ``test-cnt``
-     - ``mw_cmd_cnt``
+     - ``mw_cmd_cnt``, then the counters loaded a few events short of
+       2\ :sup:`32` and of 2\ :sup:`64` and driven past them
      - Both builds' parameters
    * - ``test-dsc``
      - ``mw_cmd_dsc``, with full reads, reads whose last beat comes early and
@@ -1360,6 +1360,23 @@ a bench are listed in ``dv/tests/cases/``.
    * - ``test-report``
      - The verdict of ``dv/tb/throughput_report.py``
      -
+
+The counter bench loads its start values by writing the counter registers of
+``mw_cmd_cnt`` from the bench in the cycle after a reset, because 2\ :sup:`32`
+events take far too long to simulate and the block has no preload of its own.
+The reset keeps the bound checker from comparing the loaded value with the
+cycle before. ``CNT_JOBS``, ``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` start a
+few events short of 2\ :sup:`32`, and ``CNT_NNZ`` and ``CNT_BUSY`` short of
+2\ :sup:`32` and then of 2\ :sup:`64`. After 1,000 cycles of random events
+every counter must equal its reference modulo its width, and the high half of
+``CNT_BUSY``, latched by a read of its low half before the carry, must still
+read the old value. ``CNT_RD_BYTES``, ``CNT_WR_BYTES`` and the lane counters
+are not loaded, because the signals through which the bound checker sees them
+are derived from other registers, so a value written into them does not hold.
+They start from zero. Driving them past
+2\ :sup:`32` takes 2\ :sup:`24` cycles with all eight read ports of the
+large build busy, 2\ :sup:`27` cycles of write beats and 2\ :sup:`32`
+cycles for a lane counter, far more than a unit test may cost.
 
 Top-level suite
 ~~~~~~~~~~~~~~~

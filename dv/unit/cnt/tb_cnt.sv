@@ -194,6 +194,53 @@ module cnt_harness #(
     end
   endtask
 
+  // Load the counters and the reference with start values a few events short of a wrap
+  // The values are deposited into the counter registers from here, in the cycle after a reset, because
+  // the bench cannot reach 2^32 events in a few seconds and the block has no preload of its own.
+  // The reset keeps the bound checker from comparing the deposit with the cycle before it. The byte
+  // and lane counters start from zero, because the signals the checker binds for them are derived
+  // from other registers and do not hold a written value.
+  task automatic preload(input longint unsigned wide_start, input string what);
+    $display("cnt %0d lanes: preloading every counter %s", LANES, what);
+    settle();
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_reference();
+    ref_jobs = 64'hFFFF_FFFC;
+    ref_nnz = wide_start - 64'h1_0000_0000;
+    ref_busy = wide_start - 64'd300;
+    ref_corr = 64'hFFFF_FF00;
+    ref_uncorr = 64'hFFFF_FF80;
+    dut.jobs_reg = ref_jobs[31:0];
+    dut.nnz_reg = ref_nnz;
+    dut.busy_reg = ref_busy;
+    dut.corr_count_reg = ref_corr[31:0];
+    dut.uncorr_count_reg = ref_uncorr[31:0];
+    check_all($sformatf("preloaded %s", what));
+  endtask
+
+  // Drive events across the wrap, with the high half of CNT_BUSY latched while its low half carries
+  task automatic wrap_round(input longint unsigned wide_start, input string what);
+    logic [31:0] low_busy;
+    logic [31:0] high_busy;
+    longint unsigned busy_at_read;
+    preload(wide_start, what);
+    read_reg(`MW_SW_REG_CNT_BUSY_LO, low_busy);
+    busy_at_read = ref_busy;
+    events_on = 1'b1;
+    repeat (1000) @(negedge clk);
+    settle();
+    read_reg(`MW_SW_REG_CNT_BUSY_HI, high_busy);
+    if ({high_busy, low_busy} !== busy_at_read)
+      fail($sformatf("CNT_BUSY pair %08h_%08h across the carry, expected %016h", high_busy, low_busy,
+                     busy_at_read));
+    if (ref_busy[63:32] == busy_at_read[63:32]) fail("CNT_BUSY did not carry into its high half");
+    if (ref_jobs < 64'h1_0000_0000 || ref_corr < 64'h1_0000_0000 || ref_uncorr < 64'h1_0000_0000)
+      fail("a 32-bit counter did not pass its width");
+    check_all($sformatf("past the wrap %s", what));
+  endtask
+
   initial begin
     logic [31:0] low_nnz;
     logic [31:0] high_nnz;
@@ -235,6 +282,10 @@ module cnt_harness #(
         check_all("after the clear");
       end
     end
+
+    // Wrap every 32-bit counter, carry the 64-bit ones into their high half, then wrap them
+    wrap_round(64'h1_0000_0000, "below 2^32");
+    wrap_round(64'h0, "below 2^64");
     done = 1'b1;
   end
 
