@@ -1098,7 +1098,7 @@ packer, and any other error of the packer fails the seed.
 In a quarter of the seeds, a job whose read is held past ``TIMEOUT`` is
 appended after these jobs, and in half of those a job with no error follows
 it. The appended jobs come from a generator of their own (the seed's key with
-0x7173 added), so every other draw of a seed is the same with and without
+0x7173 appended), so every other draw of a seed is the same with and without
 them. The held job draws its matrix, scalars and flags like the others, a
 ``TIMEOUT`` of 6,000 to 12,000 cycles and one read to hold: the first, the
 last or a random element of its tile table, x, y_old (β is then 0.5), or the
@@ -1194,8 +1194,8 @@ unchanged.
 Detection and interrupt timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification bounds the time of two events, and the testbench checks
-both in every run that meets them.
+The specification bounds the time of the events below, and the testbench
+checks each in every run that meets it.
 
 .. list-table::
    :header-rows: 1
@@ -1220,6 +1220,13 @@ both in every run that meets them.
        to its end. Rows written before the abort are undefined.
      - Status, unit and detail as given, at least ``TIMEOUT`` cycles and at
        most the job's nonzeros. y of the job is not compared.
+   * - The fatal stop of a ``lost`` run
+     - The job fails with ``TIMEOUT`` as above, and the engine stops when
+       the drain after it does not finish within ``TIMEOUT`` cycles
+     - The ``irq`` of the stop must rise no earlier than twice ``TIMEOUT``
+       − 2 cycles after the job's last data beat, and no later than twice
+       ``TIMEOUT`` plus 1,000 + 2·P + 4·M + 4 cycles after the last AXI
+       handshake.
    * - A record's interrupt
      - ``IRQ_STATUS.DONE`` (descriptor ``IRQ`` flag) and ``ERROR`` (status
        not ``OK``) are set on the record's write response, and ``irq`` is a

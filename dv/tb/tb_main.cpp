@@ -587,6 +587,21 @@ void test_lost(const Options &options, const CaseSetup &setup) {
     if (fatal_status != MW_ST_TIMEOUT)
       sim->fail("FATAL_STATUS " + hex(fatal_status) + ", expected " + hex(MW_ST_TIMEOUT));
 
+    // Expect the stop TIMEOUT cycles into a drain that begins TIMEOUT cycles after the job's last data beat
+    // The late limit adds the work the job can do without the bus, as the completion bound counts it.
+    uint64_t fatal_cycle = run.irq_rise_cycle();
+    uint64_t earliest = run.monitor().last_data_beat() + 2ULL * options.timeout;
+    uint64_t latest = sim->axi.last_handshake() + 2ULL * options.timeout + kBoundPerTile +
+                      kBoundPerProduct * job.busiest_lane_nnz() + kBoundPerRow * job.m + kIrqCycles;
+    sim->note("irq of the fatal stop at cycle " + std::to_string(fatal_cycle) + ", " +
+              std::to_string(fatal_cycle - run.monitor().last_data_beat()) + " cycles after the last data beat");
+    if (fatal_cycle + 2 < earliest)
+      sim->fail("fatal stop at cycle " + std::to_string(fatal_cycle) + ", less than twice TIMEOUT after the last data "
+                "beat at cycle " + std::to_string(run.monitor().last_data_beat()));
+    if (fatal_cycle > latest)
+      sim->fail("fatal stop at cycle " + std::to_string(fatal_cycle) + ", later than twice TIMEOUT after the last "
+                "AXI handshake at cycle " + std::to_string(sim->axi.last_handshake()) + " and the job's own work");
+
     // Nothing more is written, least of all the job's record
     uint64_t y_before = run.monitor().y_bursts();
     sim->steps(3ULL * options.timeout);
