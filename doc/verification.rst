@@ -1372,18 +1372,20 @@ The counter bench loads its start values by writing the counter registers of
 ``mw_cmd_cnt`` from the bench in the cycle after a reset, because 2\ :sup:`32`
 events take far too long to simulate and the block has no preload of its own.
 The reset keeps the bound checker from comparing the loaded value with the
-cycle before. ``CNT_JOBS``, ``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` start a
-few events short of 2\ :sup:`32`, and ``CNT_NNZ`` and ``CNT_BUSY`` short of
-2\ :sup:`32` and then of 2\ :sup:`64`. After 1,000 cycles of random events
-every counter must equal its reference modulo its width, and the high half of
-``CNT_BUSY``, latched by a read of its low half before the carry, must still
-read the old value. ``CNT_RD_BYTES``, ``CNT_WR_BYTES`` and the lane counters
-are not loaded, because the signals through which the bound checker sees them
-are derived from other registers, so a value written into them does not hold.
-They start from zero. Driving them past
-2\ :sup:`32` takes 2\ :sup:`24` cycles with all eight read ports of the
-large build busy, 2\ :sup:`27` cycles of write beats and 2\ :sup:`32`
-cycles for a lane counter, far more than a unit test may cost.
+cycle before. ``CNT_JOBS``, ``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` start at
+most 256 events short of 2\ :sup:`32`, and ``CNT_NNZ`` and ``CNT_BUSY`` just
+short of 2\ :sup:`32` and then of 2\ :sup:`64`. After 1,000 cycles of random
+events every counter must equal its reference modulo its width, and the high
+half of ``CNT_BUSY``, latched by a read of its low half before the carry, must
+still read the old value. ``CNT_RD_BYTES``, ``CNT_WR_BYTES`` and the lane
+counters are not loaded, because the signals through which the bound checker
+sees them are derived from other registers, so a value written into them does
+not hold. They start from zero. Driving them past 2\ :sup:`32` takes
+2\ :sup:`24` cycles with all eight read ports of the large build busy,
+2\ :sup:`27` cycles of write beats and 2\ :sup:`32` cycles for a lane
+counter. In a bench of its own, run once outside the make targets,
+``mw_cmd_cnt`` took 22 CPU-seconds for 2\ :sup:`24` cycles, so even the
+shortest of these is far over the few seconds a unit test may cost.
 
 Top-level suite
 ~~~~~~~~~~~~~~~

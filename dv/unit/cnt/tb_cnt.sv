@@ -208,7 +208,7 @@ module cnt_harness #(
     rst_n = 1'b1;
     clear_reference();
     ref_jobs = 64'hFFFF_FFFC;
-    ref_nnz = wide_start - 64'h1_0000_0000;
+    ref_nnz = wide_start - 64'h1000;
     ref_busy = wide_start - 64'd300;
     ref_corr = 64'hFFFF_FF00;
     ref_uncorr = 64'hFFFF_FF80;
