@@ -158,7 +158,8 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
       job.expected_y.resize(job.y_bytes());
       model_memory.read(job.y_addr, job.expected_y.data(), job.expected_y.size());
     }
-    if (job.inject.empty() && !job.ecc.present && result.status != job.expect_status && !job.or_discarded) {
+    if (job.inject.empty() && !job.ecc.present && !job.hold && result.status != job.expect_status &&
+        !job.or_discarded) {
       std::printf("  note: job %zu of %s expects status %d, the model predicts %d\n", index,
                   setup.name.c_str(), job.expect_status, result.status);
     }
