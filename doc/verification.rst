@@ -1255,7 +1255,10 @@ finishes and then the passed and failed count of the build. It runs both
 builds and fails at the end when either has a failure. ``regress-large``
 and ``regress-small`` run one build. ``make test`` runs seeds 1 to 4 of
 each build (``regress-ci-large``, ``regress-ci-small``,
-``REGRESS_CI_SEEDS``). To reproduce a seed or look at what it draws::
+``REGRESS_CI_SEEDS``) without the held-read job (``--no-timeout`` of both
+scripts), because in the large build's seed 3 it added 11 CPU-seconds to
+the seed's 1.8 (the harness run alone on the packed seed, without a make
+target, on commit ea45a3e). To reproduce a seed or look at what it draws::
 
    python3 dv/packer/mw_regress.py small 17 --print
    make regress-small REGRESS_SEEDS=17

@@ -230,7 +230,7 @@ def draw_timeout(build, seed, fmt, jobs, notes):
         jobs.append(job)
 
 
-def draw_case(build, seed):
+def draw_case(build, seed, timeout=True):
     """One random case: a few jobs of one format, with the harness settings drawn from the same seed."""
     rng = np.random.default_rng([0x5EED, ["large", "small"].index(build), seed])
     fmt = pick(rng, ["row", "block"])
@@ -259,7 +259,8 @@ def draw_case(build, seed):
                 f"+sleep={int(sleep)}"]
     if any(job.get("expect_status") == ST_PRIOR_WRITE_ERROR for job in jobs):
         plusargs.append("+bresp_hold=3000")
-    draw_timeout(build, seed, fmt, jobs, notes)
+    if timeout:
+        draw_timeout(build, seed, fmt, jobs, notes)
     definition["plusargs"] = plusargs
     return definition, notes
 
@@ -268,9 +269,9 @@ def case_name(build, seed):
     return f"{build}_regress_{seed}"
 
 
-def pack_seed(build, seed, out_dir):
+def pack_seed(build, seed, out_dir, timeout=True):
     """Draw and pack one seed, drawing the error again when it does not fit the dealt streams."""
-    definition, notes = draw_case(build, seed)
+    definition, notes = draw_case(build, seed, timeout)
     name = case_name(build, seed)
     for attempt in range(8):
         try:
@@ -282,7 +283,7 @@ def pack_seed(build, seed, out_dir):
             return definition, notes
         except ValueError as error:
             print(f"[regress] {name}: redrawing after the packer refused the draw ({error})", flush=True)
-            definition, notes = draw_case(build, seed * 1000 + attempt + 1)
+            definition, notes = draw_case(build, seed * 1000 + attempt + 1, timeout)
             definition["seed"] = seed
     raise SystemExit(f"{name}: no packable draw")
 
@@ -293,15 +294,16 @@ def main():
     parser.add_argument("seeds", nargs="+", type=int)
     parser.add_argument("--out", type=Path, default=Path("build/regress/cases"))
     parser.add_argument("--print", action="store_true", help="print the drawn definitions instead of packing")
+    parser.add_argument("--no-timeout", action="store_true", help="leave out the job with a read held past TIMEOUT")
     args = parser.parse_args()
     for seed in args.seeds:
         if args.print:
-            definition, notes = draw_case(args.build, seed)
+            definition, notes = draw_case(args.build, seed, not args.no_timeout)
             print(json.dumps({case_name(args.build, seed): definition}, indent=1))
             for note in notes:
                 print(f"# {note}")
             continue
-        pack_seed(args.build, seed, args.out)
+        pack_seed(args.build, seed, args.out, not args.no_timeout)
 
 
 if __name__ == "__main__":

@@ -61,7 +61,8 @@ def run_seed(seed, args):
     log_path.write_text("")
     start = time.monotonic()
 
-    if step(log_path, [args.python, GENERATOR, args.build, seed, "--out", case_dir]):
+    draw = [args.python, GENERATOR, args.build, seed, "--out", case_dir] + (["--no-timeout"] if args.no_timeout else [])
+    if step(log_path, draw):
         return False, "packing failed", log_path, time.monotonic() - start
     if step(log_path, [args.python, CHECKER, case_dir / f"{name}.json", "--run-model", args.model, "--accounting"]):
         return False, first_failure(log_path) or "model check failed", log_path, time.monotonic() - start
@@ -109,6 +110,8 @@ def main():
     parser.add_argument("--python", default=sys.executable)
     parser.add_argument("--known", type=Path, default=KNOWN_ISSUES, help="known-issues list")
     parser.add_argument("--save", action="store_true", help="save failing seeds as cases in dv/tests/cases")
+    parser.add_argument("--no-timeout", action="store_true",
+                        help="draw no job with a read held past TIMEOUT, which costs seconds of the large build")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     args = parser.parse_args()
     for path in (args.bin, args.model):

@@ -142,5 +142,8 @@ regress-large regress-small: regress-%: tb-% $(MW_MODEL)
 
 regress-ci: regress-ci-large regress-ci-small
 
+# The CI seeds leave out the held-read job, because a TIMEOUT wait in the large build costs about ten
+# CPU-seconds; make regress draws it.
 regress-ci-large regress-ci-small: regress-ci-%: tb-% $(MW_MODEL)
-	$(REGRESS_RUN) --build $* --bin $(BUILD)/tb-$*/Vmw_spmv_top --out $(BUILD)/regress-ci-$* --seeds "$(REGRESS_CI_SEEDS)"
+	$(REGRESS_RUN) --build $* --bin $(BUILD)/tb-$*/Vmw_spmv_top --out $(BUILD)/regress-ci-$* --seeds "$(REGRESS_CI_SEEDS)" \
+		--no-timeout
