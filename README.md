@@ -234,6 +234,6 @@ release.
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
-| Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only for held data reads, because the specification does not say whether its watchdog runs while a descriptor and its lane table are fetched. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
+| Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, because the specification does not say whether its watchdog runs while a descriptor and its lane table are fetched. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Byte and lane counter wrap not tested | The counter bench loads `CNT_JOBS`, `CNT_NNZ`, `CNT_BUSY` and both ECC counters short of their wrap and drives them past it, but `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters cannot be loaded from the bench and start from zero, and no simulation drives them past 2^32. |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
