@@ -283,7 +283,7 @@ module cnt_harness #(
       end
     end
 
-    // Wrap every 32-bit counter, carry the 64-bit ones into their high half, then wrap them
+    // Wrap the loaded 32-bit counters, carry the 64-bit ones into their high half, then wrap them
     wrap_round(64'h1_0000_0000, "below 2^32");
     wrap_round(64'h0, "below 2^64");
     done = 1'b1;
