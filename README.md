@@ -138,8 +138,8 @@ say what their RTL lacks.
 | y bit-identical to the reference model, large | Every test | 132 passed, 0 failed on 32e3e5e; on the release RTL 77 runs passed and 0 failed before the run was stopped for the release (known issue) | `make test-top-large` | 32e3e5e, cb45260 |
 | y bit-identical to the reference model, small | Every test | 193 passed, 0 failed | `make test-top-small` in `.ci/run` | cb45260 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 238 of 238 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | cb45260 |
-| Random regression, large | 200 seeds pass | 200 passed, 0 failed, in three runs of the same runner (seeds 1 to 123, 121 to 140 and 141 to 200) | `make regress-large SEEDS=200` | 6c4f655 |
-| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 21.4 minutes at `TB_JOBS=1` | `make regress-small SEEDS=200` | 6c4f655 |
+| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 56.4 minutes at `TB_JOBS=1` | `make regress-large SEEDS=200` | 02b2e02 |
+| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 13.9 minutes at `TB_JOBS=2` | `make regress-small SEEDS=200` | 02b2e02 |
 | Line coverage of `rtl/` | 90% in every file | 851 of 852 points (99.9%), every file at 90% or more | `make coverage` | ea36b08 |
 | Branch coverage of `rtl/` | 90% in every file | 1,628 of 1,634 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | ea36b08 |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | ea36b08 |
@@ -224,7 +224,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Figures on earlier RTL | The 200-seed regressions of both builds are of 6c4f655 and coverage of ea36b08, whose RTL lacks every change of this release's sign-off (the new resets and known-empty FIFOs, the registered abort and the read burst framing). On the release RTL the small build's 200 seeds passed once from a verification branch, and the large build's were not run. |
+| Figures on earlier RTL | Coverage is of ea36b08, whose RTL lacks every change of this release's sign-off (the new resets and known-empty FIFOs, the registered abort and the read burst framing). |
 | Release runs not complete | `.ci/run` on the release tree (cb45260, eight cores of a machine shared with the synthesis and layout runs) was stopped for the release before it ended. By then lint, elab, the unit tests it had reached, the model check (238 of 238), both CI regressions, `make gate-rtl`, the small suite (193 passed, 0 failed), 77 runs of the large suite (0 failed), all 11 formal proofs, the proofs of mutants M13, M18, M21, M26, M27 and M28 and the kills of M6 and M73 had passed. The mutant table was otherwise last run whole on the RTL of dd1699a. Of the rows whose lines moved with this release's RTL changes, M10 (`test-fetch`) and M42 (`test-xbuf`, stopping at its first error) were also run again on their branches and keep their verdicts, and every other such row was checked only to apply to its old text. The eight-core CI time of the release tree is not measured. |
 | Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out and met. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_racc` routed globally and were stopped in detailed routing when the time ran out, with no result. `mw_seq` failed twice in hold repair after clock tree synthesis with `RSZ-0060`, the flow's limit of hold buffers (20% of the instances): its worst endpoints are the write data pins of the table store's `fakeregfile_32x46` macros, 67.2 ps short before repair, and with a 5 ps hold margin instead of 10 ps it ended 0.6 ps short at the same limit. Larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
 | CI on two cores | In the second of two attempts `.ci/run` passed in 120 minutes 25 seconds (7,215 s for the make, 231 CPU-minutes) in a clean clone of e6e8244 with an empty HOME and compiler cache, pinned to two otherwise idle cores with `taskset`. That is over the 90-minute aim and 25 seconds over CI's 120-minute limit, so a submission from a two-core machine may not land. The first attempt (6ba1775) took 142 minutes 46 seconds and 258 CPU-minutes. The run kept both cores busy to its end, so its time is set by CPU: mutant rows 6,401 CPU-s, top-level suites 2,693, mutant proofs 2,040, harness builds 1,227, unit tests 998, model checks 215, case packs 45, and elab, lint, formal and `make gate-rtl` 227. Since then the x buffer bench stops at its first error in a mutant run, which was not measured in a full run. Reaching 90 minutes needs about 60 fewer CPU-minutes. `.ci/run` prints this breakdown at its end. |
