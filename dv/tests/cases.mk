@@ -40,7 +40,10 @@ $(MW_MODEL): $(MW_MODEL_SRC)
 # fails here unless the known issues list it.
 $(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok) &: $(MW_CASES:%=$(MW_CASE_OUT)/%.img) $(MW_MODEL) dv/check/mw_check.py \
 		dv/tests/known_issues.txt
-	@$(PYTHON) dv/check/mw_check.py --run-model $(MW_MODEL) --stamp .model.ok $(MW_CASES:%=$(MW_CASE_OUT)/%.json); \
+	@rm -f $(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok); \
+	$(PYTHON) dv/check/mw_check.py --run-model $(MW_MODEL) --stamp .model.ok $(MW_CASES:%=$(MW_CASE_OUT)/%.json); \
+	status=$$?; \
+	if [ $$status -gt 1 ]; then echo "[check] the checker stopped with status $$status"; exit 1; fi; \
 	status=0; \
 	for case in $(MW_CASES); do \
 	  if [ -e $(MW_CASE_OUT)/$$case.model.ok ]; then \
