@@ -119,7 +119,7 @@ fi
 shared=()
 [ -n "${MUTANT_CASES:-}" ] && shared=("MW_CASE_OUT=$MUTANT_CASES")
 
-# Name the tree's own harness builds, so that a copy with a changed model compiles it at -O0
+# Name the tree's own harness builds, so that a copy with a changed model compiles it at -O1
 shared+=("TB_REFERENCE=$(cd "$build" && pwd)")
 
 # Run the catching test; a build error or a wall-clock time-out is no kill

@@ -235,7 +235,7 @@ class CaseRun {
     check_interrupts();
     check_idle();
     if (irq_records_ != 0) {
-      sim_.note("interrupt: " + std::to_string(irq_records_) + " records raised irq within " +
+      sim_.note("interrupt: " + std::to_string(irq_records_) + " records saw irq high within " +
                 std::to_string(irq_worst_) + " cycles of their write response" +
                 (irq_excused_ ? ", " + std::to_string(irq_excused_) + " met an IRQ_STATUS clear and were not judged"
                               : ""));
@@ -383,7 +383,8 @@ class CaseRun {
     irq_read_cycle_ = read_cycle;
   }
 
-  // Every record with an enabled interrupt raises irq within kIrqCycles of its write response
+  // Check that irq is high within kIrqCycles of every write response of a record with an enabled
+  // interrupt. This is a level check, so a bit left set by an earlier record also satisfies it.
   void check_record_irq() {
     while (irq_checked_ < monitor_.records_done()) {
       size_t index = static_cast<size_t>(irq_checked_);
