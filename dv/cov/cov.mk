@@ -9,7 +9,7 @@ COV_VERILATOR = $(VERILATOR) --coverage-line +define+MW_COV_TOP=$(COV_TOP) \
 # Unit tests and the tops their benches bind the coverage dump to
 # The decoder and fetch benches never call the model's final(), so the dump cannot run in them.
 COV_UNITS := test-fifo:tb_fifo test-fp-add:mw_fp_add test-fp-mul:mw_fp_mul test-racc:mw_racc \
-	test-comb:mw_comb test-xbuf:tb_xbuf test-ybuf:tb_ybuf test-pwr:tb_pwr test-cnt:tb_cnt
+	test-comb:mw_comb test-xbuf:tb_xbuf test-ybuf:tb_ybuf test-pwr:tb_pwr test-cnt:tb_cnt test-dsc:tb_dsc
 cov_unit_test = $(word 1,$(subst :, ,$(1)))
 cov_unit_top = $(word 2,$(subst :, ,$(1)))
 
