@@ -376,7 +376,9 @@ with ``OK``, ``CNT_LANE_NNZ`` of lane ``l`` equals the nonzeros dealt to lane
 read shared by several lanes of one replica counts once, and each replica
 counts its own reads. ``ECC_STATUS[15:0]`` counts the same corrected words
 but saturates.
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Ring bases and
+``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``, so it rises and falls
+one cycle after that term. A bit set by the engine in the cycle of a write
+that clears it stays set. Ring bases and
 sizes must be written while ``ENABLE`` is 0; writes to them while it is 1 are
 ignored. Writing a ring's size sets both of that ring's indices to 0.
 
@@ -733,7 +735,8 @@ If the drain after an error does not finish within ``TIMEOUT`` cycles, for
 example because a read response never arrives, the engine stops: it writes no
 record, sets ``STATUS.FATAL``, ``FATAL_TAG``, ``FATAL_STATUS`` and
 ``IRQ_STATUS.FATAL``, and accepts no work until reset. A write error on a
-record is also fatal.
+record is also fatal, with ``FATAL_STATUS`` set to ``WRITE_ERROR`` and the
+record's tag in ``FATAL_TAG``.
 
 SECDED
 ------
@@ -1062,7 +1065,9 @@ of ``dv/models/`` for simulation.
    * - ``MW_ASAP7_CELLS``
      - The synthesis flow (``syn/config.mk``)
      - Builds ``mw_clk_gate`` from the ASAP7 clock gate cell
-       ``ICGx1_ASAP7_75t_R`` instead of its latch model
+       ``ICGx1_ASAP7_75t_R`` instead of its latch model, and
+       ``mw_fanout_buf`` from the ASAP7 buffer ``BUFx12f_ASAP7_75t_R``
+       instead of a wire
 
 Timing constraints
 ~~~~~~~~~~~~~~~~~~
