@@ -731,7 +731,16 @@ after the error is detected. A row written before detection holds the value
 computed from the data as read, so you must treat y as undefined when a job
 reports an error.
 
-If the drain after an error does not finish within ``TIMEOUT`` cycles, for
+The watchdog runs only while a job is in the datapath, from its start to its
+end. Its count restarts on every R or W beat at the ports, every product
+that a lane retires, every table beat, and every tile that the sequencer
+hands on or sees finished.
+A descriptor read is not watched, so a descriptor read that never returns
+holds the ring with no record and no fatal stop.
+
+After an error the count restarts and then runs on every cycle of the drain,
+whatever moves, and with ``TIMEOUT`` at 0 the drain has no limit.
+If the drain does not finish within ``TIMEOUT`` cycles, for
 example because a read response never arrives, the engine stops: it writes no
 record, sets ``STATUS.FATAL``, ``FATAL_TAG``, ``FATAL_STATUS`` and
 ``IRQ_STATUS.FATAL``, and accepts no work until reset. A write error on a
