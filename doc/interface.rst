@@ -334,7 +334,11 @@ Counters
 
 The counters sit in the command processor, which is never clock gated. They
 count from reset, wrap at their width and are cleared together by writing 1
-to ``CTRL.CNT_CLEAR``; a clear wins over an increment in the same cycle.
+to ``CTRL.CNT_CLEAR``. ``CNT_JOBS``, ``CNT_NNZ`` and ``CNT_BUSY`` drop an
+increment of the clear cycle. The byte, SECDED and lane counters register
+their events before they count them, so an event in the one or two cycles
+before the clear is dropped and an event of the clear cycle is counted after
+it.
 Each 64-bit counter has its own latch for the high half: a read of the low
 half returns the low half and loads the latch, and a read of the high half
 returns the latch. Read the low half first, so the pair is consistent. A
