@@ -83,6 +83,12 @@ export PLACE_DENSITY        = 0.50
 # enable path once detailed routing had moved its wires.
 export HOLD_SLACK_MARGIN    = 30
 endif
+# Place the small build's x buffer bank at 20%. At 30% its core is 85 um
+# square, which holds one row of its six 42 um macros, and the six columns
+# with their channels need 100 um. At 20% the core holds two rows.
+ifeq ($(DESIGN_NAME)-$(BUILD_KIND),mw_xbuf_bank-small)
+export CORE_UTILIZATION     = 20
+endif
 # Repair hold to 20 ps above zero in the x buffer bank and the small build's
 # y buffer bank. Their write data and row ports drive the macro pins
 # directly, against a macro hold time of 50 ps, and at 30 ps the repair
