@@ -97,6 +97,13 @@ endif
 ifneq ($(filter mw_xbuf_bank-% mw_ybuf_bank-small,$(DESIGN_NAME)-$(BUILD_KIND)),)
 export HOLD_SLACK_MARGIN    = 20
 endif
+# Repair hold to 5 ps above zero in the write manager. Its 1,926 short paths
+# end on the flops of the AXI write channel and the track FIFO, and at 10 ps
+# the repair after clock tree synthesis stopped at the flow's limit of
+# buffers with every one of them 4.5 ps or more above zero.
+ifeq ($(DESIGN_NAME),mw_wr_mgr)
+export HOLD_SLACK_MARGIN    = 5
+endif
 # Place the macros of both buffer banks in facing columns (see
 # syn/pnr_macros.tcl). The x buffer bank is built like the y buffer bank, of
 # slices of one macro kind with their flops, so it takes the same floorplan
