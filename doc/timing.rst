@@ -230,6 +230,11 @@ channels between them fit the core with room for the cells. Every other unit
 is placed at 40% and 0.55, ``mw_seq`` with its six register file macros
 included.
 
+The small build's x buffer bank is placed at 20% instead. At 30% its core is
+85 um square, which holds one row of its six 42 um macros, while six columns
+with their channels need 100 um, and ``syn/pnr_macros.tcl`` stops with an
+error. At 20% the core is about 104 um square and holds two rows.
+
 The flow's macro placer packed the y buffer bank's macros against the core
 edge with their clock pins facing it, where the halos left no row for the
 clock buffers, and detailed placement after clock tree synthesis failed. The
@@ -285,11 +290,21 @@ much clear of the check.
        macro hold time of 50 ps, so close to 500 pins start up to about
        110 ps short. In these small cores most instances are tap cells, and
        at 30 ps the repair stopped at the flow's limit of buffers.
+   * - ``mw_wr_mgr``
+     - 5 ps
+     - About 1,900 endpoints on the flops of the AXI write channel and the
+       track FIFO start up to 24.4 ps short. At 10 ps the repair stopped at
+       the flow's limit of buffers with every endpoint 4.5 ps or more above
+       zero.
 
-The default budget is enough for a unit of logic, because the minimum port
-delays are taken from the unit's own clock tree (see Constraints), so only
-paths shorter than a flop's hold time and the 50 ps uncertainty need
-buffers.
+The default budget is enough for most units of logic, because the minimum
+port delays are taken from the unit's own clock tree (see Constraints), so
+only paths shorter than a flop's hold time and the 50 ps uncertainty need
+buffers. The write manager is the exception, because its write data and
+track FIFO inputs reach their flops through little or no logic. Note that
+its 5 ps margin leaves little room. After routing its worst hold slack is
+0.6 ps at the fast corner, from ``s_rec_data[208]`` to the
+``m_axi_wr_wdata[208]`` flop.
 
 Corner reports
 ~~~~~~~~~~~~~~
@@ -959,58 +974,138 @@ and tap cells included.
      - 14,320, 31.6%
      - 14.7, 14.9
      - 34dc8db
+   * - ``mw_xbuf_bank``
+     - Small
+     - Met
+     - 3,925
+     - 6
+     - 1,355.2, 1,539.3
+     - 91.1, 7.7
+     - 10,879, 21.4%
+     - 7.41, 7.51
+     - afcf5e3
+   * - ``mw_wr_mgr``
+     - Large
+     - Met
+     - 14,142
+     - 0
+     - 624.7, 808.7
+     - 39.4, 0.6
+     - 3,661, 47.7%
+     - 2.29, 3.65
+     - afcf5e3
    * - ``mw_cmd``
      - Large
-     - Stopped in detailed routing, no result
-     - 31,155 in synthesis
+     - Met
+     - 35,998
      - 0
-     -
-     -
-     -
-     -
-     - 55b4aed
+     - 144.5, 564.7
+     - 49.7, 5.5
+     - 11,105, 44.0%
+     - 4.29, 6.77
+     - afcf5e3
    * - ``mw_seq``
      - Large
-     - Failed in clock tree synthesis twice (hold buffer limit)
-     - 37,896 in synthesis
+     - Failed in global routing (59 overflows)
+     - 50,761 after clock tree synthesis
      - 6
      -
      -
+     - 20,718, 35.0%
      -
-     -
-     - 55b4aed
+     - 75f9d79
    * - ``mw_racc``
      - Large
-     - Stopped in detailed routing, no result
-     - 57,645 in synthesis
+     - Stopped in detailed routing for memory, no result
+     - 59,542 after global routing
      - 0
      -
      -
+     - 17,733, 41.6%
      -
-     -
-     - dd1699a
+     - afcf5e3
 
-``mw_cmd`` is laid out with ``mw_pwr`` and the Q-channel synchronizer and
-no clock gate. Its run and that of ``mw_racc`` routed every net globally
-with no overflow and repaired hold after global routing with no endpoint
-below zero, and both were stopped in detailed routing when the time of the
-run ran out. ``mw_seq`` stops in hold repair after clock tree synthesis with
-``RSZ-0060`` (the flow's limit of hold buffers, 20% of the instances). Its
-worst endpoints are the write data pins of the table store's
-``fakeregfile_32x46`` macros, 67.2 ps short before repair, and a second
-attempt with a hold margin of 5 ps instead of 10 ps ended 0.6 ps short at
-the same limit. The RTL of ``mw_racc`` is the same in dd1699a and 3f31e02,
-that of ``mw_cmd`` in 55b4aed and 3f31e02, and ``mw_seq`` gained the reset
-of the walk's y address after 55b4aed. None of the units that met has changed its RTL since its run,
-and the release RTL leaves them as they are.
+afcf5e3 is the release tree 02b2e02 with the two changes to
+``syn/config.mk`` described above, the small x buffer bank's 20% utilization
+and the write manager's 5 ps hold margin, so its ``rtl/`` is the release's.
+Each run on it was started with ``make pnr UNIT=<unit>`` and
+``BUILD_KIND=large`` or ``BUILD_KIND=small``, and the TNS of both corners is
+0 ps in each met run. ``mw_cmd`` is laid out with ``mw_pwr`` and the
+Q-channel synchronizer and no clock gate. Its worst setup path runs from
+``s_apb_paddr[5]`` to ``s_apb_prdata[23]`` and passes both port budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Run time (min)
+     - Peak memory (GB)
+     - Hold buffers after clock tree synthesis, after global routing
+   * - ``mw_xbuf_bank``
+     - Small
+     - 12
+     - 2.7
+     - 640, 65
+   * - ``mw_wr_mgr``
+     - Large
+     - 35
+     - 4.6
+     - 2,343, 24
+   * - ``mw_cmd``
+     - Large
+     - 68
+     - 10.6
+     - 2,543, 8
+   * - ``mw_seq``
+     - Large
+     - 66, to the failure
+     - 1.5
+     - 7,956, none
+   * - ``mw_racc``
+     - Large
+     - 52, to the stop
+     - 11.6
+     - not recorded, 4
+
+These five runs were started together, two threads each (``NUM_CORES=2``)
+on four shared cores, so their run times are longer than those of a run
+alone. Peak memory is the largest of the flow's stage records, and each peak
+above 4 GB was reached in detailed routing.
+
+``mw_racc`` routed every net globally with no overflow, and after global
+routing its worst setup and hold slack over both corners were 359.7 ps and
+10.1 ps. It was stopped after 17 min 51 s of detailed routing, in the first
+of its passes with 3,585 violations left, because its 11.6 GB beside the
+detailed routing of ``mw_cmd`` left the machine no free memory.
+
+``mw_seq`` ran on 75f9d79, which is 02b2e02 with these settings for
+``mw_seq`` alone: 30% utilization and a density of 0.50, a hold margin of
+5 ps, and ``-allow_congestion`` added to the flow's global routing
+arguments (``GLOBAL_ROUTE_ARGS``). None of them is in ``syn/config.mk``.
+Hold repair after clock tree synthesis found 5,931 endpoints short and
+ended with every endpoint 5.0 ps or more above zero after 7,956 buffers,
+and the worst setup slack was 386.6 ps. Global routing then ended with 59
+overflows on M2 to M7, as in the run before without ``-allow_congestion``. The flow's incremental
+routing after the repair of the design does not read ``GLOBAL_ROUTE_ARGS``,
+so the run stopped there with ``[ERROR GRT-0116] Global routing finished
+with congestion`` and never reached detailed routing. In the run before, the overflows lay in
+the 2 um channels between the core edge and the two macros whose pin edge
+faces it, where the unit's ports also enter, and over the macro columns. On
+the default 40% core ``mw_seq`` fails hold repair after clock tree
+synthesis with ``RSZ-0060`` (the flow's limit of hold buffers, 20% of the
+instances). Its worst endpoints are the write data pins of the table
+store's ``fakeregfile_32x46`` macros, 67.2 ps short before repair, and a
+5 ps margin ended 0.6 ps short at the same limit. A 5 um halo moved the
+macros away from the ports and left hold repair 50.2 ps short at the limit.
 
 Hold repair after clock tree synthesis inserted 874 buffers in the adder,
 868 in the multiplier, 1,119 in the large y buffer bank, 998 in the small
-one and 980 in the x buffer bank, and the repair after global routing at
-most 11 more. Before repair the worst endpoint of the x buffer bank and the
-small y buffer bank was about 110 ps short, and about 3,800 of the x buffer
-bank's cells are tap cells. The highest peak of memory recorded for a layout
-is 4.6 GB, for the small build's y buffer bank.
+one and 980 in the large x buffer bank, and the repair after global routing
+at most 11 more. Before repair the worst endpoint of the x buffer bank and
+the small y buffer bank was about 110 ps short, and about 3,800 of the x
+buffer bank's cells are tap cells. The highest peak of memory recorded for
+a finished layout is 10.6 GB, for ``mw_cmd``.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -1311,15 +1406,15 @@ stepped as one sum.
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
-multiplier, both builds' y buffer banks and the large build's x buffer bank
-are laid out, and the x buffer bank holds the SECDED words without their
-encoder and decoder. The layouts of ``mw_cmd`` and ``mw_racc`` were stopped
-in detailed routing with no result, and ``mw_seq`` fails hold repair at the
-flow's buffer limit (see Layout results). ``mw_decode``, ``mw_comb``, ``mw_xbuf``, ``mw_ybuf``,
-``mw_fetch`` and both top levels do not fit the machine. ``mw_lane``,
-``mw_wr_mgr``, ``mw_rd_mgr``, ``mw_pwr`` alone, the x buffer replica and
-lane, the small build's x buffer bank and the SECDED units alone were not
-run.
+multiplier, the y buffer bank and the x buffer bank of both builds, the write
+manager and ``mw_cmd`` are laid out, and the x buffer bank holds the SECDED
+words without their encoder and decoder. The layout of ``mw_racc`` was
+stopped in detailed routing for memory, and ``mw_seq`` fails in global
+routing or in hold repair (see Layout results). ``mw_decode``, ``mw_comb``,
+``mw_xbuf``, ``mw_ybuf``, ``mw_fetch`` and both top levels do not fit the
+machine. ``mw_lane``, ``mw_rd_mgr``, ``mw_pwr`` alone, the x buffer replica
+and lane, the SECDED units alone and every unit of the small build but the
+adder, the multiplier and the buffer banks were not run.
 
 The large build is not simulated at gate level.
 
