@@ -2512,14 +2512,15 @@ cases leave empty. They run in the CI suites like any other case.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make -j3 coverage TB_JOBS=3
-TB_COMPILE_JOBS=2`` on commit ea36b08, whose ``rtl/`` lacks this release's
-registered abort, known-empty FIFOs, later resets and read burst framing, on
-a shared machine at a load average between 8 and 27.
-It built both coverage harnesses and the nine unit benches, ran the nine unit
-tests, the small CI suite (187 passed, 0 failed) and the large CI suite (129
-passed, 0 failed), and the report ended with ``coverage: PASS`` after 73
-minutes of wall time.
+The figures below come from one run of ``taskset -c 4,5 make -j2 coverage``
+on commit 3206138, whose ``rtl/`` is the release RTL, on two cores of a
+machine that ran a layout and a CI run on its other cores. It built both
+coverage harnesses and the ten unit benches, ran the ten unit tests, the
+small CI suite (193 passed, 0 failed) and the large CI suite (136 passed, 0
+failed), and the report ended with ``coverage: PASS`` after 23 minutes of
+wall time, with the compiler cache of a run on e12406f. That run took 29
+minutes, gave the same figures and failed only on ``mw_fanout_buf.v``, which
+has no point and was then not listed as known.
 
 .. list-table::
    :header-rows: 1
@@ -2529,13 +2530,13 @@ minutes of wall time.
      - Result
    * - Files of ``rtl/`` at or above 90% of line and branch points
      - 90% lines and branches in every file
-     - 55 of the 56 files with points; all points together 851 of 852 lines (99.9%)
-       and 1,628 of 1,634 branches (99.6%); ``mw_fp_lzc.v`` branches 75% (3 of
+     - 55 of the 56 files with points; all points together 863 of 864 lines (99.9%)
+       and 1,640 of 1,646 branches (99.6%); ``mw_fp_lzc.v`` branches 75% (3 of
        4), listed as known
    * - Files without a line or branch point
      -
      - ``mw_comb_scan.v``, ``mw_ecc_dec.v``, ``mw_ecc_enc.v``,
-       ``mw_fp_csa.v`` and ``mw_spmv_top.v``, listed as known
+       ``mw_fanout_buf.v``, ``mw_fp_csa.v`` and ``mw_spmv_top.v``, listed as known
    * - Functional bins
      - Every bin hit
      - 111 of 119 hit, the other 8 listed as known because they cannot be hit by
@@ -2579,7 +2580,7 @@ minutes of wall time.
      - 100% (4 of 4)
    * - ``mw_decode.v``
      - 100% (33 of 33)
-     - 100% (70 of 70)
+     - 100% (72 of 72)
    * - ``mw_decode_entry.v``
      - 100% (4 of 4)
      - 96.4% (27 of 28)
@@ -2614,8 +2615,8 @@ minutes of wall time.
      - 100% (21 of 21)
      - 100% (34 of 34)
    * - ``mw_fifo.v``
-     - 100% (11 of 11)
-     - 100% (36 of 36)
+     - 100% (15 of 15)
+     - 100% (40 of 40)
    * - ``mw_fp_add.v``
      - 100% (12 of 12)
      - 100% (64 of 64)
@@ -2659,11 +2660,11 @@ minutes of wall time.
      - 100% (2 of 2)
      - 100% (4 of 4)
    * - ``mw_rd_mgr.v``
-     - 100% (9 of 9)
-     - 100% (24 of 24)
+     - 100% (11 of 11)
+     - 100% (30 of 30)
    * - ``mw_seq.v``
+     - 97.4% (38 of 39)
      - 97.1% (33 of 34)
-     - 96.9% (31 of 32)
    * - ``mw_seq_store.v``
      - 100% (13 of 13)
      - 100% (42 of 42)
@@ -2674,7 +2675,7 @@ minutes of wall time.
      - 100% (11 of 11)
      - 100% (22 of 22)
    * - ``mw_seq_walk.v``
-     - 100% (26 of 26)
+     - 100% (28 of 28)
      - 100% (42 of 42)
    * - ``mw_seq_xload.v``
      - 100% (32 of 32)
@@ -2683,8 +2684,8 @@ minutes of wall time.
      - 100% (1 of 1)
      - 100% (2 of 2)
    * - ``mw_wr_mgr.v``
-     - 100% (14 of 14)
-     - 100% (36 of 36)
+     - 100% (13 of 13)
+     - 100% (34 of 34)
    * - ``mw_xbuf.v``
      - 100% (34 of 34)
      - 100% (62 of 62)
@@ -2729,22 +2730,3 @@ The two bins of ``ECC_ERROR`` before the first nonzero are hit by the
 SECDED cases and are not listed. The moment of an error that is not an
 injected response is the job's last read address, and in these jobs every
 read address issues before the first value beat returns.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Wall time, read from the log while polling
-   * - Nine unit tests with coverage, builds included
-     - 31 minutes (all passed)
-   * - Large coverage harness, verilation and ``-O1`` build with two compile
-       jobs and a partly warm compiler cache
-     - 33 minutes (the verilation 4.3 minutes)
-   * - Small CI suite on the coverage harness, ``TB_JOBS=3``
-     - 29 minutes for 187 tests
-   * - Large CI suite on the coverage harness, ``TB_JOBS=3``
-     - 29 minutes for 129 tests
-   * - Report
-     - 3 minutes
-   * - Whole ``make coverage``
-     - 73 minutes (4,378 s)
