@@ -1013,16 +1013,16 @@ and tap cells included.
      -
      - 20,718, 35.0%
      -
-     - 75f9d79
+     - 02b2e02, settings below
    * - ``mw_racc``
      - Large
-     - Stopped in detailed routing for memory, no result
-     - 59,542 after global routing
+     - Met
+     - 59,542
      - 0
-     -
-     -
+     - 440.8, 780.7
+     - 42.9, 3.4
      - 17,733, 41.6%
-     -
+     - 5.8, 9.2
      - afcf5e3
 
 afcf5e3 is the release tree 02b2e02 with the two changes to
@@ -1064,22 +1064,21 @@ Q-channel synchronizer and no clock gate. Its worst setup path runs from
      - 7,956, none
    * - ``mw_racc``
      - Large
-     - 52, to the stop
-     - 11.6
-     - not recorded, 4
+     - 73, alone with four threads
+     - 17.5
+     - not recorded
 
-These five runs were started together, two threads each (``NUM_CORES=2``)
-on four shared cores, so their run times are longer than those of a run
-alone. Peak memory is the largest of the flow's stage records, and each peak
+The other four runs were started together with the first run of
+``mw_racc``, two threads each (``NUM_CORES=2``) on four shared cores, so
+their run times are longer than those of a run alone. Peak memory is the largest of the flow's stage records, and each peak
 above 4 GB was reached in detailed routing.
 
-``mw_racc`` routed every net globally with no overflow, and after global
-routing its worst setup and hold slack over both corners were 359.7 ps and
-10.1 ps. It was stopped after 17 min 51 s of detailed routing, in the first
-of its passes with 3,585 violations left, because its 11.6 GB beside the
-detailed routing of ``mw_cmd`` left the machine no free memory.
+``mw_racc`` was first started beside the others and stopped after 17 min
+51 s of detailed routing, because its 11.6 GB beside the detailed routing of
+``mw_cmd`` left the machine no free memory. Its figures above are of a second
+run alone with ``NUM_CORES=4``, whose detailed routing peaked at 17.5 GB.
 
-``mw_seq`` ran on 75f9d79, which is 02b2e02 with these settings for
+``mw_seq`` ran on 02b2e02 with these settings for
 ``mw_seq`` alone: 30% utilization and a density of 0.50, a hold margin of
 5 ps, and ``-allow_congestion`` added to the flow's global routing
 arguments (``GLOBAL_ROUTE_ARGS``). None of them is in ``syn/config.mk``.
@@ -1407,9 +1406,8 @@ stepped as one sum.
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
 multiplier, the y buffer bank and the x buffer bank of both builds, the write
-manager and ``mw_cmd`` are laid out, and the x buffer bank holds the SECDED
-words without their encoder and decoder. The layout of ``mw_racc`` was
-stopped in detailed routing for memory, and ``mw_seq`` fails in global
+manager, ``mw_cmd`` and ``mw_racc`` are laid out, and the x buffer bank
+holds the SECDED words without their encoder and decoder. ``mw_seq`` fails in global
 routing or in hold repair (see Layout results). ``mw_decode``, ``mw_comb``,
 ``mw_xbuf``, ``mw_ybuf``, ``mw_fetch`` and both top levels do not fit the
 machine. ``mw_lane``, ``mw_rd_mgr``, ``mw_pwr`` alone, the x buffer replica
