@@ -121,11 +121,10 @@ OpenROAD flow with the ASAP7 platform.
 
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
-initial state. The RTL of release 1.0 is `rtl/` of commit 3f31e02 (tag
-`rtl-release`), and every later commit changes only the testbench, the CI
-scripts and the documents.
-Figures measured on other commits are named as such, and the known issues
-say what their RTL lacks.
+initial state. The RTL of release 1.0 is `rtl/` of commit 3f31e02, and every
+later commit changes only the testbench, the CI scripts, the documents and
+the layout settings of single units in `syn/config.mk`. The layouts of
+earlier commits are of units whose files are the same in the release RTL.
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
@@ -135,24 +134,24 @@ say what their RTL lacks.
 | Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | c6258a1 |
 | Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | c6258a1 |
 | Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | c6258a1 |
-| y bit-identical to the reference model, large | Every test | 132 passed, 0 failed on 32e3e5e; on the release RTL 77 runs passed and 0 failed before the run was stopped for the release (known issue) | `make test-top-large` | 32e3e5e, cb45260 |
-| y bit-identical to the reference model, small | Every test | 193 passed, 0 failed | `make test-top-small` in `.ci/run` | cb45260 |
-| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 238 of 238 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | cb45260 |
+| y bit-identical to the reference model, large | Every test | 136 passed, 0 failed | `make test-top-large` in `.ci/run` | e12406f |
+| y bit-identical to the reference model, small | Every test | 193 passed, 0 failed | `make test-top-small` in `.ci/run` | e12406f |
+| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 238 of 238 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | e12406f |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 56.4 minutes at `TB_JOBS=1` | `make regress-large SEEDS=200` | 02b2e02 |
-| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 13.9 minutes at `TB_JOBS=2` | `make regress-small SEEDS=200` | 02b2e02 |
-| Line coverage of `rtl/` | 90% in every file | 851 of 852 points (99.9%), every file at 90% or more | `make coverage` | ea36b08 |
-| Branch coverage of `rtl/` | 90% in every file | 1,628 of 1,634 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | ea36b08 |
-| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | ea36b08 |
-| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | cb45260 |
-| Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed on the RTL of dd1699a (known issue) | `make mutants` in `.ci/run` | e6e8244 |
+| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.1 minutes at `TB_JOBS=2`, with the held-read job in a quarter of the seeds | `make regress-small SEEDS=200` | 3206138 |
+| Line coverage of `rtl/` | 90% in every file | 863 of 864 points (99.9%), every file at 90% or more | `make coverage` | 3206138 |
+| Branch coverage of `rtl/` | 90% in every file | 1,640 of 1,646 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | 3206138 |
+| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 3206138 |
+| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | e12406f |
+| Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | e12406f |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 929,000 cells, 208 macros, WNS 0, register and clock gates 668.1 ps, port 453.6 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
-| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Five unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
+| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Nine unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
-| CI on eight cores | About half an hour | Passed in 50 minutes 56 seconds with `make -j6` on a machine shared with other work, warm compiler cache; 28 minutes 22 seconds with eight quiet cores on 8007186 | `.ci/run` | fa7e4d0 |
-| CI on two cores | At most 90 minutes | Passed in 120 minutes 25 seconds (231 CPU-minutes), empty HOME and compiler cache, `taskset` on two otherwise idle cores (known issue) | `.ci/run` | e6e8244 (the CI changes of 4e424af on the RTL of dd1699a) |
+| CI on eight cores | About half an hour | Passed in 34 minutes 25 seconds, CI's own run of a clean checkout on eight cores | `.ci/run` | 02b2e02 |
+| CI on two cores | At most 90 minutes | Passed in 51 minutes 10 seconds (102 CPU-minutes) in a clean clone with an empty HOME and compiler cache, pinned with `taskset` to two cores that nothing else used, so that `nproc` gave 2 (50 minutes 36 seconds on e12406f) | `.ci/run` | 3206138 |
 
 Every unit is also synthesized alone in the large build and timed at the
 slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
@@ -199,15 +198,18 @@ the commit given with each.
 | `mw_ybuf_bank` | Large | Met | 10,491 cells and 24 macros, setup 899.0 ps (WC) and 1,466.5 ps (BC), hold 94.1 and 14.0 ps, 31.2% utilization, 30.6 and 31.6 mW | 43647c5 |
 | `mw_ybuf_bank` | Small | Met | 6,725 cells and 12 macros, setup 943.6 ps (WC) and 1,493.3 ps (BC), hold 85.4 and 11.4 ps, 31.7% utilization, 15.6 and 16.2 mW | 34dc8db |
 | `mw_xbuf_bank` | Large | Met | 5,919 cells and 12 macros, setup 1,103.8 ps (WC) and 1,429.2 ps (BC), hold 78.8 and 14.0 ps, 31.6% utilization, 14.7 and 14.9 mW | 34dc8db |
-| `mw_xbuf_bank` | Small | Not laid out | 6 macros, cells not counted alone, not run | |
-| `mw_cmd` | Large, small | Not laid out | 31,155 cells (large), with `mw_pwr` and the Q-channel synchronizer and no clock gate; routed globally with no overflow and hold repaired with no endpoint below zero, then stopped in detailed routing for time. 20,948 cells in the small build's whole run (3f31e02), not run | 55b4aed |
+| `mw_xbuf_bank` | Small | Met | 3,925 cells and 6 macros, setup 1,355.2 ps (WC) and 1,539.3 ps (BC), hold 91.1 and 7.7 ps, 21.4% utilization, 7.41 and 7.51 mW | afcf5e3 |
+| `mw_cmd` | Large | Met | 35,998 cells, with `mw_pwr` and the Q-channel synchronizer and no clock gate, setup 144.5 ps (WC) and 564.7 ps (BC), hold 49.7 and 5.5 ps, 44.0% utilization, 4.29 and 6.77 mW | afcf5e3 |
+| `mw_cmd` | Small | Not laid out | 20,948 cells in the small build's whole run, not run | 3f31e02 |
 | `mw_pwr` | Large, small | Not laid out | 467 cells (37a4229), inside `u_cmd` in the small build, not run | |
-| `mw_seq` | Large, small | Not laid out | 37,896 cells and 6 macros (large); failed twice in hold repair after clock tree synthesis at the flow's limit of hold buffers (known issue). 31,395 cells in the small build's whole run (3f31e02), not run | 55b4aed |
+| `mw_seq` | Large, small | Not laid out | 37,896 cells and 6 macros (large), failed in hold repair or global routing (known issue). 31,395 cells in the small build's whole run (3f31e02), not run | 02b2e02 with the settings in the timing guide |
 | `mw_rd_mgr` | Large, small | Not laid out | 10,268 cells (37a4229) and 9,987 (d8841a7), not run | |
-| `mw_wr_mgr` | Large, small | Not laid out | 10,490 cells (9490dca) and 10,497 (d8841a7), not run | |
+| `mw_wr_mgr` | Large | Met | 14,142 cells, setup 624.7 ps (WC) and 808.7 ps (BC), hold 39.4 and 0.6 ps, 47.7% utilization, 2.29 and 3.65 mW | afcf5e3 |
+| `mw_wr_mgr` | Small | Not laid out | 10,497 cells, not run | d8841a7 |
 | `mw_decode` | Large, small | Not laid out | 136,571 cells (1a634d7), past the memory of the machine, and 30,881 (d8841a7), not run | |
 | `mw_lane` | Large, small | Not laid out | 46,679 cells (35f907d) and 46,401 (d8841a7) with its multiplier, not run | |
-| `mw_racc` | Large, small | Not laid out | 57,645 cells (large, RTL the same as 3f31e02); routed globally with no overflow and hold repaired with no endpoint below zero, then stopped in detailed routing for time, at 2.6 GB and rising. Not run in the small build | dd1699a |
+| `mw_racc` | Large | Met | 59,542 cells, setup 440.8 ps (WC) and 780.7 ps (BC), hold 42.9 and 3.4 ps, 41.6% utilization, 5.84 and 9.19 mW, 17.5 GB at its peak | afcf5e3 |
+| `mw_racc` | Small | Not laid out | Not run | |
 | `mw_comb` | Large, small | Not laid out | 309,155 cells (f8751bf) and 62,522 (d8841a7), past the memory of the machine | |
 | `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | |
 | `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | |
@@ -224,16 +226,15 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Figures on earlier RTL | Coverage is of ea36b08, whose RTL lacks every change of this release's sign-off (the new resets and known-empty FIFOs, the registered abort and the read burst framing). |
-| Release runs not complete | `.ci/run` on the release tree (cb45260, eight cores of a machine shared with the synthesis and layout runs) was stopped for the release before it ended. By then lint, elab, the unit tests it had reached, the model check (238 of 238), both CI regressions, `make gate-rtl`, the small suite (193 passed, 0 failed), 77 runs of the large suite (0 failed), all 11 formal proofs, the proofs of mutants M13, M18, M21, M26, M27 and M28 and the kills of M6 and M73 had passed. The mutant table was otherwise last run whole on the RTL of dd1699a. Of the rows whose lines moved with this release's RTL changes, M10 (`test-fetch`) and M42 (`test-xbuf`, stopping at its first error) were also run again on their branches and keep their verdicts, and every other such row was checked only to apply to its old text. The eight-core CI time of the release tree is not measured. |
-| Layout incomplete | Only `mw_fp_add`, `mw_fp_mul`, the y buffer bank of both builds and the large build's x buffer bank are laid out and met. The layouts of `mw_cmd` (with `mw_pwr`) and `mw_racc` routed globally and were stopped in detailed routing when the time ran out, with no result. `mw_seq` failed twice in hold repair after clock tree synthesis with `RSZ-0060`, the flow's limit of hold buffers (20% of the instances): its worst endpoints are the write data pins of the table store's `fakeregfile_32x46` macros, 67.2 ps short before repair, and with a 5 ps hold margin instead of 10 ps it ended 0.6 ps short at the same limit. Larger units do not fit the machine's memory, and the other units were not run. The x buffer bank holds the SECDED words, while their encoder and decoder sit in `mw_xbuf_replica`, which is not laid out. |
-| CI on two cores | In the second of two attempts `.ci/run` passed in 120 minutes 25 seconds (7,215 s for the make, 231 CPU-minutes) in a clean clone of e6e8244 with an empty HOME and compiler cache, pinned to two otherwise idle cores with `taskset`. That is over the 90-minute aim and 25 seconds over CI's 120-minute limit, so a submission from a two-core machine may not land. The first attempt (6ba1775) took 142 minutes 46 seconds and 258 CPU-minutes. The run kept both cores busy to its end, so its time is set by CPU: mutant rows 6,401 CPU-s, top-level suites 2,693, mutant proofs 2,040, harness builds 1,227, unit tests 998, model checks 215, case packs 45, and elab, lint, formal and `make gate-rtl` 227. Since then the x buffer bench stops at its first error in a mutant run, which was not measured in a full run. Reaching 90 minutes needs about 60 fewer CPU-minutes. `.ci/run` prints this breakdown at its end. |
-| Coverage not in CI | `make coverage` builds both harnesses again with coverage, and the large one took 49 minutes to compile. |
+| Layout incomplete | The adder, the multiplier, the y and x buffer banks of both builds, and the large build's `mw_wr_mgr`, `mw_cmd` and `mw_racc` are laid out and met. `mw_wr_mgr` meets with a 5 ps hold repair margin and ends 0.6 ps above zero at the fast corner. `mw_seq` fails hold repair after clock tree synthesis at the flow's limit of hold buffers (`RSZ-0060`) on a 40% core, and on a 30% core its hold repair passes but global routing ends with 59 overflows around the two table store macros whose pins face the core edge (`GRT-0116`), also with `-allow_congestion`, which the flow's incremental routing after repair does not read. Larger units do not fit the machine's memory, and the other units were not run. |
+| Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, which would bring the two-core CI to about 80 minutes. That sum was not measured, so coverage was left out of `.ci/run` for this release. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
-| Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, because the specification does not say whether its watchdog runs while a descriptor and its lane table are fetched. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
+| Random regression limits | The large build's 200 seeds last ran on 02b2e02, before the held-read job was drawn. A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is checked against the last data read beat only, so a halt that came early but after the job's last read would pass, and the interrupt check reads the level of `irq` within 4 cycles of each record's response, so a bit left set by an earlier record also satisfies it. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Byte and lane counter wrap not tested | The counter bench loads `CNT_JOBS`, `CNT_NNZ`, `CNT_BUSY` and both ECC counters short of their wrap and drives them past it, but `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters cannot be loaded from the bench and start from zero, and no simulation drives them past 2^32. |
+| Descriptor read not watched | The `TIMEOUT` watchdog runs only while a job is in the datapath, as the interface specification states. A descriptor read that the memory never answers, which breaks the AXI4 protocol, holds the ring with no record and no fatal stop until reset. |
+| Branches missed in files above 90% | Every file meets 90%, but no test reaches the table read error arm of the sequencer's error priority (`mw_seq.v`, a table error that is not also a read manager error), the default arm of the sequencer's state case, a held-off descriptor request or `hold_drop` in the descriptor fetch's check state (`mw_cmd_dsc.v`), the saturation of the ECC event count (`mw_cmd_regs.v`), or a block-format continuation of length zero (`mw_decode_entry.v`). |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
