@@ -66,6 +66,8 @@ module mw_cmd #(
     output wire [  `MW_AXI_DATA_W-1:0] m_rec_data,
     input  wire                        s_rec_bvalid,
     input  wire                        s_rec_berr,
+    input  wire                        s_wr_head_record,
+    input  wire                        s_wr_head_slot,
     input  wire [                 1:0] s_wr_busy,
     input  wire [                 1:0] s_wr_error,
     input  wire [                95:0] s_wr_err_addr,
@@ -94,6 +96,10 @@ module mw_cmd #(
     output wire                        sleep_en,
     input  wire                        s_rd_idle,
     input  wire                        s_wr_idle,
+    // Transfer watch progress and the stop
+    input  wire                        s_dsc_port_step,
+    input  wire                        s_wr_port_step,
+    output wire                        m_stop,
     // Unit clock enables
     input  wire [           UNITS-1:0] s_unit_idle,
     input  wire [           UNITS-1:0] s_unit_wake,
@@ -122,6 +128,7 @@ module mw_cmd #(
 
   // Descriptor holder wires
   wire dsc_idle;
+  wire dsc_fetching;
   wire hold_valid;
   wire [SW-1:0] hold_status;
   wire [63:0] hold_detail;
@@ -178,11 +185,19 @@ module mw_cmd #(
   reg rec_job_reg;
   reg [1:0] wr_clear_reg;
 
+  // Tags of the jobs in the two write slots
+  reg [31:0] slot_tag_reg[0:1];
+
+  // Watch wires
+  wire [1:0] watch_expired;
+  wire desc_expired = watch_expired[0];
+  wire write_expired = watch_expired[1];
+
   // Handshakes
   wire job_fire = m_job_valid && m_job_ready;
   wire end_fire = s_end_valid && s_end_ready;
   wire rec_fire = m_rec_valid && m_rec_ready;
-  wire rec_b = rec_wait_reg && s_rec_bvalid;
+  wire rec_b = rec_wait_reg && s_rec_bvalid && !fatal_reg;
   wire rec_b_ok = rec_b && !s_rec_berr;
   wire rec_b_err = rec_b && s_rec_berr;
 
@@ -225,21 +240,49 @@ module mw_cmd #(
   // Halt and resume
   // Halt as soon as the sequencer starts an abort, not only when the job ends,
   // so that software sees the halt while the drain is still waiting
-  wire halt_event = (end_fire && s_end_status != `MW_ST_OK) || invalid_push ||
-      any_write_error || (head_ready && head_status != `MW_ST_OK) || s_abort;
+  wire halt_event = !fatal_reg && ((end_fire && s_end_status != `MW_ST_OK) || invalid_push ||
+      any_write_error || (head_ready && head_status != `MW_ST_OK) || s_abort);
   wire resume_apply = resume_pend_reg && !busy && run_allowed && !halt_event;
   wire fatal_from_seq = s_fatal && !fatal_reg;
-  wire fatal_set = fatal_from_seq || rec_b_err;
+  wire fatal_set = fatal_from_seq || rec_b_err || (!fatal_reg && (write_expired || desc_expired));
+
+  // Name the cause of a fatal stop
+  // The first cause in this order wins when several meet in one cycle. A
+  // descriptor that never returned its first beat has no tag yet, so its stop
+  // gives the ring index, which does not move while the read is in flight.
+  reg [31:0] fatal_tag;
+  reg [`MW_FATAL_SOURCE_W-1:0] fatal_source;
+  reg [SW-1:0] fatal_status;
+
+  always @(*) begin
+    if (fatal_from_seq) begin
+      fatal_tag    = rq_tag[dp_index_reg];
+      fatal_source = `MW_FSRC_JOB;
+      fatal_status = s_end_status;
+    end else if (rec_b_err) begin
+      fatal_tag    = rq_tag[head];
+      fatal_source = `MW_FSRC_WRITE;
+      fatal_status = `MW_ST_WRITE_ERROR;
+    end else if (write_expired) begin
+      fatal_tag    = s_wr_head_record ? rq_tag[head] : slot_tag_reg[s_wr_head_slot];
+      fatal_source = `MW_FSRC_WRITE;
+      fatal_status = `MW_ST_TIMEOUT;
+    end else begin
+      fatal_tag    = {{(32 - IW) {1'b0}}, dring_cons};
+      fatal_source = `MW_FSRC_DESC;
+      fatal_status = `MW_ST_TIMEOUT;
+    end
+  end
 
   // Judge quiescence
   // A resume that is written but not yet applied counts as running, so a
   // request that arrives before it is applied is denied.
   wire parked = (halted_reg && !resume_pend_reg) || fatal_reg || !ctrl_enable;
   wire quiet = !busy && !rec_valid_reg && !rec_wait_reg && dsc_idle && !job_valid_reg &&
-      (ring_empty || parked) && s_rd_idle && s_wr_idle;
+      (ring_empty || parked) && s_rd_idle && s_wr_idle && !fatal_reg;
   wire datapath_idle = !busy && !rec_valid_reg && !rec_wait_reg && dsc_idle && !job_valid_reg &&
       s_rd_idle && s_wr_idle;
-  wire work_pending = busy || !dsc_idle || (!ring_empty && !parked);
+  wire work_pending = busy || !dsc_idle || (!ring_empty && !parked) || fatal_reg;
 
   // Check completion slot room
   wire [IW:0] held_records = (cring_wr >= cring_rd) ? {1'b0, cring_wr} - {1'b0, cring_rd} :
@@ -386,6 +429,11 @@ module mw_cmd #(
     end
   end
 
+  // Keep the tag of each write slot's job
+  always @(posedge clk) begin
+    if (job_fire) slot_tag_reg[job_id_reg[0]] <= hold_tag;
+  end
+
   // Count job cycles
   always @(posedge clk) begin
     if (!rst_n) dp_cycles_reg <= 64'd0;
@@ -443,16 +491,17 @@ module mw_cmd #(
       .cons_advance(hold_take),
       .wr_advance(rec_b_ok),
       .irq_set({fatal_set, rec_b_ok && rec_status_reg != `MW_ST_OK, rec_b_ok && rec_irq_reg}),
-      .stat_busy(busy),
+      .stat_busy(busy || fatal_reg),
       .stat_halted(halted_reg),
       .stat_fatal(fatal_reg),
       .datapath_active(dp_active_reg),
       .last_status_valid(rec_b_ok),
       .last_status(rec_status_reg),
       .fatal_set(fatal_set),
-      .fatal_tag(fatal_from_seq ? rq_tag[dp_index_reg] : rq_tag[head]),
-      .fatal_status(fatal_from_seq ? s_end_status : `MW_ST_WRITE_ERROR),
-      .nnz_add_valid(end_fire),
+      .fatal_tag(fatal_tag),
+      .fatal_status({fatal_source, fatal_status}),
+      .frozen(fatal_reg),
+      .nnz_add_valid(end_fire && !fatal_reg),
       .nnz_add(s_end_nnz),
       .rd_beats(s_rd_beats),
       .wr_beat(s_wr_beat),
@@ -493,6 +542,7 @@ module mw_cmd #(
       .s_dsc_rsp_err  (s_dsc_rsp_err),
       .s_dsc_rsp_last (s_dsc_rsp_last),
       .idle           (dsc_idle),
+      .fetching       (dsc_fetching),
       .hold_valid     (hold_valid),
       .hold_take      (hold_take),
       .hold_drop      (hold_drop),
@@ -542,6 +592,18 @@ module mw_cmd #(
       .unit_en         (m_unit_en)
   );
 
+  // Watch the descriptor read and the write port
+  mw_cmd_wdog #(
+      .WATCHES(2)
+  ) u_wdog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .timeout(timeout),
+      .watch  ({!s_wr_idle, dsc_fetching}),
+      .step   ({s_wr_port_step, s_dsc_port_step}),
+      .expired(watch_expired)
+  );
+
   // Drive outputs
   assign m_job_valid    = rst_n && job_valid_reg;
   assign m_job_id       = job_id_reg;
@@ -553,6 +615,7 @@ module mw_cmd #(
   assign m_rec_addr     = rec_addr_reg;
   assign m_rec_data     = rec_data_reg;
   assign m_wr_clear     = wr_clear_reg;
+  assign m_stop         = fatal_reg;
 
   // Tie off unused inputs
   /* verilator lint_off UNUSEDSIGNAL */

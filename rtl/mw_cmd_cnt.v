@@ -12,6 +12,7 @@ module mw_cmd_cnt #(
     input  wire                        read_en,
     input  wire [  `MW_APB_ADDR_W-1:0] offset,
     input  wire                        clear,
+    input  wire                        hold,
     input  wire [   `MW_CNT_SEL_W-1:0] lane_sel,
     output reg  [  `MW_APB_DATA_W-1:0] rdata,
     output reg                         hit,
@@ -84,7 +85,7 @@ module mw_cmd_cnt #(
       jobs_reg <= {CW{1'b0}};
       nnz_reg  <= {WW{1'b0}};
       busy_reg <= {WW{1'b0}};
-    end else begin
+    end else if (!hold) begin
       if (job_done) jobs_reg <= jobs_reg + 1'b1;
       if (nnz_add_valid) nnz_reg <= nnz_reg + nnz_add;
       if (datapath_active) busy_reg <= busy_reg + 1'b1;
@@ -124,7 +125,7 @@ module mw_cmd_cnt #(
       wr_count_reg     <= {BEAT_CNT_W{1'b0}};
       corr_count_reg   <= {CW{1'b0}};
       uncorr_count_reg <= {CW{1'b0}};
-    end else begin
+    end else if (!hold) begin
       rd_count_reg     <= rd_count_reg + {{(BEAT_CNT_W - PORT_SUM_W) {1'b0}}, port_sum};
       wr_count_reg     <= wr_count_reg + {{(BEAT_CNT_W - 1) {1'b0}}, wr_beat_reg};
       corr_count_reg   <= corr_count_reg + {{(CW - ECC_SUM_W) {1'b0}}, corr_sum_reg};
@@ -155,7 +156,7 @@ module mw_cmd_cnt #(
           x_count_reg      <= {CW{1'b0}};
           stream_count_reg <= {CW{1'b0}};
           y_count_reg      <= {CW{1'b0}};
-        end else if (lane_busy[lane]) begin
+        end else if (lane_busy[lane] && !hold) begin
           case (class_reg)
             `MW_LCYC_NNZ: nnz_count_reg <= nnz_count_reg + 1'b1;
             `MW_LCYC_X:   x_count_reg <= x_count_reg + 1'b1;

@@ -20,6 +20,7 @@ module mw_cmd_dsc #(
     input  wire                      s_dsc_rsp_err,
     input  wire                      s_dsc_rsp_last,
     output wire                      idle,
+    output wire                      fetching,
     output wire                      hold_valid,
     input  wire                      hold_take,
     input  wire                      hold_drop,
@@ -227,6 +228,7 @@ module mw_cmd_dsc #(
   assign m_dsc_req_addr  = req_addr_reg;
   assign s_dsc_rsp_ready = rst_n && (state_reg == D_DATA);
   assign idle            = (state_reg == D_IDLE);
+  assign fetching        = (state_reg == D_REQ) || (state_reg == D_DATA);
   assign hold_valid      = (state_reg == D_HOLD);
   assign hold_status     = status_reg;
   assign hold_detail     = detail_reg;

@@ -43,7 +43,8 @@ module mw_cmd_regs #(
     input  wire [    `MW_STATUS_W-1:0] last_status,
     input  wire                        fatal_set,
     input  wire [                31:0] fatal_tag,
-    input  wire [    `MW_STATUS_W-1:0] fatal_status,
+    input  wire [                 9:0] fatal_status,
+    input  wire                        frozen,
     input  wire                        nnz_add_valid,
     input  wire [                63:0] nnz_add,
     // counter events
@@ -101,7 +102,7 @@ module mw_cmd_regs #(
   reg ecc_fail_reg;
   reg [7:0] last_status_reg;
   reg [31:0] fatal_tag_reg;
-  reg [7:0] fatal_status_reg;
+  reg [9:0] fatal_status_reg;
   reg [`MW_CNT_SEL_W-1:0] lane_sel_reg;
 
   // Decode access
@@ -188,7 +189,7 @@ module mw_cmd_regs #(
       `MW_REG_ECC_INJECT:    s_apb_prdata = inject_value;
       `MW_REG_ECC_ENTRY:     s_apb_prdata = {17'd0, ecc_entry_reg};
       `MW_REG_FATAL_TAG:     s_apb_prdata = fatal_tag_reg;
-      `MW_REG_FATAL_STATUS:  s_apb_prdata = {24'd0, fatal_status_reg};
+      `MW_REG_FATAL_STATUS:  s_apb_prdata = {22'd0, fatal_status_reg};
       `MW_REG_CNT_LANE_SEL:  s_apb_prdata = {{(DW - `MW_CNT_SEL_W) {1'b0}}, lane_sel_reg};
       default: begin
         mapped       = cnt_hit;
@@ -258,10 +259,10 @@ module mw_cmd_regs #(
         inject_bit0_reg <= inject_merged[`MW_INJ_BIT0];
         inject_bit1_reg <= inject_merged[`MW_INJ_BIT1];
       end else begin
-        if (xinject_done) begin
+        if (xinject_done && !frozen) begin
           ecc_inject_reg[`MW_INJ_X_DOUBLE:`MW_INJ_X_SINGLE] <= 2'b00;
         end
-        if (yinject_done) begin
+        if (yinject_done && !frozen) begin
           ecc_inject_reg[`MW_INJ_Y_DOUBLE:`MW_INJ_Y_SINGLE] <= 2'b00;
         end
       end
@@ -272,11 +273,14 @@ module mw_cmd_regs #(
   end
 
   // Count corrected words, saturating, after clearing the written ones
-  wire        wr_ecc_status = wr_en && (offset == `MW_REG_ECC_STATUS);
-  wire [15:0] count_clear = wr_ecc_status ? ecc_clear[15:0] : 16'd0;
-  wire [15:0] count_kept = ecc_count_reg & ~count_clear;
-  wire [16:0] count_sum = {1'b0, count_kept} + {10'd0, xecc_corr} + {10'd0, yecc_corr};
-  wire        fail_clear = wr_ecc_status && ecc_clear[`MW_ECC_STAT_FAIL];
+  // After a fatal stop only the clearing write changes the register.
+  wire                     wr_ecc_status = wr_en && (offset == `MW_REG_ECC_STATUS);
+  wire [             15:0] count_clear = wr_ecc_status ? ecc_clear[15:0] : 16'd0;
+  wire [             15:0] count_kept = ecc_count_reg & ~count_clear;
+  wire [`MW_ECC_CNT_W-1:0] xecc_add = frozen ? {`MW_ECC_CNT_W{1'b0}} : xecc_corr;
+  wire [`MW_ECC_CNT_W-1:0] yecc_add = frozen ? {`MW_ECC_CNT_W{1'b0}} : yecc_corr;
+  wire [             16:0] count_sum = {1'b0, count_kept} + {10'd0, xecc_add} + {10'd0, yecc_add};
+  wire                     fail_clear = wr_ecc_status && ecc_clear[`MW_ECC_STAT_FAIL];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -284,7 +288,7 @@ module mw_cmd_regs #(
       ecc_fail_reg  <= 1'b0;
     end else begin
       ecc_count_reg <= count_sum[16] ? 16'hFFFF : count_sum[15:0];
-      ecc_fail_reg  <= (ecc_fail_reg && !fail_clear) || xecc_err || yecc_err;
+      ecc_fail_reg  <= (ecc_fail_reg && !fail_clear) || (!frozen && (xecc_err || yecc_err));
     end
   end
 
@@ -340,7 +344,7 @@ module mw_cmd_regs #(
     if (!rst_n) begin
       last_status_reg  <= 8'd0;
       fatal_tag_reg    <= 32'd0;
-      fatal_status_reg <= 8'd0;
+      fatal_status_reg <= 10'd0;
     end else begin
       if (last_status_valid) last_status_reg <= last_status;
       if (fatal_set) begin
@@ -362,6 +366,7 @@ module mw_cmd_regs #(
       .read_en        (access && !s_apb_pwrite),
       .offset         (offset),
       .clear          (cnt_clear),
+      .hold           (frozen),
       .lane_sel       (lane_sel_reg),
       .rdata          (cnt_rdata),
       .hit            (cnt_hit),

@@ -49,7 +49,7 @@
 `define MW_SMALL_LANES 4
 `define MW_SMALL_RD_PORTS 2
 `define MW_SMALL_TILE 4096
-`define MW_ID_VALUE 32'h4D57_0100
+`define MW_ID_VALUE 32'h4D57_0101
 
 // Descriptor layout, byte offsets
 `define MW_DESC_BYTES 128
@@ -178,6 +178,12 @@
 `define MW_IRQ_DONE 0
 `define MW_IRQ_ERROR 1
 `define MW_IRQ_FATAL 2
+`define MW_FATAL_STATUS 7:0
+`define MW_FATAL_SOURCE 9:8
+`define MW_FATAL_SOURCE_W 2
+`define MW_FSRC_JOB 2'd0
+`define MW_FSRC_DESC 2'd1
+`define MW_FSRC_WRITE 2'd2
 `define MW_ATTR_ARCACHE 3:0
 `define MW_ATTR_AWCACHE 7:4
 `define MW_ATTR_ARPROT 10:8

@@ -117,6 +117,7 @@ module mw_fetch #(
     /* verilator lint_off SYMRSVDWORD */
     input  wire        abort,
     /* verilator lint_on SYMRSVDWORD */
+    input  wire        stop,
     output wire        idle
 );
 
@@ -238,18 +239,27 @@ module mw_fetch #(
       end
 
       wire [`MW_AXI_DATA_W-1:0] beat_data = rsp_data[p*`MW_AXI_DATA_W+:`MW_AXI_DATA_W];
-      wire [CLIENTS-1:0] port_req_valid = req_valid[p*CLIENTS+:CLIENTS] &
-          ~(stream_hold[p] ? STREAM_CLIENTS : {CLIENTS{1'b0}});
+      wire [CLIENTS-1:0] port_req_valid;
 
       assign stream_hold[p] = first_tile_reg && xld_first_reg && (xl_busy_reg || xld_pending[p]);
 
-      // Buffer the abort per port
+      // Buffer the abort and the stop per port
       wire port_abort;
+      wire port_stop;
 
       mw_fanout_buf u_abort_buf (
           .a(abort),
           .y(port_abort)
       );
+
+      mw_fanout_buf u_stop_buf (
+          .a(stop),
+          .y(port_stop)
+      );
+
+      // Issue nothing after a fatal stop
+      assign port_req_valid = req_valid[p*CLIENTS+:CLIENTS] &
+          ~(stream_hold[p] ? STREAM_CLIENTS : {CLIENTS{1'b0}}) & {CLIENTS{!port_stop}};
 
       // Read manager
       mw_rd_mgr #(

@@ -4,6 +4,7 @@ rtl/mw_cmd.v
 rtl/mw_cmd_cnt.v
 rtl/mw_cmd_dsc.v
 rtl/mw_cmd_regs.v
+rtl/mw_cmd_wdog.v
 rtl/mw_comb.v
 rtl/mw_comb_free.v
 rtl/mw_comb_lane.v

@@ -114,6 +114,13 @@ module mw_spmv_top #(
   wire [           `MW_JOB_ID_W-1:0] job_id;
   wire                               abort;
 
+  // Fatal stop and the transfer watches
+  wire                               stop;
+  wire                               wr_head_record;
+  wire                               wr_head_slot;
+  wire                               dsc_port_step;
+  wire                               wr_port_step;
+
   // Descriptor client
   wire                               dsc_req_valid;
   wire                               dsc_req_ready;
@@ -393,6 +400,12 @@ module mw_spmv_top #(
       .y(abort_ybuf)
   );
 
+  // Mark progress of the descriptor port and the write port
+  assign dsc_port_step = (m_axi_rd_arvalid[0] && m_axi_rd_arready[0]) ||
+      (m_axi_rd_rvalid[0] && m_axi_rd_rready[0]);
+  assign wr_port_step = (m_axi_wr_awvalid && m_axi_wr_awready) ||
+      (m_axi_wr_wvalid && m_axi_wr_wready) || (m_axi_wr_bvalid && m_axi_wr_bready);
+
   // Wake a unit on any transfer or abort at its inputs
   // A unit counts as idle only when it also drives no valid and no pulse. The
   // y buffer is not idle until it takes a row tile again, which holds its
@@ -489,6 +502,8 @@ module mw_spmv_top #(
       .m_rec_data        (rec_data),
       .s_rec_bvalid      (rec_bvalid),
       .s_rec_berr        (rec_berr),
+      .s_wr_head_record  (wr_head_record),
+      .s_wr_head_slot    (wr_head_slot),
       .s_wr_busy         (wr_busy),
       .s_wr_error        (wr_error),
       .s_wr_err_addr     (wr_err_addr),
@@ -515,6 +530,9 @@ module mw_spmv_top #(
       .sleep_en          (sleep_en),
       .s_rd_idle         (fetch_idle),
       .s_wr_idle         (wr_idle),
+      .s_dsc_port_step   (dsc_port_step),
+      .s_wr_port_step    (wr_port_step),
+      .m_stop            (stop),
       .s_unit_idle       (unit_idle),
       .s_unit_wake       (unit_wake),
       .s_lanes_idle      (&lane_idle),
@@ -717,6 +735,7 @@ module mw_spmv_top #(
       .lanes_idle      (&lane_idle),
       .axi_attr        (axi_attr),
       .abort           (abort_fetch),
+      .stop            (stop),
       .idle            (fetch_idle)
   );
 
@@ -1010,8 +1029,11 @@ module mw_spmv_top #(
       .wr_error        (wr_error),
       .wr_err_addr     (wr_err_addr),
       .wr_clear        (wr_clear),
+      .head_record     (wr_head_record),
+      .head_slot       (wr_head_slot),
       .job_id          (job_id),
       .axi_attr        (axi_attr),
+      .stop            (stop),
       .idle            (wr_idle)
   );
 

@@ -85,8 +85,13 @@ module mw_wr_mgr #(
     output wire [95:0] wr_err_addr,
     input  wire [ 1:0] wr_clear,
 
+    // Oldest write between AW load and B
+    output wire head_record,
+    output wire head_slot,
+
     input  wire [ 1:0] job_id,
     input  wire [31:0] axi_attr,
+    input  wire        stop,
     output wire        idle
 );
 
@@ -113,7 +118,7 @@ module mw_wr_mgr #(
   wire trk_s_ready;
   wire wo_s_ready;
   wire aw_free = !aw_valid_q || m_axi_wr_awready;
-  wire aw_room = aw_free && trk_s_ready && wo_s_ready;
+  wire aw_room = aw_free && trk_s_ready && wo_s_ready && !stop;
   wire rec_take = s_rec_valid && !rec_aw_q && aw_room;
   wire wb_take = s_wb_valid && !(s_rec_valid && !rec_aw_q) && aw_room;
   wire aw_load = rec_take || wb_take;
@@ -298,6 +303,8 @@ module mw_wr_mgr #(
   end
 
   assign wr_error     = err_q;
+  assign head_record  = b_rec;
+  assign head_slot    = b_slot;
   assign m_rec_bvalid = rec_bvalid_q;
   assign m_rec_berr   = rec_berr_q;
 

@@ -44,7 +44,7 @@ module tb_gate_top;
   localparam REG_CNT_JOBS = 12'h060;
   localparam REG_CNT_NNZ_LO = 12'h064;
 
-  localparam ID_VALUE = 32'h4D570100;
+  localparam ID_VALUE = 32'h4D570101;
   localparam BUILD_VALUE = 32'h000C0204;
   localparam CTRL_ENABLE = 32'h1;
   localparam IRQ_ALL = 32'h7;

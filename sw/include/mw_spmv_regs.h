@@ -48,7 +48,7 @@
 #define MW_REG_CNT_LANE_STALL_Y      0x0A0u
 
 /* Reset values */
-#define MW_ID_VALUE           0x4D570100u
+#define MW_ID_VALUE           0x4D570101u
 #define MW_ATTR_RESET         0x00000033u
 #define MW_TIMEOUT_RESET      0x00100000u
 
@@ -69,6 +69,13 @@
 #define MW_IRQ_DONE           (1u << 0)
 #define MW_IRQ_ERROR          (1u << 1)
 #define MW_IRQ_FATAL          (1u << 2)
+
+/* FATAL_STATUS */
+#define MW_FATAL_STATUS(v)    ((v) & 0xFFu)
+#define MW_FATAL_SOURCE(v)    (((v) >> 8) & 0x3u)
+#define MW_FATAL_SOURCE_JOB   0x0u
+#define MW_FATAL_SOURCE_DESC  0x1u
+#define MW_FATAL_SOURCE_WRITE 0x2u
 
 /* BUILD */
 #define MW_BUILD_LANES(v)     ((v) & 0xFFu)

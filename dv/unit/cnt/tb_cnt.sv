@@ -23,6 +23,7 @@ module cnt_harness #(
   logic                      read_en = 1'b0;
   logic [              11:0] offset = '0;
   logic                      clear = 1'b0;
+  logic                      hold = 1'b0;
   logic [               3:0] lane_sel = '0;
   logic [              31:0] rdata;
   logic                      hit;
@@ -48,6 +49,7 @@ module cnt_harness #(
       .read_en        (read_en),
       .offset         (offset),
       .clear          (clear),
+      .hold           (hold),
       .lane_sel       (lane_sel),
       .rdata          (rdata),
       .hit            (hit),
