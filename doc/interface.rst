@@ -154,8 +154,8 @@ and codes of this section and the memory formats below.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D570100
-     - Block identifier and version
+     - 0x4D570101
+     - Block identifier [31:16], major revision [15:8], minor revision [7:0]
    * - 0x004
      - ``BUILD``
      - RO
@@ -233,8 +233,9 @@ and codes of this section and the memory formats below.
      - ``TIMEOUT``
      - RW
      - 0x100000
-     - Cycles without progress before a job fails with ``TIMEOUT``;
-       0 disables the watchdog
+     - Cycles without progress before a job fails with ``TIMEOUT`` or a
+       watched transfer stops the engine (see Watchdog); 0 disables every
+       watch
    * - 0x048
      - ``ECC_STATUS``
      - W1C
@@ -250,12 +251,14 @@ and codes of this section and the memory formats below.
      - ``FATAL_TAG``
      - RO
      - 0
-     - Tag of the job that caused a fatal stop
+     - Tag of the job or record that caused a fatal stop, or for a
+       descriptor read (``SOURCE`` 1) its ring index in [15:0]
    * - 0x054
      - ``FATAL_STATUS``
      - RO
      - 0
-     - [7:0] status of that job
+     - [7:0] status, [9:8] ``SOURCE``: 0 a job's drain, 1 a descriptor
+       read, 2 the write port
    * - 0x058
      - ``ECC_ENTRY``
      - RW
@@ -327,7 +330,8 @@ and codes of this section and the memory formats below.
      - 0
      - Busy cycles of the selected lane held by a full product queue
 
-``BUSY`` is set while a job is in the datapath or a record is pending.
+``BUSY`` is set while a job is in the datapath or a record is pending, and
+from a fatal stop until reset.
 
 Counters
 ~~~~~~~~
@@ -342,7 +346,11 @@ it.
 Each 64-bit counter has its own latch for the high half: a read of the low
 half returns the low half and loads the latch, and a read of the high half
 returns the latch. Read the low half first, so the pair is consistent. A
-clear also clears the latches. To measure a job, read the counters before
+clear also clears the latches. After a fatal stop every counter holds its
+value, as if each cycle were a clear that keeps the count: the increments of
+the first cycle in which ``STATUS.FATAL`` reads 1 are dropped, and the byte,
+SECDED and lane counters also drop those of the one or two cycles before it.
+A clear still works. To measure a job, read the counters before
 and after it and take the difference modulo the width. ``CNT_LANE_SEL``
 values at or above the build's ``LANES`` read zero from every lane counter.
 
@@ -735,21 +743,105 @@ after the error is detected. A row written before detection holds the value
 computed from the data as read, so you must treat y as undefined when a job
 reports an error.
 
-The watchdog runs only while a job is in the datapath, from its start to its
-end. Its count restarts on every R or W beat at the ports, every product
-that a lane retires, every table beat, and every tile that the sequencer
-hands on or sees finished.
-A descriptor read is not watched, so a descriptor read that never returns
-holds the ring with no record and no fatal stop.
+Watchdog
+~~~~~~~~
 
-After an error the count restarts and then runs on every cycle of the drain,
-whatever moves, and with ``TIMEOUT`` at 0 the drain has no limit.
-If the drain does not finish within ``TIMEOUT`` cycles, for
-example because a read response never arrives, the engine stops: it writes no
-record, sets ``STATUS.FATAL``, ``FATAL_TAG``, ``FATAL_STATUS`` and
-``IRQ_STATUS.FATAL``, and accepts no work until reset. A write error on a
-record is also fatal, with ``FATAL_STATUS`` set to ``WRITE_ERROR`` and the
-record's tag in ``FATAL_TAG``.
+``TIMEOUT`` bounds every wait of the engine on memory. Three watches run,
+each with its own count. The descriptor read and write port watches run
+whether or not a job is in the datapath, so a descriptor fetched ahead during
+a job and a record written while the next job runs are watched as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Watch
+     - Runs while
+     - Its count restarts on
+   * - Job
+     - A job is in the datapath, from its start to its end
+     - Every R or W beat at the ports, every product that a lane retires,
+       every table beat, and every tile that the sequencer hands on or sees
+       finished
+   * - Descriptor read
+     - A descriptor read is in flight, from the start of its fetch until its
+       fourth beat is taken, whether its address is pending or accepted
+     - Every AR handshake and every R beat of read port 0
+   * - Write port
+     - A write of the write port, a y burst or a record, has its address or
+       data pending or its response outstanding
+     - Every AW, W and B handshake
+
+Port 0 also carries the data and table reads, whose beats return in order
+ahead of the descriptor's, so their handshakes count as the descriptor's
+progress. A count restarts when its watch starts and on each of its events,
+and otherwise adds one in every cycle. A watch starts no later than the
+cycle in which the ``arvalid`` or ``awvalid`` of its transfer first rises.
+
+When the job watch reaches ``TIMEOUT``, the job fails with ``TIMEOUT`` and is
+aborted. The count then restarts and runs on every cycle of the drain,
+whatever moves, and if the drain does not finish within ``TIMEOUT`` cycles,
+for example because a read response never arrives, the engine takes a fatal
+stop. When the descriptor read watch or the write port watch reaches
+``TIMEOUT``, the engine takes a fatal stop at once. ``STATUS.FATAL`` then
+reads 1 from the ``TIMEOUT`` + 2nd cycle after the count's last restart, and
+``irq`` rises one cycle later when ``IRQ_ENABLE.FATAL`` is set. With
+``TIMEOUT`` at 0 no watch runs, so the drain has no limit and a transfer that
+memory never answers holds the engine until reset.
+
+Fatal stop
+~~~~~~~~~~
+
+A fatal stop ends all work until reset. It sets ``STATUS.FATAL``,
+``FATAL_TAG``, ``FATAL_STATUS`` and ``IRQ_STATUS.FATAL`` once, for the first
+cause. Causes that meet in one cycle are taken in the order of this table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - ``FATAL_STATUS`` [7:0]
+     - ``SOURCE``
+     - ``FATAL_TAG``
+   * - Drain of an aborted job past ``TIMEOUT``
+     - The job's first error
+     - 0
+     - The job's tag
+   * - Error response to a record write
+     - ``WRITE_ERROR``
+     - 2
+     - The record's tag
+   * - Write port watch
+     - ``TIMEOUT``
+     - 2
+     - The tag of the oldest write of the port: a record's own tag, or for a
+       y burst the tag of its job
+   * - Descriptor read watch
+     - ``TIMEOUT``
+     - 1
+     - The descriptor's ring index (``DRING_CONS``) in [15:0], whatever beats
+       have returned, because the tag is not known before the first beat
+
+The oldest write of the port is the one whose response is due next, because
+responses return in order. A record written while the next job runs is
+therefore named by its own tag when its write is the oldest, and a y burst of
+the running job by the running job's tag. A descriptor fetched ahead during
+a job is named by its ring index, and the running job gets no record.
+
+After the stop the engine behaves as follows:
+
+* A job in the datapath is aborted. No record is written, for it or for any
+  later descriptor, and no descriptor is fetched and no job starts until
+  reset. ``CTRL.RESUME`` has no effect.
+* No ``arvalid`` or ``awvalid`` rises after the first cycle in which
+  ``STATUS.FATAL`` reads 1. An ``arvalid``, ``awvalid`` or ``wvalid`` that is
+  high stays high with its payload until it is accepted, and a write burst
+  whose address was issued sends all of its beats.
+* ``rready`` and ``bready`` stay high, so late beats and responses are taken
+  and dropped. They write nothing and change no register.
+* No register changes except by an APB write: ``STATUS`` (``BUSY`` reads 1),
+  the ring indices, ``ECC_STATUS``, ``ECC_INJECT`` and the counters hold,
+  and ``IRQ_STATUS`` only clears.
+* Every quiescence request is denied and ``qactive`` stays high.
 
 SECDED
 ------
@@ -910,8 +1002,7 @@ high while work is pending, and also follows ``s_apb_psel`` through a
 combinational OR, so that a register access while the clock is stopped asks
 for the clock. While accepted, ``pready`` is held low, so an access waits
 until ``qreq_n`` rises, the engine leaves the accepted state and the access
-completes. After a fatal stop the job stays active, so every request is
-denied until reset.
+completes. After a fatal stop every request is denied until reset.
 
 Integration
 -----------
