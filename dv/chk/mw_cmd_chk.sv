@@ -214,6 +214,7 @@ module mw_cmd_cnt_chk #(
     input logic                      read_en,
     input logic [              11:0] offset,
     input logic                      clear,
+    input logic                      hold,
     input logic                      lane_sel_ok,
     input logic [         LANES-1:0] lane_busy,
     input logic [    LANES*`MW_CNT_W-1:0] lane_nnz,
@@ -260,8 +261,10 @@ module mw_cmd_cnt_chk #(
   logic [63:0] wr_before;
   logic [11:0] read_before;
   logic counted_before;
+  logic hold_before;
 
   always_ff @(posedge clk) begin
+    hold_before    <= rst_n && hold;
     nnz_before     <= nnz_reg;
     busy_before    <= busy_reg;
     rd_before      <= rd_bytes;
@@ -317,15 +320,26 @@ module mw_cmd_cnt_chk #(
         lane_busy_before <= lane_busy[lane];
       end
 
+      // A held counter drops the busy cycles around the start of the hold
       a_one_class :
-      assert property (counted_before |-> total == total_before + CW'(lane_busy_before))
+      assert property (counted_before && !hold && !hold_before |-> total == total_before + CW'(lane_busy_before))
       else
         $error(
             "mw_cmd_cnt_chk %m: lane %0d total %0d after %0d with busy %0d", lane, total, total_before,
             lane_busy_before
         );
+
+      a_lane_held :
+      assert property (hold && hold_before |-> total == total_before)
+      else $error("mw_cmd_cnt_chk %m: lane %0d counters moved while held", lane);
     end
   endgenerate
+
+  // Check that no count moves while the counters are held
+  a_held :
+  assert property (hold && hold_before |-> nnz_reg == nnz_before && busy_reg == busy_before &&
+      rd_bytes == rd_before && wr_bytes == wr_before)
+  else $error("mw_cmd_cnt_chk %m: counter moved while held");
 
   c_clear :
   cover property (clear);
@@ -343,6 +357,7 @@ bind mw_cmd_cnt mw_cmd_cnt_chk #(
     .read_en         (read_en),
     .offset          (offset),
     .clear           (clear),
+    .hold            (hold),
     .lane_sel_ok     (lane_sel_ok),
     .lane_busy       (lane_busy),
     .lane_nnz        (lane_nnz),

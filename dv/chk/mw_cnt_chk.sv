@@ -13,6 +13,7 @@ module mw_spmv_cnt_chk #(
     input logic                         end_fire,
     input logic [     `MW_STATUS_W-1:0] end_status,
     input logic                         clear,
+    input logic                         fatal,
     input logic [         RD_PORTS-1:0] rd_beats,
     input logic                         wr_beat,
     input logic [    `MW_ECC_CNT_W-1:0] xecc_corr,
@@ -77,18 +78,41 @@ module mw_spmv_cnt_chk #(
 
   default disable iff (!rst_n);
 
+  // After a fatal stop the counts hold, and late beats count for nothing
+  logic fatal_before;
+  logic clear_before;
+  logic [63:0] rd_held;
+  logic [63:0] wr_held;
+  logic [CW-1:0] corr_held;
+  logic [CW-1:0] uncorr_held;
+
+  always_ff @(posedge clk) begin
+    fatal_before <= rst_n && fatal;
+    clear_before <= clear;
+    rd_held      <= rd_bytes;
+    wr_held      <= wr_bytes;
+    corr_held    <= corr_count;
+    uncorr_held  <= uncorr_count;
+  end
+
+  a_fatal_held :
+  assert property (fatal_before && !clear_before |-> rd_bytes == rd_held && wr_bytes == wr_held &&
+      corr_count == corr_held && uncorr_count == uncorr_held)
+  else $error("mw_spmv_cnt_chk %m: byte or SECDED counter moved after the fatal stop");
+
+  // The counts of the beats seen end one or two cycles before the stop
   a_rd_bytes :
-  assert property (quiet_before[0] |-> rd_bytes == {rd_seen, 5'd0})
+  assert property (disable iff (!rst_n || fatal) quiet_before[0] |-> rd_bytes == {rd_seen, 5'd0})
   else $error("mw_spmv_cnt_chk %m: CNT_RD_BYTES %0d, R beats seen %0d", rd_bytes, rd_seen);
   a_wr_bytes :
-  assert property (quiet_before[1] |-> wr_bytes == {wr_seen, 5'd0})
+  assert property (disable iff (!rst_n || fatal) quiet_before[1] |-> wr_bytes == {wr_seen, 5'd0})
   else $error("mw_spmv_cnt_chk %m: CNT_WR_BYTES %0d, W beats seen %0d", wr_bytes, wr_seen);
   a_ecc_corr :
-  assert property (quiet_before[2] |-> corr_count == corr_seen)
+  assert property (disable iff (!rst_n || fatal) quiet_before[2] |-> corr_count == corr_seen)
   else $error("mw_spmv_cnt_chk %m: CNT_ECC_CORR %0d, corrected words seen %0d", corr_count,
               corr_seen);
   a_ecc_uncorr :
-  assert property (quiet_before[3] |-> uncorr_count == uncorr_seen)
+  assert property (disable iff (!rst_n || fatal) quiet_before[3] |-> uncorr_count == uncorr_seen)
   else $error("mw_spmv_cnt_chk %m: CNT_ECC_UNCORR %0d, uncorrectable words seen %0d",
               uncorr_count, uncorr_seen);
 
@@ -185,6 +209,7 @@ bind mw_spmv_top mw_spmv_cnt_chk #(
     .end_fire      (end_valid && end_ready),
     .end_status    (end_status),
     .clear         (u_cmd.u_regs.u_cnt.clear),
+    .fatal         (u_cmd.fatal_reg),
     .rd_beats      (m_axi_rd_rvalid & m_axi_rd_rready),
     .wr_beat       (m_axi_wr_wvalid && m_axi_wr_wready),
     .xecc_corr     (xbuf_ecc_corr),

@@ -52,7 +52,8 @@ module mw_wr_mgr_chk #(
     input logic [  1:0] wr_clear,
     input logic [  1:0] job_id,
     input logic [ 31:0] axi_attr,
-    input logic         idle
+    input logic         idle,
+    input logic         abort
 );
 
   wire aw_fire = m_axi_wr_awvalid && m_axi_wr_awready;
@@ -100,15 +101,16 @@ module mw_wr_mgr_chk #(
 
   // Input side: bursts carry whole beats and the last mark on the last one;
   // valid held and payload stable until ready (mw_ybuf and mw_cmd rules).
+  // An abort lets the y buffer drop a burst that was not taken, because it issues no new request.
   a_wb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
       s_wb_valid && !s_wb_ready |=> s_wb_valid &&
       $stable(
       {s_wb_addr, s_wb_len, s_wb_last_of_job}
   ))
   else $error("mw_wr_mgr_chk %m: burst dropped or changed before ready");
   a_wbd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
       s_wbd_valid && !s_wbd_ready |=> s_wbd_valid &&
       $stable(
       {s_wbd_data, s_wbd_strb, s_wbd_last}
@@ -350,5 +352,6 @@ bind mw_wr_mgr mw_wr_mgr_chk #(
     .wr_clear        (wr_clear),
     .job_id          (job_id),
     .axi_attr        (axi_attr),
-    .idle            (idle)
+    .idle            (idle),
+    .abort           (mw_spmv_top.abort)
 );
