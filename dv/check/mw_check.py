@@ -17,7 +17,8 @@ ST_WRITE_ERROR = 0x03
 ST_ECC_ERROR = 0x06
 ST_TIMEOUT = 0x07
 ST_PRIOR_WRITE_ERROR = 0x08
-INJECTED = (ST_READ_ERROR, ST_WRITE_ERROR, ST_ECC_ERROR, ST_TIMEOUT, ST_PRIOR_WRITE_ERROR)
+NO_RECORD = 0xFF
+INJECTED = (ST_READ_ERROR, ST_WRITE_ERROR, ST_ECC_ERROR, ST_TIMEOUT, ST_PRIOR_WRITE_ERROR, NO_RECORD)
 
 HEADER_BYTES = 32
 PRECISION = {
@@ -354,10 +355,14 @@ def check_case(setup_path, dump_path, model_run, exact_limit):
         # Accept the outcomes the specification allows after a write error
         discarded = job.get("or_discarded", False) and status == ST_OK
         prior = status == ST_PRIOR_WRITE_ERROR and previous == ST_WRITE_ERROR
+        stopped = job.get("or_no_record", False) and status == NO_RECORD
         previous = status
-        if status != expect and not discarded and not prior:
+        if status != expect and not discarded and not prior and not stopped:
             print(f"[check] {name} job {index}: FAIL, status 0x{status:02x}, expected 0x{expect:02x}")
             passed = False
+            continue
+        if status == NO_RECORD:
+            print(f"[check] {name} job {index}: no record, the engine stopped first")
             continue
         if status != ST_OK:
             reason = "as expected" if status == expect else "after the write error of the job before"

@@ -22,6 +22,8 @@ ST_COLUMN_RANGE = 0x04
 ST_LENGTH_MISMATCH = 0x05
 ST_ECC_ERROR = 0x06
 ST_TIMEOUT = 0x07
+# Status of a job that gets no record, because a fatal stop ends the case first
+NO_RECORD = 0xFF
 
 BEAT = 32
 
@@ -35,6 +37,7 @@ DESC_LANES_SHIFT = 16
 DESC_LANES_MASK = 0xFF << DESC_LANES_SHIFT
 
 DESC_BYTES = 128
+RECORD_BYTES = 32
 DESC_CTRL = 0x00
 DESC_TAG = 0x04
 DESC_M = 0x08
@@ -597,6 +600,11 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         setup["expect_status"] = job.get("expect_status", ST_TIMEOUT)
         setup["expect_detail"] = 0
         setup["expect_unit"] = 0
+    if job.get("or_no_record"):
+        setup["or_no_record"] = True
+    if "watch" in job and job["watch"]["transfer"] == "y_response":
+        item = {"kind": "bresp", "target": "y", "element": job["watch"].get("element", 0)}
+        setup["watch_addr"] = inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count)
     if "slow_lane" in job:
         slow = job["slow_lane"]
         lane = slow["lane"]
@@ -761,6 +769,39 @@ def hold_read(spec, regions, stream_addr, lanes, size, m, n, tile_count):
     return {"addr": address, "timeout": int(spec["timeout"])}
 
 
+WATCH_TRANSFERS = ("descriptor_address", "descriptor_data", "record_address", "record_data", "record_response",
+                   "y_response")
+
+
+def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring_size):
+    """Transfer to hold for a watchdog case: its kind, an address it covers and how many such transfers pass first."""
+    transfer = spec["transfer"]
+    if transfer not in WATCH_TRANSFERS:
+        raise ValueError(f"unknown held transfer {transfer}")
+    if transfer.startswith("descriptor"):
+        beat = spec.get("beat", 0) if transfer == "descriptor_data" else 0
+        if not 0 <= beat < DESC_BYTES // BEAT:
+            raise ValueError(f"descriptor beat {beat} outside the descriptor")
+        address = dring_base + DESC_BYTES * (index % dring_size) + BEAT * beat
+        skip = index // dring_size
+    elif transfer.startswith("record"):
+        address = cring_base + RECORD_BYTES * (index % cring_size)
+        skip = index // cring_size
+    else:
+        address = setup.pop("watch_addr")
+        skip = 0
+    timeout = int(spec["timeout"])
+    release = int(spec.get("release", 0))
+    watch = {"transfer": transfer, "addr": address, "skip": skip, "timeout": timeout, "release": release,
+             "fatal": release == 0}
+    if release == 0 and timeout == 0:
+        raise ValueError("a transfer held until the fatal stop needs a TIMEOUT")
+    for key in ("records", "consumed"):
+        if key in spec:
+            watch[key] = int(spec[key])
+    return watch
+
+
 def pack_case(name, definition, out_dir):
     build = definition["build"]
     seed = definition.get("seed", 1)
@@ -786,11 +827,23 @@ def pack_case(name, definition, out_dir):
         descriptor, setup, job_arrays = pack_job(job, index, image, allocator, build, seed, desc_addr)
         image.put(desc_addr, descriptor, f"descriptor {index}")
         setup = {"desc_addr": desc_addr, **setup}
+        if "watch" in job:
+            if any("watch" in other for other in setup_jobs):
+                raise SystemExit(f"{name}: only one job of a case may hold a transfer")
+            setup["watch"] = watch_transfer(job["watch"], index, setup, dring_base, dring_size, cring_base,
+                                            cring_size)
         setup_jobs.append(setup)
         for key, value in job_arrays.items():
             arrays[f"j{index}_{key}"] = value
         if allocator.cursor > job_base + (index + 1) * job_stride:
             raise SystemExit(f"{name}: job {index} does not fit in its stride")
+
+    # Expect no record from the held job on when the watch stops the engine
+    for index, job in enumerate(jobs):
+        if setup_jobs[index].get("watch", {}).get("fatal"):
+            for later in range(index, len(jobs)):
+                if "expect_status" not in jobs[later]:
+                    setup_jobs[later]["expect_status"] = NO_RECORD
 
     out_dir.mkdir(parents=True, exist_ok=True)
     image.write(out_dir / f"{name}.img")

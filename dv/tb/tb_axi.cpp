@@ -33,6 +33,7 @@ void AxiMemory::reset() {
     port.ar_waiting = false;
     port.presenting = false;
     port.early_last = false;
+    port.ar_fired = false;
     port.last_ar = AxiAddress();
   }
   write_addresses_.clear();
@@ -45,6 +46,9 @@ void AxiMemory::reset() {
   w_waiting_ = false;
   last_w_ = AxiWriteBeat();
   b_presenting_ = false;
+  hold_ = TransferHold();
+  hold_ar_block_ = false;
+  hold_aw_block_ = false;
 
   // Return injections that never reached the engine
   for (auto &injection : injections_) {
@@ -62,6 +66,78 @@ void AxiMemory::set_stall(uint64_t addr) {
 void AxiMemory::release_stall() {
   for (auto &port : ports_) {
     for (auto &burst : port.bursts) burst.stalled = false;
+  }
+}
+
+void AxiMemory::set_hold(HoldKind kind, uint64_t addr, unsigned skip) {
+  hold_ = TransferHold();
+  hold_.kind = kind;
+  hold_.addr = addr;
+  hold_.skip = skip;
+  hold_seen_ = 0;
+  hold_response_marked_ = false;
+  hold_ar_block_ = false;
+  hold_aw_block_ = false;
+}
+
+void AxiMemory::release_hold(uint64_t cycle) {
+  if (hold_.released) return;
+  hold_.released = true;
+  hold_.release_cycle = cycle;
+}
+
+bool AxiMemory::covers_hold(const AxiAddress &address) const {
+  uint64_t first = address.addr & ~static_cast<uint64_t>(kBeatBytes - 1);
+  uint64_t end = first + static_cast<uint64_t>(address.len + 1) * kBeatBytes;
+  return hold_.addr >= first && hold_.addr < end;
+}
+
+void AxiMemory::note_rise(const char *channel, int port, const AxiAddress &address, uint64_t cycle) {
+  last_valid_rise_ = cycle;
+  std::ostringstream what;
+  what << channel << " port " << port << " addr 0x" << std::hex << address.addr << std::dec << " len " << address.len;
+  last_valid_rise_what_ = what.str();
+}
+
+// Pick the held address or data transfer as its valid appears, before ready is driven for it
+void AxiMemory::preview(const std::vector<AxiReadPortOut> &read_out, const AxiWritePortOut &write_out,
+                        uint64_t cycle) {
+  if (hold_.taken || hold_seen_ != hold_.skip) return;
+  if (hold_.kind == HoldKind::kReadAddress) {
+    for (int p = 0; p < read_ports_; p++) {
+      const AxiAddress &ar = read_out[p].ar;
+      if (!ar.valid || !covers_hold(ar)) continue;
+      bool waiting = ports_[p].ar_waiting && ar.same_payload(ports_[p].last_ar);
+      hold_.taken = true;
+      hold_.port = p;
+      hold_.burst_addr = ar.addr;
+      hold_.burst_len = ar.len;
+      hold_.valid_cycle = waiting ? ports_[p].ar_valid_since : cycle;
+      hold_.taken_cycle = cycle;
+      hold_ar_block_ = true;
+      return;
+    }
+    return;
+  }
+  const AxiAddress &aw = write_out.aw;
+  if (!aw.valid || !covers_hold(aw)) return;
+  bool waiting = aw_waiting_ && aw.same_payload(last_aw_);
+  hold_.taken = true;
+  hold_.burst_addr = aw.addr;
+  hold_.burst_len = aw.len;
+  hold_.valid_cycle = waiting ? aw_valid_since_ : cycle;
+  hold_.taken_cycle = cycle;
+  if (hold_.kind == HoldKind::kWriteAddress) hold_aw_block_ = true;
+
+  // The data of the burst follow the data of every address taken before it
+  if (hold_.kind == HoldKind::kWriteData) {
+    hold_.first_beat = aw_beats_total_;
+    if (write_beats_total_ > hold_.first_beat) {
+      std::ostringstream message;
+      message << "the write data of the burst at 0x" << std::hex << aw.addr << std::dec
+              << " to hold were taken before its address appeared, cycle " << cycle;
+      fail(message.str());
+    }
   }
 }
 
@@ -146,10 +222,13 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
     ReadPort &port = ports_[p];
     port.drive.arready = (!config_.backpressure || chance(config_.ready_percent)) &&
                          port.bursts.size() < 64;
+    if (hold_ar_block_ && p == hold_.port && !hold_.released) port.drive.arready = false;
     if (!port.presenting) {
       port.drive.rvalid = false;
       bool gap = config_.backpressure && chance(config_.gap_percent);
-      if (!port.bursts.empty() && !port.bursts.front().stalled && port.bursts.front().ready_cycle <= cycle &&
+      bool held = !port.bursts.empty() && port.bursts.front().held && !hold_.released &&
+                  port.bursts.front().beat >= port.bursts.front().held_beat;
+      if (!port.bursts.empty() && !port.bursts.front().stalled && !held && port.bursts.front().ready_cycle <= cycle &&
           !gap)
         prepare_beat(port);
     }
@@ -161,10 +240,14 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
                          write_addresses_.size() < 32;
   write_drive_.wready = (!config_.backpressure || chance(config_.ready_percent)) &&
                         write_beats_.size() < 64;
+  if (hold_aw_block_ && !hold_.released) write_drive_.awready = false;
+  if (hold_.kind == HoldKind::kWriteData && hold_.taken && !hold_.released && write_beats_total_ == hold_.first_beat)
+    write_drive_.wready = false;
   if (!b_presenting_) {
     write_drive_.bvalid = false;
     bool gap = config_.backpressure && chance(config_.gap_percent);
-    if (!write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap) {
+    bool held = !write_responses_.empty() && write_responses_.front().held && !hold_.released;
+    if (!write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap && !held) {
       write_drive_.bvalid = true;
       write_drive_.bresp = write_responses_.front().resp;
       b_presenting_ = true;
@@ -204,6 +287,11 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
     if (port.ar_waiting && (!ar.valid || !ar.same_payload(port.last_ar)))
       fail("AR port " + std::to_string(p) + " dropped or changed before arready, cycle " +
            std::to_string(cycle));
+    if (ar.valid && (!port.last_ar.valid || port.ar_fired)) {
+      port.ar_valid_since = cycle;
+      note_rise("AR", p, ar, cycle);
+    }
+    port.ar_fired = ar.valid && port.drive.arready;
     port.ar_waiting = ar.valid && !port.drive.arready;
     port.last_ar = ar;
 
@@ -224,9 +312,11 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
         stall_taken_ = true;
         stall_ready_cycle_ = burst.ready_cycle;
       }
+      accept_read_hold(p, burst, cycle);
       port.bursts.push_back(burst);
       read_bursts_++;
       last_handshake_ = cycle;
+      port.last_event = cycle;
       if (events_.on_read_address) events_.on_read_address(p, ar, cycle);
       cover_read_address(ar.addr, cycle);
     }
@@ -246,10 +336,15 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       cover_read_beat(beat_addr, port.drive.rresp, cycle);
       read_beats_++;
       last_handshake_ = cycle;
+      port.last_event = cycle;
       port.presenting = false;
       port.drive.rvalid = false;
       if (burst.beat == burst.ar.len || port.early_last) {
         if (port.early_last) port.rready_low_left += static_cast<int>(burst.ar.len - burst.beat);
+        if (burst.held && hold_.released && !hold_.done) {
+          hold_.done = true;
+          hold_.done_cycle = cycle;
+        }
         port.bursts.pop_front();
         port.early_last = false;
       } else {
@@ -262,14 +357,21 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
   const AxiAddress &aw = write_out.aw;
   if (aw_waiting_ && (!aw.valid || !aw.same_payload(last_aw_)))
     fail("AW dropped or changed before awready, cycle " + std::to_string(cycle));
-  if (aw.valid && (!last_aw_.valid || aw_fired_)) aw_valid_since_ = cycle;
+  if (aw.valid && (!last_aw_.valid || aw_fired_)) {
+    aw_valid_since_ = cycle;
+    note_rise("AW", 0, aw, cycle);
+  }
   aw_fired_ = aw.valid && write_drive_.awready;
   aw_waiting_ = aw.valid && !write_drive_.awready;
   last_aw_ = aw;
   if (aw.valid && write_drive_.awready) {
     check_address("AW", 0, aw, cycle);
     write_addresses_.emplace_back(aw, cycle);
+    accept_write_hold(aw, cycle);
+    aw_beats_total_ += aw.len + 1;
+    write_addresses_taken_++;
     last_handshake_ = cycle;
+    last_write_event_ = cycle;
     if (events_.on_write_address) events_.on_write_address(aw, aw_valid_since_, cycle);
     cover_write_address(aw.addr, cycle);
   }
@@ -285,6 +387,12 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
     write_beats_.push_back(w);
     write_beats_total_++;
     last_handshake_ = cycle;
+    last_write_event_ = cycle;
+    if (hold_.kind == HoldKind::kWriteData && hold_.released && !hold_.done &&
+        write_beats_total_ == hold_.first_beat + hold_.burst_len + 1) {
+      hold_.done = true;
+      hold_.done_cycle = cycle;
+    }
   }
   match_writes(cycle);
 
@@ -295,6 +403,11 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
     b_presenting_ = false;
     write_drive_.bvalid = false;
     last_handshake_ = cycle;
+    last_write_event_ = cycle;
+    if (done.held) {
+      hold_.done = true;
+      hold_.done_cycle = cycle;
+    }
     if (done.resp != kRespOkay) {
       for (auto &injection : injections_) {
         if (injection.write && injection.used && injection.fired_cycle == 0 &&
@@ -329,6 +442,10 @@ void AxiMemory::match_writes(uint64_t cycle) {
     // Pick an injected response
     WriteBurst response;
     response.aw = aw;
+    if (hold_.kind == HoldKind::kWriteResponse && hold_.taken && !hold_response_marked_ && aw.addr == hold_.burst_addr) {
+      response.held = true;
+      hold_response_marked_ = true;
+    }
     uint64_t end = aw.addr + (aw.len + 1) * kBeatBytes;
     for (auto &injection : injections_) {
       if (injection.write && !injection.used && injection.addr >= aw.addr && injection.addr < end) {
@@ -358,4 +475,54 @@ void AxiMemory::match_writes(uint64_t cycle) {
       response.ready_cycle += config_.slow_write_extra;
     write_responses_.push_back(response);
   }
+}
+
+// Hold the data of a read burst from the chosen beat, or count a burst that covers the address
+void AxiMemory::accept_read_hold(int port, ReadBurst &burst, uint64_t cycle) {
+  if (hold_.kind == HoldKind::kReadAddress && hold_.taken) {
+    if (port == hold_.port && hold_.released && !hold_.done && burst.ar.addr == hold_.burst_addr) {
+      hold_.done = true;
+      hold_.done_cycle = cycle;
+    }
+    return;
+  }
+  if ((hold_.kind != HoldKind::kReadAddress && hold_.kind != HoldKind::kReadData) || !covers_hold(burst.ar)) return;
+  if (hold_.taken) return;
+  if (hold_seen_ < hold_.skip) {
+    hold_seen_++;
+    return;
+  }
+  if (hold_.kind != HoldKind::kReadData) return;
+  uint64_t first = burst.ar.addr & ~static_cast<uint64_t>(kBeatBytes - 1);
+  burst.held = true;
+  burst.held_beat = static_cast<unsigned>((hold_.addr - first) / kBeatBytes);
+  hold_.taken = true;
+  hold_.port = port;
+  hold_.burst_addr = burst.ar.addr;
+  hold_.burst_len = burst.ar.len;
+  hold_.valid_cycle = ports_[port].ar_valid_since;
+  hold_.taken_cycle = cycle;
+}
+
+// Count a write burst that covers the address, or take the one whose response to hold
+void AxiMemory::accept_write_hold(const AxiAddress &aw, uint64_t cycle) {
+  if (hold_.kind == HoldKind::kNone || hold_.kind == HoldKind::kReadAddress || hold_.kind == HoldKind::kReadData) return;
+  if (hold_.taken) {
+    if (hold_.kind == HoldKind::kWriteAddress && hold_.released && !hold_.done && aw.addr == hold_.burst_addr) {
+      hold_.done = true;
+      hold_.done_cycle = cycle;
+    }
+    return;
+  }
+  if (!covers_hold(aw)) return;
+  if (hold_seen_ < hold_.skip) {
+    hold_seen_++;
+    return;
+  }
+  if (hold_.kind != HoldKind::kWriteResponse) return;
+  hold_.taken = true;
+  hold_.burst_addr = aw.addr;
+  hold_.burst_len = aw.len;
+  hold_.valid_cycle = aw_valid_since_;
+  hold_.taken_cycle = cycle;
 }

@@ -92,6 +92,26 @@ struct SlowRegion {
   unsigned extra = 0;
 };
 
+// Transfer held back for a watchdog case: the nth transfer of its kind that covers an address
+enum class HoldKind { kNone, kReadAddress, kReadData, kWriteAddress, kWriteData, kWriteResponse };
+
+struct TransferHold {
+  HoldKind kind = HoldKind::kNone;
+  uint64_t addr = 0;
+  unsigned skip = 0;
+  int port = -1;
+  bool taken = false;
+  bool released = false;
+  bool done = false;
+  uint64_t burst_addr = 0;
+  unsigned burst_len = 0;
+  uint64_t first_beat = 0;
+  uint64_t valid_cycle = 0;
+  uint64_t taken_cycle = 0;
+  uint64_t release_cycle = 0;
+  uint64_t done_cycle = 0;
+};
+
 struct AxiConfig {
   bool random_latency = false;
   unsigned fixed_latency = 200;
@@ -146,6 +166,28 @@ class AxiMemory {
   bool stall_taken() const { return stall_taken_; }
   uint64_t stall_ready_cycle() const { return stall_ready_cycle_; }
 
+  // Hold one transfer of a watchdog case until released
+  void set_hold(HoldKind kind, uint64_t addr, unsigned skip);
+  void release_hold(uint64_t cycle);
+  const TransferHold &hold() const { return hold_; }
+  bool wants_preview() const {
+    return hold_.kind != HoldKind::kNone && !hold_.released &&
+           (hold_.kind == HoldKind::kReadAddress || hold_.kind == HoldKind::kWriteAddress ||
+            hold_.kind == HoldKind::kWriteData);
+  }
+
+  // See the valid outputs of the coming cycle before the ready inputs are driven
+  void preview(const std::vector<AxiReadPortOut> &read_out, const AxiWritePortOut &write_out, uint64_t cycle);
+
+  // Last handshake of one read port (AR or R) and of the write port (AW, W or B)
+  uint64_t last_read_event(int port) const { return ports_[port].last_event; }
+  uint64_t last_write_event() const { return last_write_event_; }
+
+  // Last cycle in which an arvalid or awvalid rose for a new transfer
+  uint64_t last_valid_rise() const { return last_valid_rise_; }
+  const std::string &last_valid_rise_what() const { return last_valid_rise_what_; }
+  uint64_t write_addresses_taken() const { return write_addresses_taken_; }
+
   size_t outstanding() const;
   uint64_t read_bursts() const { return read_bursts_; }
   uint64_t read_beats() const { return read_beats_; }
@@ -158,6 +200,8 @@ class AxiMemory {
     uint64_t ready_cycle = 0;
     unsigned beat = 0;
     bool stalled = false;
+    bool held = false;
+    unsigned held_beat = 0;
   };
 
   struct ReadPort {
@@ -165,6 +209,9 @@ class AxiMemory {
     AxiReadPortIn drive;
     AxiAddress last_ar;
     bool ar_waiting = false;
+    bool ar_fired = false;
+    uint64_t ar_valid_since = 0;
+    uint64_t last_event = 0;
     bool presenting = false;
     bool early_last = false;
     int rready_low_left = 0;
@@ -174,6 +221,7 @@ class AxiMemory {
     AxiAddress aw;
     uint64_t ready_cycle = 0;
     unsigned resp = kRespOkay;
+    bool held = false;
   };
 
   unsigned latency();
@@ -182,6 +230,10 @@ class AxiMemory {
   void check_address(const char *channel, int port, const AxiAddress &address, uint64_t cycle);
   void prepare_beat(ReadPort &port);
   void match_writes(uint64_t cycle);
+  bool covers_hold(const AxiAddress &address) const;
+  void accept_read_hold(int port, ReadBurst &burst, uint64_t cycle);
+  void accept_write_hold(const AxiAddress &aw, uint64_t cycle);
+  void note_rise(const char *channel, int port, const AxiAddress &address, uint64_t cycle);
 
   int read_ports_;
   SparseMemory &memory_;
@@ -211,6 +263,16 @@ class AxiMemory {
   bool stall_armed_ = false;
   bool stall_taken_ = false;
   uint64_t stall_ready_cycle_ = 0;
+  TransferHold hold_;
+  unsigned hold_seen_ = 0;
+  bool hold_response_marked_ = false;
+  bool hold_ar_block_ = false;
+  bool hold_aw_block_ = false;
+  uint64_t aw_beats_total_ = 0;
+  uint64_t last_write_event_ = 0;
+  uint64_t last_valid_rise_ = 0;
+  std::string last_valid_rise_what_;
+  uint64_t write_addresses_taken_ = 0;
 };
 
 #endif

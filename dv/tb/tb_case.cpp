@@ -35,6 +35,37 @@ static_assert(offsetof(mw_record, cycles) == MW_REC_CYCLES, "record cycles");
 static_assert(offsetof(mw_record, nonzeros) == MW_REC_NONZEROS, "record nonzeros");
 static_assert(sizeof(MW_TT_WORD(0, 0)) == MW_TT_WORD_BYTES, "tile table word size");
 
+// Held transfer of a watchdog case
+static bool load_watch(const JsonValue &item, size_t index, WatchHold &watch, std::string &error) {
+  static const std::pair<const char *, HoldKind> kinds[] = {
+      {"descriptor_address", HoldKind::kReadAddress}, {"descriptor_data", HoldKind::kReadData},
+      {"record_address", HoldKind::kWriteAddress},    {"record_data", HoldKind::kWriteData},
+      {"record_response", HoldKind::kWriteResponse},  {"y_response", HoldKind::kWriteResponse},
+  };
+  if (watch.present) {
+    error = "a second held transfer, and only one job of a case may hold one";
+    return false;
+  }
+  watch.present = true;
+  watch.job = index;
+  watch.transfer = item.at("transfer").as_string();
+  for (const auto &kind : kinds) {
+    if (watch.transfer == kind.first) watch.kind = kind.second;
+  }
+  if (watch.kind == HoldKind::kNone) {
+    error = "unknown held transfer '" + watch.transfer + "'";
+    return false;
+  }
+  watch.addr = static_cast<uint64_t>(item.at("addr").as_int());
+  watch.skip = static_cast<unsigned>(item.at("skip").as_int(0));
+  watch.timeout = static_cast<uint32_t>(item.at("timeout").as_int());
+  watch.release = static_cast<uint64_t>(item.at("release").as_int(0));
+  watch.fatal = item.at("fatal").kind == JsonValue::kBool && item.at("fatal").boolean;
+  if (item.has("records")) watch.records = static_cast<int>(item.at("records").as_int());
+  if (item.has("consumed")) watch.consumed = static_cast<int>(item.at("consumed").as_int());
+  return true;
+}
+
 bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &setup,
                std::string &error) {
   JsonValue root;
@@ -63,6 +94,11 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
     job.expect_status = static_cast<int>(entry.at("expect_status").as_int());
     job.or_discarded = entry.at("or_discarded").kind == JsonValue::kBool &&
                        entry.at("or_discarded").boolean;
+    job.or_no_record = entry.at("or_no_record").kind == JsonValue::kBool && entry.at("or_no_record").boolean;
+    if (entry.has("watch") && !load_watch(entry.at("watch"), index, setup.watch, error)) {
+      error = base + ".json: job " + std::to_string(index) + ": " + error;
+      return false;
+    }
     for (const auto &item : entry.at("inject").items) {
       AxiInjection injection;
       std::string kind = item.at("kind").as_string();
@@ -158,7 +194,8 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
       job.expected_y.resize(job.y_bytes());
       model_memory.read(job.y_addr, job.expected_y.data(), job.expected_y.size());
     }
-    if (job.inject.empty() && !job.ecc.present && !job.hold && result.status != job.expect_status &&
+    if (job.inject.empty() && !job.ecc.present && !job.hold && job.expect_status != kNoRecord &&
+        result.status != job.expect_status &&
         !job.or_discarded) {
       std::printf("  note: job %zu of %s expects status %d, the model predicts %d\n", index,
                   setup.name.c_str(), job.expect_status, result.status);

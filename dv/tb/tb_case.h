@@ -22,6 +22,26 @@ struct EccInjection {
   uint32_t reads = 0;
 };
 
+// Transfer of one job held for a watchdog case, until the fatal stop or for a given number of cycles
+struct WatchHold {
+  bool present = false;
+  size_t job = 0;
+  std::string transfer;
+  HoldKind kind = HoldKind::kNone;
+  uint64_t addr = 0;
+  unsigned skip = 0;
+  uint32_t timeout = 0;
+  uint64_t release = 0;
+  bool fatal = false;
+  int records = -1;
+  int consumed = -1;
+
+  bool descriptor() const { return kind == HoldKind::kReadAddress || kind == HoldKind::kReadData; }
+};
+
+// Job status of the case file for a job that gets no record
+static const int kNoRecord = 0xFF;
+
 struct JobInfo {
   // Setup from the case file
   uint64_t desc_addr = 0;
@@ -32,6 +52,7 @@ struct JobInfo {
   uint64_t y_addr = 0;
   int expect_status = 0;
   bool or_discarded = false;
+  bool or_no_record = false;
   std::vector<AxiInjection> inject;
   EccInjection ecc;
   bool has_detail = false;
@@ -81,6 +102,7 @@ struct CaseSetup {
   uint32_t cring_size = 0;
   std::vector<JobInfo> jobs;
   SparseMemory image;
+  WatchHold watch;
 
   bool any_ecc() const {
     for (const auto &job : jobs) {

@@ -42,6 +42,11 @@ void Sim::fail(const std::string &message) {
 
 // Drive inputs for the coming cycle
 void Sim::drive_inputs() {
+  // Show a held transfer's valid to the memory model before it drives ready, which AXI lets it see
+  if (rst_n_ && axi.wants_preview()) {
+    sample_outputs();
+    axi.preview(read_out, write_out, cycle_);
+  }
   axi.drive(read_in_, write_in_, !rst_n_, cycle_);
 
   for (int p = 0; p < kReadPorts; p++) {
