@@ -85,6 +85,7 @@ def plan(suite, build, definitions, chosen, seed):
         return [run for part in ("ci", "throughput") for run in plan(part, build, definitions, chosen, seed)]
     names = chosen or [name for name, definition in definitions.items()
                        if definition["build"] == build
+                       and (suite != "watch" or "watch" in definition.get("tags", []))
                        and (suite == "throughput") == ("throughput" in definition.get("tags", []))
                        and (suite == "throughput" or not SKIP_IN_CI.intersection(definition.get("tags", [])))]
     runs = []
@@ -213,7 +214,7 @@ def main():
     parser.add_argument("--out", type=Path, required=True, help="folder for logs and dumps")
     parser.add_argument("--cases", type=Path, help="folder of packed cases (default OUT/cases)")
     parser.add_argument("--python", default=sys.executable)
-    parser.add_argument("--suite", choices=["ci", "throughput", "known", "quick"], default="quick")
+    parser.add_argument("--suite", choices=["ci", "throughput", "known", "quick", "watch"], default="quick")
     parser.add_argument("--case", action="append", default=[], help="run only these cases")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--known", type=Path, default=KNOWN_ISSUES, help="known-issues list")
@@ -254,7 +255,7 @@ def main():
 
     # Skip the known issues in the regression suite, and run only them in the known suite
     # A throughput run that misses its target still runs, and the throughput report marks it known.
-    if args.suite == "ci":
+    if args.suite in ("ci", "watch"):
         for run in runs:
             if run.label in known:
                 print(f"[top] KNOWN {run.label}: {known[run.label]}", flush=True)

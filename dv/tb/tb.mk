@@ -77,7 +77,8 @@ endef
 $(eval $(call tb_build,large,$(TB_RTL_LARGE),-DTB_LANES=16 -DTB_RD_PORTS=8 -DTB_TILE_ENTRIES=16384))
 $(eval $(call tb_build,small,$(TB_RTL_SMALL),-DTB_LANES=4 -DTB_RD_PORTS=2 -DTB_TILE_ENTRIES=4096))
 
-.PHONY: tb-large tb-small test-top-large test-top-small test-known test-known-large test-known-small throughput
+.PHONY: tb-large tb-small test-top-large test-top-small test-known test-known-large test-known-small throughput \
+	test-watch-large test-watch-small
 
 tb-large: $(BUILD)/tb-large/Vmw_spmv_top
 tb-small: $(BUILD)/tb-small/Vmw_spmv_top
@@ -95,6 +96,16 @@ test-top-large: tb-large $(TB_CASES_LARGE:%=$(MW_CASE_OUT)/%.img)
 test-top-small: tb-small $(TB_CASES_SMALL:%=$(MW_CASE_OUT)/%.img)
 	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/top-small \
 		-j $(TB_JOBS) --suite ci
+
+# Watchdog cases only, also part of the suites above, for the mutant rows
+# The runner packs the few cases it needs itself.
+test-watch-large: tb-large
+	$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/watch-large \
+		-j $(TB_JOBS) --suite watch
+
+test-watch-small: tb-small
+	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/watch-small \
+		-j $(TB_JOBS) --suite watch
 
 # Known issues only, reported without failing
 test-known: test-known-large test-known-small

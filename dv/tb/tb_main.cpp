@@ -13,6 +13,7 @@
 #include "mw_ref_model.h"
 #include "tb_cover.h"
 #include "tb_run.h"
+#include "tb_watch.h"
 
 namespace {
 
@@ -159,8 +160,10 @@ std::unique_ptr<Sim> fresh_sim(const Options &options, const CaseSetup *setup, u
 void test_run(const Options &options, const CaseSetup &setup) {
   auto sim = fresh_sim(options, &setup);
   CaseRun run(*sim, setup, options);
+  WatchRun watch(*sim, setup, run);
   if (options.sleep) run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
   run.run_to_end(dump_path(options, setup));
+  watch.finish();
 
   if (options.mode == "throughput") {
     uint64_t cycles = run.irq_rise_cycle() - run.doorbell_cycle();

@@ -310,7 +310,14 @@ class CaseRun {
 
   uint64_t hold_window(size_t index) const {
     const JobInfo &job = setup_.jobs[index];
-    return job.hold ? job.hold_timeout + hold_slack(job) : 0;
+    return (job.hold ? job.hold_timeout + hold_slack(job) : 0) + watch_window(index);
+  }
+
+  // Cycles a held transfer of a watchdog case may add to its job, the job before and those after
+  uint64_t watch_window(size_t index) const {
+    const WatchHold &watch = setup_.watch;
+    if (!watch.present || index + 1 < watch.job) return 0;
+    return watch.timeout + watch.release + hold_slack(setup_.jobs[index]);
   }
 
   // Release the held read once the ring halts, judging the cycle against TIMEOUT

@@ -1,0 +1,263 @@
+// Held transfers and the fatal stop of the watchdog
+
+#ifndef TB_WATCH_H
+#define TB_WATCH_H
+
+#include <algorithm>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "tb_run.h"
+
+// Register values that must hold from the fatal stop until reset
+struct StopRegisters {
+  std::vector<std::pair<std::string, uint32_t>> values;
+
+  void read(Sim &sim) {
+    static const std::pair<const char *, uint32_t> kHeld[] = {
+        {"STATUS", MW_REG_STATUS},
+        {"FATAL_TAG", MW_REG_FATAL_TAG},
+        {"FATAL_STATUS", MW_REG_FATAL_STATUS},
+        {"DRING_CONS", MW_REG_DRING_CONS},
+        {"CRING_WR", MW_REG_CRING_WR},
+        {"ECC_STATUS", MW_REG_ECC_STATUS},
+        {"CNT_JOBS", MW_REG_CNT_JOBS},
+        {"CNT_NNZ_LO", MW_REG_CNT_NNZ_LO},
+        {"CNT_NNZ_HI", MW_REG_CNT_NNZ_HI},
+        {"CNT_BUSY_LO", MW_REG_CNT_BUSY_LO},
+        {"CNT_BUSY_HI", MW_REG_CNT_BUSY_HI},
+        {"CNT_RD_BYTES_LO", MW_REG_CNT_RD_BYTES_LO},
+        {"CNT_RD_BYTES_HI", MW_REG_CNT_RD_BYTES_HI},
+        {"CNT_WR_BYTES_LO", MW_REG_CNT_WR_BYTES_LO},
+        {"CNT_WR_BYTES_HI", MW_REG_CNT_WR_BYTES_HI},
+        {"CNT_ECC_CORR", MW_REG_CNT_ECC_CORR},
+        {"CNT_ECC_UNCORR", MW_REG_CNT_ECC_UNCORR},
+    };
+    static const std::pair<const char *, uint32_t> kLane[] = {
+        {"CNT_LANE_BUSY", MW_REG_CNT_LANE_BUSY},
+        {"CNT_LANE_NNZ", MW_REG_CNT_LANE_NNZ},
+        {"CNT_LANE_STALL_X", MW_REG_CNT_LANE_STALL_X},
+        {"CNT_LANE_STALL_STREAM", MW_REG_CNT_LANE_STALL_STREAM},
+        {"CNT_LANE_STALL_Y", MW_REG_CNT_LANE_STALL_Y},
+    };
+    values.clear();
+    for (const auto &reg : kHeld) values.emplace_back(reg.first, sim.read(reg.second));
+    for (int lane = 0; lane < Sim::kLanes; lane++) {
+      sim.write(MW_REG_CNT_LANE_SEL, static_cast<uint32_t>(lane));
+      for (const auto &reg : kLane)
+        values.emplace_back(std::string(reg.first) + " lane " + std::to_string(lane), sim.read(reg.second));
+    }
+  }
+
+  uint32_t at(const std::string &name) const {
+    for (const auto &value : values) {
+      if (value.first == name) return value.second;
+    }
+    return 0;
+  }
+};
+
+// A transfer held for a watchdog case: released after a set number of cycles, or after the fatal stop
+class WatchRun {
+ public:
+  WatchRun(Sim &sim, const CaseSetup &setup, CaseRun &run)
+      : sim_(sim), setup_(setup), watch_(setup.watch), run_(run) {
+    if (!watch_.present) return;
+    sim.axi.set_hold(watch_.kind, watch_.addr, watch_.skip);
+    if (watch_.fatal) run.expect_fatal();
+    sim.note("holding the " + watch_.transfer + " transfer at " + hex(watch_.addr) + " of job " +
+             std::to_string(watch_.job) + (watch_.fatal ? " until the fatal stop"
+                                                        : " for " + std::to_string(watch_.release) + " cycles") +
+             ", TIMEOUT " + std::to_string(watch_.timeout));
+    sim.write(MW_REG_TIMEOUT, watch_.timeout);
+    sim.cycle_hooks.push_back([this]() { on_cycle(); });
+  }
+
+  // Check the fatal stop, or that a slow transfer under TIMEOUT was held and let go
+  void finish() {
+    if (!watch_.present) return;
+    const TransferHold &hold = sim_.axi.hold();
+    if (!hold.taken) sim_.fail("the " + watch_.transfer + " transfer to hold at " + hex(watch_.addr) + " was never issued");
+    if (!watch_.fatal) {
+      if (!hold.released || !hold.done)
+        sim_.fail("the held " + watch_.transfer + " transfer was not completed after its release");
+      sim_.note("the " + watch_.transfer + " transfer was held from cycle " + std::to_string(hold.taken_cycle) +
+                " to cycle " + std::to_string(hold.release_cycle) + " and completed at cycle " +
+                std::to_string(hold.done_cycle) + " with no fatal stop");
+      return;
+    }
+    if (!run_.fatal_seen()) sim_.fail("no fatal stop with the " + watch_.transfer + " transfer held");
+    check_window();
+    check_stop();
+  }
+
+ private:
+  struct Events {
+    uint64_t cycle = 0;
+    uint64_t read = 0;
+    uint64_t write = 0;
+  };
+
+  // Follow the port events two cycles back, release a slow transfer, and hold bready after the stop
+  void on_cycle() {
+    const TransferHold &hold = sim_.axi.hold();
+    Events now;
+    now.cycle = sim_.cycle();
+    now.read = sim_.axi.last_read_event(0);
+    now.write = sim_.axi.last_write_event();
+    history_[now.cycle % 3] = now;
+    if (sim_.irq() && !irq_previous_) {
+      rise_cycle_ = now.cycle;
+      rise_events_ = history_[(now.cycle + 1) % 3];
+      rise_events_valid_ = now.cycle >= 2;
+    }
+    irq_previous_ = sim_.irq();
+
+    if (!watch_.fatal && hold.taken && !hold.released && now.cycle >= hold.taken_cycle + watch_.release) {
+      sim_.note("releasing the held " + watch_.transfer + " transfer after " + std::to_string(watch_.release) +
+                " cycles");
+      sim_.axi.release_hold(now.cycle);
+    }
+    if (run_.fatal_seen() && !sim_.write_out.bready) sim_.fail("bready low after the fatal stop");
+  }
+
+  // The irq rise lies TIMEOUT + 3 cycles after the watch's last restart, which is no earlier than the
+  // port's last event and no later than that event or the held transfer's valid, whichever is later
+  void check_window() {
+    const TransferHold &hold = sim_.axi.hold();
+    uint64_t rise = run_.irq_rise_cycle();
+    if (rise != rise_cycle_ || !rise_events_valid_)
+      sim_.fail("no irq rise seen for the fatal stop (last rise at cycle " + std::to_string(rise) + ")");
+    if (watch_.descriptor() && hold.port != 0)
+      sim_.fail("the descriptor read was issued on port " + std::to_string(hold.port) + ", not port 0");
+    uint64_t last = watch_.descriptor() ? rise_events_.read : rise_events_.write;
+    uint64_t latest = std::max(last, hold.valid_cycle);
+    uint64_t low = last + watch_.timeout + 3;
+    uint64_t high = latest + watch_.timeout + 3;
+    std::string port = watch_.descriptor() ? "read port 0" : "the write port";
+    sim_.note("irq of the fatal stop at cycle " + std::to_string(rise) + ", last event of " + port + " at cycle " +
+              std::to_string(last) + ", held transfer's valid at cycle " + std::to_string(hold.valid_cycle) +
+              ", window " + std::to_string(low) + " to " + std::to_string(high));
+    if (rise < low || rise > high)
+      sim_.fail("irq of the fatal stop rose at cycle " + std::to_string(rise) + ", outside cycles " +
+                std::to_string(low) + " to " + std::to_string(high) + " (TIMEOUT " + std::to_string(watch_.timeout) +
+                " + 3 after the last event of " + port + " at cycle " + std::to_string(last) +
+                " or the held transfer's valid at cycle " + std::to_string(hold.valid_cycle) + ")");
+  }
+
+  void expect(const StopRegisters &registers, const std::string &name, uint32_t value) {
+    uint32_t seen = registers.at(name);
+    if (seen != value) sim_.fail(name + " reads " + hex(seen) + " after the fatal stop, expected " + hex(value));
+  }
+
+  // Registers at the stop, a refused quiescence request, and nothing changed by the held transfer's release
+  void check_stop() {
+    const JobInfo &job = setup_.jobs[watch_.job];
+    uint64_t rise = run_.irq_rise_cycle();
+
+    // Drop the record interrupt check of the run, because a late record response sets no interrupt
+    sim_.cycle_hooks.clear();
+    sim_.cycle_hooks.push_back([this]() { on_cycle(); });
+    StopRegisters first;
+    first.read(sim_);
+    uint32_t status = first.at("STATUS");
+    if (!(status & MW_STATUS_BUSY) || !(status & MW_STATUS_FATAL))
+      sim_.fail("STATUS reads " + hex(status) + " after the fatal stop, expected BUSY and FATAL set");
+    uint32_t source = watch_.descriptor() ? MW_FATAL_SOURCE_DESC : MW_FATAL_SOURCE_WRITE;
+    expect(first, "FATAL_STATUS", (source << 8) | MW_ST_TIMEOUT);
+    uint32_t index = static_cast<uint32_t>(watch_.job % setup_.dring_size);
+    expect(first, "FATAL_TAG", watch_.descriptor() ? index : job.tag);
+
+    // Ring indices: the held descriptor never starts, and CRING_WR counts the records answered
+    uint64_t records = run_.monitor().records_done();
+    expect(first, "CRING_WR", static_cast<uint32_t>(records % setup_.cring_size));
+    if (run_.records_read() != records)
+      sim_.fail(std::to_string(run_.records_read()) + " records read before the fatal stop, " +
+                std::to_string(records) + " answered on the bus");
+    if (watch_.records >= 0 && records != static_cast<uint64_t>(watch_.records))
+      sim_.fail(std::to_string(records) + " records before the fatal stop, expected " + std::to_string(watch_.records));
+    uint32_t consumer = first.at("DRING_CONS") & MW_RING_INDEX_MASK;
+    if (watch_.consumed >= 0) {
+      expect(first, "DRING_CONS", static_cast<uint32_t>(watch_.consumed % setup_.dring_size));
+    } else if (watch_.descriptor()) {
+      expect(first, "DRING_CONS", index);
+    } else {
+      uint64_t started = (consumer + setup_.dring_size - (watch_.job + 1) % setup_.dring_size) % setup_.dring_size;
+      if (started > setup_.jobs.size() - watch_.job - 1)
+        sim_.fail("DRING_CONS reads " + std::to_string(consumer) + " after the fatal stop, before job " +
+                  std::to_string(watch_.job) + "'s successor or past the last posted descriptor");
+    }
+    for (size_t j = records; j < setup_.jobs.size(); j++) {
+      const JobInfo &other = setup_.jobs[j];
+      if (other.expect_status != kNoRecord && !other.or_no_record)
+        sim_.fail("job " + std::to_string(j) + " expects a record but the fatal stop came first");
+    }
+    uint32_t irq_status = sim_.read(MW_REG_IRQ_STATUS);
+    if (irq_status != 0) sim_.fail("IRQ_STATUS reads " + hex(irq_status) + " after its clear at the fatal stop");
+    sim_.note("fatal stop: STATUS " + hex(status) + ", FATAL_TAG " + hex(first.at("FATAL_TAG")) + ", FATAL_STATUS " +
+              hex(first.at("FATAL_STATUS")) + ", DRING_CONS " + std::to_string(consumer) + ", CRING_WR " +
+              std::to_string(first.at("CRING_WR")));
+
+    // A quiescence request is denied
+    sim_.set_qreq_n(false);
+    bool denied = false;
+    for (int i = 0; i < 64 && !denied; i++) {
+      sim_.step();
+      if (!sim_.qaccept_n()) sim_.fail("quiescence request accepted after the fatal stop");
+      denied = sim_.qdeny();
+    }
+    if (!denied) sim_.fail("no answer to a quiescence request after the fatal stop");
+    if (!sim_.qactive()) sim_.fail("qactive low after the fatal stop");
+    sim_.set_qreq_n(true);
+    for (int i = 0; i < 64 && sim_.qdeny(); i++) sim_.step();
+    if (sim_.qdeny()) sim_.fail("qdeny still high after the request was withdrawn");
+
+    // Let the held transfer go and wait for it and everything outstanding
+    sim_.note("releasing the held " + watch_.transfer + " transfer");
+    uint64_t issued = run_.monitor().records_issued();
+    uint64_t y_bursts = run_.monitor().y_bursts();
+    sim_.axi.release_hold(sim_.cycle());
+    uint64_t limit = sim_.cycle() + 20000;
+    while (!sim_.axi.hold().done || sim_.axi.outstanding() != 0) {
+      if (sim_.cycle() > limit)
+        sim_.fail("the held " + watch_.transfer + " transfer " + (sim_.axi.hold().done ? "completed" : "was not taken") +
+                  " and " + std::to_string(sim_.axi.outstanding()) + " bursts are outstanding 20000 cycles after its release");
+      sim_.step();
+    }
+    sim_.note("held transfer completed at cycle " + std::to_string(sim_.axi.hold().done_cycle));
+    sim_.steps(std::max<uint64_t>(2000, watch_.timeout));
+
+    // Nothing new: no valid rise, no record, no register change
+    if (sim_.axi.last_valid_rise() >= rise)
+      sim_.fail(sim_.axi.last_valid_rise_what() + " rose at cycle " + std::to_string(sim_.axi.last_valid_rise()) +
+                ", at or after the fatal stop's irq rise at cycle " + std::to_string(rise));
+    uint64_t held_record = watch_.kind == HoldKind::kWriteAddress ? 1 : 0;
+    if (run_.monitor().records_issued() > issued + held_record)
+      sim_.fail("record written after the fatal stop");
+    if (run_.monitor().y_bursts() != y_bursts) sim_.fail("y written after the fatal stop");
+    StopRegisters second;
+    second.read(sim_);
+    for (size_t i = 0; i < first.values.size(); i++) {
+      if (first.values[i].second != second.values[i].second)
+        sim_.fail(first.values[i].first + " changed from " + hex(first.values[i].second) + " to " +
+                  hex(second.values[i].second) + " after the fatal stop");
+    }
+    irq_status = sim_.read(MW_REG_IRQ_STATUS);
+    if (irq_status != 0) sim_.fail("IRQ_STATUS reads " + hex(irq_status) + " after the held transfer's release");
+    if (sim_.irq()) sim_.fail("irq high after the held transfer's release");
+    sim_.note("registers held, no transfer started and no record written after the fatal stop");
+  }
+
+  Sim &sim_;
+  const CaseSetup &setup_;
+  const WatchHold &watch_;
+  CaseRun &run_;
+  Events history_[3];
+  Events rise_events_;
+  bool rise_events_valid_ = false;
+  uint64_t rise_cycle_ = 0;
+  bool irq_previous_ = false;
+};
+
+#endif
