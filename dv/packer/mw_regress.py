@@ -35,6 +35,12 @@ TIMEOUT_RANGE = (6000, 12000)
 TIMEOUT_STREAM = 0x7173
 HOLD_TARGETS = ["tile_table", "x", "value", "index", "structure", "y"]
 
+# Held transfers of the descriptor read and the write port, drawn in the seeds without a held data read
+WATCH_STREAM = 0x7174
+WATCH_TRANSFERS = ["descriptor_address", "descriptor_data", "record_address", "record_data", "record_response",
+                   "y_response"]
+WATCH_SLOW_SHARE = 0.25
+
 
 def pick(rng, items, weights=None):
     if weights is None:
@@ -202,6 +208,7 @@ def draw_timeout(build, seed, fmt, jobs, notes):
     # Draw from a generator of its own, so that every other draw of the seed stays as it was
     rng = np.random.default_rng([0x5EED, ["large", "small"].index(build), seed, TIMEOUT_STREAM])
     if rng.random() >= TIMEOUT_SHARE:
+        draw_watch(build, seed, fmt, jobs, notes)
         return
     timeout = int(rng.integers(TIMEOUT_RANGE[0], TIMEOUT_RANGE[1] + 1))
     job, shape, _, summary = draw_body(rng, fmt, build)
@@ -227,6 +234,45 @@ def draw_timeout(build, seed, fmt, jobs, notes):
     if rng.random() < 0.5:
         job, shape, _, summary = draw_body(rng, fmt, build)
         notes.append(f"job {len(jobs)}: {summary}; no error, after the timeout")
+        jobs.append(job)
+
+
+def draw_watch(build, seed, fmt, jobs, notes):
+    """Append a job with a descriptor read or a write held until the fatal stop or for half of TIMEOUT."""
+    rng = np.random.default_rng([0x5EED, ["large", "small"].index(build), seed, WATCH_STREAM])
+    if rng.random() >= TIMEOUT_SHARE:
+        return
+    timeout = int(rng.integers(TIMEOUT_RANGE[0], TIMEOUT_RANGE[1] + 1))
+    job, shape, _, summary = draw_body(rng, fmt, build)
+    transfer = pick(rng, WATCH_TRANSFERS)
+    watch = {"transfer": transfer, "timeout": timeout}
+    where = transfer.replace("_", " ")
+    if transfer == "descriptor_data":
+        watch["beat"] = int(rng.integers(0, 4))
+        where += f" beat {watch['beat']}"
+    if transfer == "y_response":
+        watch["element"] = pick(rng, [0, "last", float(rng.random())])
+        where += f" at {watch['element']}"
+    slow = rng.random() < WATCH_SLOW_SHARE
+    if slow:
+        watch["release"] = timeout // 2
+    job["watch"] = watch
+
+    # A FENCE keeps a write error of the job before from aborting this one with PRIOR_WRITE_ERROR
+    if jobs and any(item["kind"] == "bresp" for item in jobs[-1].get("inject", [])):
+        job["fence"] = True
+
+    # The job before may still run or wait for its record when the engine stops
+    if jobs and not slow:
+        jobs[-1]["or_no_record"] = True
+    outcome = f"released after {timeout // 2} cycles" if slow else "held until the fatal stop"
+    notes.append(f"job {len(jobs)}: {summary}; {where} {outcome}, TIMEOUT {timeout}")
+    jobs.append(job)
+
+    if rng.random() < 0.5:
+        job, shape, _, summary = draw_body(rng, fmt, build)
+        notes.append(f"job {len(jobs)}: {summary}; no error, " + ("after the slow transfer" if slow else
+                                                                    "no record after the fatal stop"))
         jobs.append(job)
 
 
@@ -294,7 +340,8 @@ def main():
     parser.add_argument("seeds", nargs="+", type=int)
     parser.add_argument("--out", type=Path, default=Path("build/regress/cases"))
     parser.add_argument("--print", action="store_true", help="print the drawn definitions instead of packing")
-    parser.add_argument("--no-timeout", action="store_true", help="leave out the job with a read held past TIMEOUT")
+    parser.add_argument("--no-timeout", action="store_true",
+                        help="leave out the job with a read or another transfer held past TIMEOUT")
     args = parser.parse_args()
     for seed in args.seeds:
         if args.print:

@@ -223,8 +223,7 @@ class CaseRun {
         sim_.step();
       }
     }
-    if (fatal_seen_) return;
-    check_hold();
+    if (!fatal_seen_) check_hold();
     if (options_.spec_bound) {
       check_bounds();
       char text[120];
@@ -232,6 +231,7 @@ class CaseRun {
                     100.0 * worst_bound_, worst_bound_job_);
       sim_.note(text);
     }
+    if (fatal_seen_) return;
     check_interrupts();
     check_idle();
     if (irq_records_ != 0) {
