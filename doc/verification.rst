@@ -243,8 +243,10 @@ block-interleaved jobs keeps its name and carries the tag as well.
        element is one of its four beats. The kind ``rlast`` (a read that
        ends early with OKAY) takes only the ``descriptor`` target and an
        element below the last, and the job then expects ``READ_ERROR``.
-   * - ``expect_status``, ``or_discarded``
-     - Override the expected status
+   * - ``expect_status``, ``or_discarded``, ``or_no_record``
+     - Override the expected status. Status 255 means that the job gets no
+       record because a fatal stop comes first, and ``or_no_record`` also
+       accepts that
    * - ``ecc``
      - SECDED injection, below
    * - ``write_detail``
@@ -257,6 +259,15 @@ block-interleaved jobs keeps its name and carries the tag as well.
        ``y``, ``value``, ``index`` or ``structure``), ``element`` as for
        ``inject``, ``lane`` (a number or ``busiest``, the lane with the
        most elements of that stream) and ``timeout``, the value to program
+   * - ``watch``
+     - A transfer of the descriptor read or the write port held for the
+       watchdog (one per case): ``transfer`` (below), ``beat`` of the
+       descriptor (0 to 3) or ``element`` of y as for ``inject``,
+       ``timeout``, the value to program, and ``release``, the cycles the
+       transfer is held. Without ``release`` it is held until the fatal stop,
+       and this job and every later one expect no record. ``records`` and
+       ``consumed`` give the records answered and the descriptors started
+       before the stop, when the case fixes them
    * - ``report_double_steps``
      - The packer prints, for the job's tiles, how often a replay that serves
        finish times t and t+1 in one cycle would meet each of its cases (see
@@ -942,6 +953,90 @@ mode that reuses the address of the case's injected read error. The
      - The new tag in the record, y equal to the reference model run on the
        rewritten descriptor, and the packed y region left unchanged.
 
+Watchdog
+~~~~~~~~
+
+The cases in ``dv/tests/cases/watchdog.json`` (tag ``watch``) hold one
+transfer of the descriptor read or of the write port in the memory model.
+The ``transfer`` key of the job's ``watch`` names it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``transfer``
+     - Held
+   * - ``descriptor_address``
+     - The AR of the job's descriptor is never accepted (``arready`` low
+       while it is offered)
+   * - ``descriptor_data``
+     - The descriptor's beat ``beat`` and the beats after it are not
+       returned
+   * - ``record_address``
+     - The AW of the job's record is never accepted
+   * - ``record_data``
+     - The W beat of the job's record is never accepted
+   * - ``record_response``
+     - The B of the job's record is not returned
+   * - ``y_response``
+     - The B of the y burst that holds ``element`` is not returned
+
+The memory model sees the valid outputs before it drives the ready inputs of
+a cycle, so it can refuse exactly the named address or data transfer.
+Because responses and read data return in order, a held B also holds every
+later response, and held descriptor data hold every later burst of port 0.
+Every case runs with ``TIMEOUT`` at 2,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``watch_desc_address``, ``watch_desc_first_beat``,
+       ``watch_desc_later_beat``
+     - The first job's descriptor read, with no job in the datapath
+       (``SOURCE`` 1, ``FATAL_TAG`` 0)
+   * - ``watch_desc_address_ahead``, ``watch_desc_first_beat_ahead``,
+       ``watch_desc_later_beat_ahead``
+     - The second descriptor, fetched while a long first job runs, which
+       then gets no record (``FATAL_TAG`` 1, ``DRING_CONS`` 1)
+   * - ``watch_record_address``, ``watch_record_data``,
+       ``watch_record_response``, ``watch_y_response``
+     - The record or a y response of the only job (``SOURCE`` 2,
+       ``FATAL_TAG`` the job's tag)
+   * - ``watch_record_address_next``, ``watch_record_data_next``,
+       ``watch_record_response_next``, ``watch_y_response_next``
+     - The record or the last y response of the second of three jobs while
+       the third runs, so that the oldest write names the second job
+       (``DRING_CONS`` 3, one record)
+   * - ``watch_desc_slow``, ``watch_record_slow``
+     - A descriptor read and a record response held for 1,000 cycles, under
+       ``TIMEOUT``. Both jobs complete and y is compared as usual.
+   * - ``watch_desc_no_timeout``
+     - ``TIMEOUT`` 0 and a descriptor read held for 6,000 cycles, three
+       times the other cases' ``TIMEOUT``, with no fatal stop. The job
+       completes once the read is released.
+
+In a case held until the fatal stop, the testbench expects ``irq`` to rise
+with ``IRQ_STATUS.FATAL`` (see Detection and interrupt timing) and then
+checks the following:
+
+* ``STATUS`` has ``BUSY`` and ``FATAL`` set, ``FATAL_STATUS`` is
+  ``SOURCE`` << 8 | ``TIMEOUT``, ``FATAL_TAG`` is the ring index or the tag,
+  ``CRING_WR`` counts the record responses seen on the bus, and
+  ``DRING_CONS`` is the held descriptor's index or, for a write, lies between
+  the held job's successor and the last descriptor posted.
+* A quiescence request is denied and ``qactive`` stays high.
+* The held transfer is then released and must complete, with every
+  outstanding burst, within 20,000 cycles, ``bready`` high throughout.
+  ``TIMEOUT`` cycles later (2,000 at least), no ``arvalid`` or ``awvalid``
+  has risen at or after the ``irq`` rise, no record and no y burst has been
+  written, ``IRQ_STATUS`` and ``irq`` stay clear, and ``STATUS``, the fatal
+  registers, the ring indices, ``ECC_STATUS`` and every counter, the lane
+  counters of every lane included, read as they did at the stop.
+
+``make test-watch-large`` and ``make test-watch-small`` run only these cases
+of one build, for the mutant rows. The cases also run in the CI suite.
+
 Power and counters
 ~~~~~~~~~~~~~~~~~~
 
@@ -1110,9 +1205,16 @@ longest wait of a job without a held read (400 cycles of latency per burst,
 error responses held for 3,000 cycles). The appended jobs leave the seed's
 ``SLEEP_EN`` as drawn.
 
-A descriptor or lane table read is never held, because the specification
-does not say whether the ``TIMEOUT`` watchdog runs while a descriptor and its
-lane table are fetched, before the job starts in the datapath.
+In a quarter of the other seeds, drawn from a generator keyed with 0x7174,
+the appended job holds a transfer as the watchdog cases do instead: the
+descriptor's AR or one of its beats, the record's AW, W or B, or the B of the
+y burst at the first, last or a random element. ``TIMEOUT`` is drawn from the
+same range. In a quarter of those the transfer is released after half of
+``TIMEOUT`` and the seed completes as usual, and otherwise it is held until
+the fatal stop and checked as in the watchdog cases. The job before it may
+then end without a record, and the job after it, drawn in half of the seeds,
+gets none. A lane table read is never held, because no watch covers it
+before the job starts in the datapath.
 
 Checks
 ~~~~~~
@@ -1227,6 +1329,15 @@ checks each in every run that meets it.
        − 2 cycles after the job's last data beat, and no later than twice
        ``TIMEOUT`` plus 1,000 + 2·P + 4·M + 4 cycles after the last AXI
        handshake.
+   * - The fatal stop of a held descriptor read or write
+     - ``irq`` rises ``TIMEOUT`` + 3 cycles after the watch count's last
+       restart. The count restarts on every AR handshake and R beat of port
+       0 (descriptor read) or every AW, W and B handshake (write port), and
+       the watch starts no later than the cycle in which its transfer's
+       ``arvalid`` or ``awvalid`` first rises.
+     - With H the last such event up to two cycles before the rise and E the
+       later of H and that first rise, ``irq`` must rise in cycles
+       H + ``TIMEOUT`` + 3 to E + ``TIMEOUT`` + 3.
    * - A record's interrupt
      - ``IRQ_STATUS.DONE`` (descriptor ``IRQ`` flag) and ``ERROR`` (status
        not ``OK``) are set on the record's write response, and ``irq`` is a
@@ -1255,7 +1366,7 @@ finishes and then the passed and failed count of the build. It runs both
 builds and fails at the end when either has a failure. ``regress-large``
 and ``regress-small`` run one build. ``make test`` runs seeds 1 to 4 of
 each build (``regress-ci-large``, ``regress-ci-small``,
-``REGRESS_CI_SEEDS``) without the held-read job (``--no-timeout`` of both
+``REGRESS_CI_SEEDS``) without the appended job with a held read or transfer (``--no-timeout`` of both
 scripts), because in the large build's seed 3 it added 11 CPU-seconds to
 the seed's 1.8 (the harness run alone on the packed seed, without a make
 target, on commit ea45a3e). To reproduce a seed or look at what it draws::
@@ -1396,8 +1507,8 @@ Top-level suite
 The top-level targets build the testbench for a build, pack the cases they
 need and run them through ``dv/tb/run_top.py``. Every run prints ``PASS`` or
 ``FAIL`` with its test name as it finishes, and the log of a failing run is
-named on the same line. The runner's ``--suite`` is ``ci``, ``throughput`` or
-``known`` in the targets below. Called by hand it defaults to ``quick``, which
+named on the same line. The runner's ``--suite`` is ``ci``, ``watch``,
+``throughput`` or ``known`` in the targets below. Called by hand it defaults to ``quick``, which
 makes only the plain ``run <case>`` of every case of the build that is not
 tagged ``throughput``, and ``--case`` limits any suite to the cases named.
 
@@ -1409,6 +1520,10 @@ tagged ``throughput``, and ``--case`` limits any suite to the cases named.
      - Exit status
    * - ``test-top-large``, ``test-top-small``
      - The CI suite of one build, without the known issues
+     - 1 on any failure
+   * - ``test-watch-large``, ``test-watch-small``
+     - The watchdog cases of one build (``--suite watch``), without the
+       known issues
      - 1 on any failure
    * - ``test-known``
      - Only the known issues, on both builds
