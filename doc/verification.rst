@@ -979,12 +979,14 @@ The ``transfer`` key of the job's ``watch`` names it.
      - The B of the job's record is not returned
    * - ``y_response``
      - The B of the y burst that holds ``element`` is not returned
+   * - ``record_error``
+     - Nothing is held. The B of the job's record returns SLVERR.
 
 The memory model sees the valid outputs before it drives the ready inputs of
 a cycle, so it can refuse exactly the named address or data transfer.
 Because responses and read data return in order, a held B also holds every
 later response, and held descriptor data hold every later burst of port 0.
-Every case runs with ``TIMEOUT`` at 2,000 cycles.
+Every case but ``record_error`` runs with ``TIMEOUT`` at 2,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1008,6 +1010,11 @@ Every case runs with ``TIMEOUT`` at 2,000 cycles.
      - The record or the last y response of the second of three jobs while
        the third runs, so that the oldest write names the second job
        (``DRING_CONS`` 3, one record)
+   * - ``watch_record_error``, ``watch_record_error_next``
+     - An error response to the record of the only job, and to the record of
+       the second of three jobs while the third runs (``FATAL_STATUS``
+       0x203, ``FATAL_TAG`` the record's tag). ``CRING_WR`` does not count
+       the failed record.
    * - ``watch_desc_slow``, ``watch_record_slow``
      - A descriptor read and a record response held for 1,000 cycles, under
        ``TIMEOUT``. Both jobs complete and y is compared as usual.
@@ -1017,8 +1024,8 @@ Every case runs with ``TIMEOUT`` at 2,000 cycles.
        completes once the read is released.
 
 In a case held until the fatal stop, the testbench expects ``irq`` to rise
-with ``IRQ_STATUS.FATAL`` (see Detection and interrupt timing) and then
-checks the following:
+with ``IRQ_STATUS.FATAL`` (see Detection and interrupt timing, which
+``record_error`` skips) and then checks the following:
 
 * ``STATUS`` has ``BUSY`` and ``FATAL`` set, ``FATAL_STATUS`` is
   ``SOURCE`` << 8 | ``TIMEOUT``, ``FATAL_TAG`` is the ring index or the tag,

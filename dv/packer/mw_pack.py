@@ -770,7 +770,7 @@ def hold_read(spec, regions, stream_addr, lanes, size, m, n, tile_count):
 
 
 WATCH_TRANSFERS = ("descriptor_address", "descriptor_data", "record_address", "record_data", "record_response",
-                   "y_response")
+                   "y_response", "record_error")
 
 
 def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring_size):
@@ -790,11 +790,11 @@ def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring
     else:
         address = setup.pop("watch_addr")
         skip = 0
-    timeout = int(spec["timeout"])
+    timeout = int(spec.get("timeout", 0))
     release = int(spec.get("release", 0))
     watch = {"transfer": transfer, "addr": address, "skip": skip, "timeout": timeout, "release": release,
              "fatal": release == 0}
-    if release == 0 and timeout == 0:
+    if release == 0 and timeout == 0 and transfer != "record_error":
         raise ValueError("a transfer held until the fatal stop needs a TIMEOUT")
     for key in ("records", "consumed"):
         if key in spec:

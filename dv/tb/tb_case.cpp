@@ -52,13 +52,14 @@ static bool load_watch(const JsonValue &item, size_t index, WatchHold &watch, st
   for (const auto &kind : kinds) {
     if (watch.transfer == kind.first) watch.kind = kind.second;
   }
-  if (watch.kind == HoldKind::kNone) {
+  watch.error = watch.transfer == "record_error";
+  if (watch.kind == HoldKind::kNone && !watch.error) {
     error = "unknown held transfer '" + watch.transfer + "'";
     return false;
   }
   watch.addr = static_cast<uint64_t>(item.at("addr").as_int());
   watch.skip = static_cast<unsigned>(item.at("skip").as_int(0));
-  watch.timeout = static_cast<uint32_t>(item.at("timeout").as_int());
+  watch.timeout = static_cast<uint32_t>(item.at("timeout").as_int(0));
   watch.release = static_cast<uint64_t>(item.at("release").as_int(0));
   watch.fatal = item.at("fatal").kind == JsonValue::kBool && item.at("fatal").boolean;
   if (item.has("records")) watch.records = static_cast<int>(item.at("records").as_int());

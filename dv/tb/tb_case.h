@@ -35,6 +35,7 @@ struct WatchHold {
   bool fatal = false;
   int records = -1;
   int consumed = -1;
+  bool error = false;
 
   bool descriptor() const { return kind == HoldKind::kReadAddress || kind == HoldKind::kReadData; }
 };

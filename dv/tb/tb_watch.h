@@ -64,21 +64,36 @@ class WatchRun {
   WatchRun(Sim &sim, const CaseSetup &setup, CaseRun &run)
       : sim_(sim), setup_(setup), watch_(setup.watch), run_(run) {
     if (!watch_.present) return;
-    sim.axi.set_hold(watch_.kind, watch_.addr, watch_.skip);
     if (watch_.fatal) run.expect_fatal();
+    sim.cycle_hooks.push_back([this]() { on_cycle(); });
+
+    // Answer the record write with SLVERR, which stops the engine at once
+    if (watch_.error) {
+      std::vector<AxiInjection> injections = sim.axi.injections();
+      AxiInjection injection;
+      injection.write = true;
+      injection.addr = watch_.addr;
+      injection.job = static_cast<int>(watch_.job);
+      injections.push_back(injection);
+      sim.axi.set_injections(injections);
+      sim.note("answering the record write of job " + std::to_string(watch_.job) + " at " + hex(watch_.addr) +
+               " with SLVERR");
+      return;
+    }
+    sim.axi.set_hold(watch_.kind, watch_.addr, watch_.skip);
     sim.note("holding the " + watch_.transfer + " transfer at " + hex(watch_.addr) + " of job " +
              std::to_string(watch_.job) + (watch_.fatal ? " until the fatal stop"
                                                         : " for " + std::to_string(watch_.release) + " cycles") +
              ", TIMEOUT " + std::to_string(watch_.timeout));
     sim.write(MW_REG_TIMEOUT, watch_.timeout);
-    sim.cycle_hooks.push_back([this]() { on_cycle(); });
   }
 
   // Check the fatal stop, or that a slow transfer under TIMEOUT was held and let go
   void finish() {
     if (!watch_.present) return;
     const TransferHold &hold = sim_.axi.hold();
-    if (!hold.taken) sim_.fail("the " + watch_.transfer + " transfer to hold at " + hex(watch_.addr) + " was never issued");
+    if (!hold.taken && !watch_.error)
+      sim_.fail("the " + watch_.transfer + " transfer to hold at " + hex(watch_.addr) + " was never issued");
     if (!watch_.fatal) {
       if (!hold.released || !hold.done)
         sim_.fail("the held " + watch_.transfer + " transfer was not completed after its release");
@@ -88,7 +103,12 @@ class WatchRun {
       return;
     }
     if (!run_.fatal_seen()) sim_.fail("no fatal stop with the " + watch_.transfer + " transfer held");
-    check_window();
+    if (watch_.error) {
+      if (run_.irq_rise_cycle() != rise_cycle_ || rise_cycle_ == 0) sim_.fail("no irq rise seen for the fatal stop");
+      sim_.note("irq of the fatal stop at cycle " + std::to_string(rise_cycle_));
+    } else {
+      check_window();
+    }
     check_stop();
   }
 
@@ -165,12 +185,13 @@ class WatchRun {
     if (!(status & MW_STATUS_BUSY) || !(status & MW_STATUS_FATAL))
       sim_.fail("STATUS reads " + hex(status) + " after the fatal stop, expected BUSY and FATAL set");
     uint32_t source = watch_.descriptor() ? MW_FATAL_SOURCE_DESC : MW_FATAL_SOURCE_WRITE;
-    expect(first, "FATAL_STATUS", (source << 8) | MW_ST_TIMEOUT);
+    expect(first, "FATAL_STATUS", (source << 8) | (watch_.error ? MW_ST_WRITE_ERROR : MW_ST_TIMEOUT));
     uint32_t index = static_cast<uint32_t>(watch_.job % setup_.dring_size);
     expect(first, "FATAL_TAG", watch_.descriptor() ? index : job.tag);
 
     // Ring indices: the held descriptor never starts, and CRING_WR counts the records answered
-    uint64_t records = run_.monitor().records_done();
+    // The failed record of an error stop is answered on the bus but never counted.
+    uint64_t records = run_.monitor().records_done() - (watch_.error ? 1 : 0);
     expect(first, "CRING_WR", static_cast<uint32_t>(records % setup_.cring_size));
     if (run_.records_read() != records)
       sim_.fail(std::to_string(run_.records_read()) + " records read before the fatal stop, " +
@@ -214,18 +235,18 @@ class WatchRun {
     if (sim_.qdeny()) sim_.fail("qdeny still high after the request was withdrawn");
 
     // Let the held transfer go and wait for it and everything outstanding
-    sim_.note("releasing the held " + watch_.transfer + " transfer");
+    if (!watch_.error) sim_.note("releasing the held " + watch_.transfer + " transfer");
     uint64_t issued = run_.monitor().records_issued();
     uint64_t y_bursts = run_.monitor().y_bursts();
     sim_.axi.release_hold(sim_.cycle());
     uint64_t limit = sim_.cycle() + 20000;
-    while (!sim_.axi.hold().done || sim_.axi.outstanding() != 0) {
+    while ((!sim_.axi.hold().done && !watch_.error) || sim_.axi.outstanding() != 0) {
       if (sim_.cycle() > limit)
         sim_.fail("the held " + watch_.transfer + " transfer " + (sim_.axi.hold().done ? "completed" : "was not taken") +
                   " and " + std::to_string(sim_.axi.outstanding()) + " bursts are outstanding 20000 cycles after its release");
       sim_.step();
     }
-    sim_.note("held transfer completed at cycle " + std::to_string(sim_.axi.hold().done_cycle));
+    if (!watch_.error) sim_.note("held transfer completed at cycle " + std::to_string(sim_.axi.hold().done_cycle));
     sim_.steps(std::max<uint64_t>(2000, watch_.timeout));
 
     // Nothing new: no valid rise, no record, no register change
