@@ -145,6 +145,7 @@ mw_cmd
               s_rec_bvalid, s_rec_berr   (response of the record write)
    write tracking (from mw_wr_mgr): s_wr_busy[1:0], s_wr_error[1:0],
               s_wr_err_addr[2*48], m_wr_clear[1:0]   (per job slot = job id bit 0)
+              s_wr_head_record, s_wr_head_slot   (oldest write of the port)
    SECDED (see SECDED below): s_xecc_corr[5:0], s_yecc_corr[5:0],
               s_xecc_uncorr[5:0], s_yecc_uncorr[5:0],
               s_xecc_err, s_yecc_err, s_xinject_done, s_yinject_done,
@@ -152,6 +153,9 @@ mw_cmd
               m_ecc_inject_bit1[6:0], m_ecc_inject_entry[14:0]
    settings:  axi_attr[31:0], timeout[31:0], sleep_en
    activity:  s_rd_idle, s_wr_idle (no AXI transaction outstanding)
+   transfer watches: s_dsc_port_step (AR or R handshake of port 0),
+              s_wr_port_step (AW, W or B handshake), m_stop (to mw_fetch
+              and mw_wr_mgr, high from the fatal stop on)
    counter events: s_rd_beats[RD_PORTS] (R handshakes), s_wr_beat (W handshake),
               s_lane_busy[LANES] (from mw_seq), s_lane_class[LANES*2] (from mw_lane)
    clock enables (see mw_pwr): s_unit_idle[UNITS], s_unit_wake[UNITS],
@@ -171,6 +175,35 @@ whose end has been reported while a later job runs, ``m_abort_req`` is raised
 with ``PRIOR_WRITE_ERROR``. The power manager (``mw_pwr``), with the
 Q-channel logic and the unit clock enables, sits inside the command
 processor's hierarchy.
+
+The descriptor read and write port watches are in ``mw_cmd_wdog``, one
+32-bit count each. A count is cleared while its watch is off and in every
+cycle with a step, adds one otherwise, and stops at all ones. A watch
+expires while it is on and its count is at or above a non-zero ``timeout``,
+which is a plain compare, so a ``TIMEOUT`` write takes effect at once. The
+descriptor watch is on while ``mw_cmd_dsc`` is in its request or data state,
+and the write port watch while ``s_wr_idle`` is low. An expiry sets
+``fatal_reg`` in the next edge, in the same way as ``s_fatal`` from the
+sequencer and an error on the record's response, and the first cause in that
+order loads ``FATAL_TAG`` and ``FATAL_STATUS``. For the write port the tag
+comes from the head of the write manager's tracking FIFO: the head record's
+``rq_tag`` for a record, or for a y burst ``slot_tag_reg`` of its slot, which
+is loaded when a job enters the datapath and cannot be reloaded while a burst
+of that slot is outstanding, because a slot is reused only after its record.
+For the descriptor read the tag is ``DRING_CONS``, which moves only when the
+held descriptor is taken.
+
+``fatal_reg`` is ``m_stop``. ``mw_fetch`` masks every client request of every
+read manager with it, and ``mw_wr_mgr`` takes no new write with it, so no
+address is loaded in the cycle after the stop, while an address or beat
+already presented is held until it is accepted. The same flop raises the
+abort request of a job in the datapath, masks the record response and every
+halt event, holds the counters (``hold`` of ``mw_cmd_cnt``), the SECDED
+status and the injection bits, keeps ``STATUS.BUSY`` set, takes the engine
+out of ``quiet`` for the Q-channel and keeps ``work_pending`` high. Both
+ports are combinational, because the fetch and the write manager are clock
+gated and a registered copy inside them would miss the stop while their
+gate is closed.
 
 The counters are in ``mw_cmd_cnt``, under the register file. The read and
 write beats, the SECDED counts and the lane classes are registered once
@@ -368,6 +401,7 @@ mw_fetch and mw_rd_mgr
    AXI4 read managers: m_axi_rd_* flattened per port (see the top level)
    descriptor and table clients (as above), port 0 only
    stream bases, fetch credits, x load request (as above)
+   stop (from mw_cmd): masks every client request of every read manager
    x load beats (to mw_xbuf, per port):
               m_xld_valid[RD_PORTS], m_xld_ready[RD_PORTS],
               m_xld_data[RD_PORTS*256], m_xld_entry[RD_PORTS*15],
@@ -1316,7 +1350,8 @@ mw_wr_mgr
    write bursts (from mw_ybuf), record write (from mw_cmd)
    write tracking (to mw_cmd): wr_busy[1:0], wr_error[1:0],
               wr_err_addr[2*48], wr_clear[1:0]
-   job_id, axi_attr, idle
+   oldest write (to mw_cmd): head_record, head_slot
+   job_id, axi_attr, stop (from mw_cmd), idle
 
 ``wr_err_addr`` of a slot holds the address of the slot's first burst whose
 response was SLVERR or DECERR since its last ``wr_clear``. It is valid while
@@ -1485,6 +1520,11 @@ and a RAM macro's contents are not counted.
      - 32
      - 32
      - reset
+   * - ``mw_cmd``
+     - write slot tags (``slot_tag_reg``)
+     - 64
+     - 64
+     - ``s_wr_head_slot`` of a y burst, whose slot was loaded when its job started
    * - ``mw_cmd``
      - record address and data (``rec_addr_reg``, ``rec_data_reg``)
      - 288

@@ -48,7 +48,13 @@ module mw_cmd_chk (
     input logic         s_xinject_done,
     input logic         s_yinject_done,
     input logic [  1:0] m_xecc_inject,
-    input logic [  1:0] m_yecc_inject
+    input logic [  1:0] m_yecc_inject,
+    input logic [ 31:0] timeout,
+    input logic [  1:0] watch_expired,
+    input logic         m_stop,
+    input logic [ 15:0] cring_wr,
+    input logic [ 31:0] fatal_tag_reg,
+    input logic [  9:0] fatal_status_reg
 );
 
   default clocking cb @(posedge clk);
@@ -64,10 +70,10 @@ module mw_cmd_chk (
 
   // Check that a done injection is dropped unless software rewrites it
   a_xinject_clear :
-  assert property (s_xinject_done && !wr_inject |=> m_xecc_inject == 2'b00)
+  assert property (s_xinject_done && !wr_inject && !fatal_reg |=> m_xecc_inject == 2'b00)
   else $error("mw_cmd_chk %m: x injection kept after done");
   a_yinject_clear :
-  assert property (s_yinject_done && !wr_inject |=> m_yecc_inject == 2'b00)
+  assert property (s_yinject_done && !wr_inject && !fatal_reg |=> m_yecc_inject == 2'b00)
   else $error("mw_cmd_chk %m: y injection kept after done");
 
   // Check handshakes
@@ -140,6 +146,31 @@ module mw_cmd_chk (
   assert property (s_rec_bvalid |-> rec_wait_reg)
   else $error("mw_cmd_chk %m: record response without a record write");
 
+  // Check the transfer watches and the fatal stop
+  a_watch_enabled :
+  assert property (|watch_expired |-> timeout != 32'd0)
+  else $error("mw_cmd_chk %m: watch expired with TIMEOUT at 0");
+  a_watch_stops :
+  assert property (|watch_expired |=> fatal_reg)
+  else $error("mw_cmd_chk %m: expired watch left the engine running");
+  a_fatal_kept :
+  assert property (fatal_reg |=> fatal_reg)
+  else $error("mw_cmd_chk %m: fatal stop cleared without reset");
+  a_stop_is_fatal :
+  assert property (m_stop == fatal_reg)
+  else $error("mw_cmd_chk %m: stop differs from the fatal stop");
+  a_fatal_frozen :
+  assert property (fatal_reg |=> $stable(halted_reg) && $stable(dring_cons) && $stable(cring_wr) &&
+      $stable(fatal_tag_reg) && $stable(fatal_status_reg))
+  else $error("mw_cmd_chk %m: register changed after a fatal stop");
+  a_fatal_no_job :
+  assert property (fatal_reg |-> !m_job_valid && !m_rec_valid && !fetch_allowed)
+  else $error("mw_cmd_chk %m: work offered after a fatal stop");
+
+  c_desc_expired :
+  cover property (watch_expired[0]);
+  c_write_expired :
+  cover property (watch_expired[1]);
   c_fence_job :
   cover property (m_job_valid && m_job_ready && hold_fence);
   c_halt :
@@ -200,7 +231,13 @@ bind mw_cmd mw_cmd_chk u_mw_cmd_chk (
     .s_xinject_done (s_xinject_done),
     .s_yinject_done (s_yinject_done),
     .m_xecc_inject  (m_xecc_inject),
-    .m_yecc_inject  (m_yecc_inject)
+    .m_yecc_inject  (m_yecc_inject),
+    .timeout        (timeout),
+    .watch_expired  (watch_expired),
+    .m_stop         (m_stop),
+    .cring_wr       (cring_wr),
+    .fatal_tag_reg  (u_regs.fatal_tag_reg),
+    .fatal_status_reg(u_regs.fatal_status_reg)
 );
 
 // Counter checker
@@ -214,6 +251,7 @@ module mw_cmd_cnt_chk #(
     input logic                      read_en,
     input logic [              11:0] offset,
     input logic                      clear,
+    input logic                      hold,
     input logic                      lane_sel_ok,
     input logic [         LANES-1:0] lane_busy,
     input logic [    LANES*`MW_CNT_W-1:0] lane_nnz,
@@ -267,8 +305,16 @@ module mw_cmd_cnt_chk #(
     rd_before      <= rd_bytes;
     wr_before      <= wr_bytes;
     read_before    <= read_en ? offset : 12'hFFF;
-    counted_before <= rst_n && !clear;
+    counted_before <= rst_n && !clear && !hold;
   end
+
+  // Check that a hold keeps every count
+  a_hold_all :
+  assert property (hold && !clear |=> $stable(jobs_reg) && $stable(nnz_reg) && $stable(busy_reg) &&
+      $stable(rd_bytes) && $stable(wr_bytes) && $stable(corr_count_reg) &&
+      $stable(uncorr_count_reg) && $stable(lane_nnz) && $stable(lane_x) && $stable(lane_stream) &&
+      $stable(lane_y))
+  else $error("mw_cmd_cnt_chk %m: counter moved during a hold");
 
   // Check that a low-half read latches the high half of the same cycle
   a_latch_nnz :
@@ -343,6 +389,7 @@ bind mw_cmd_cnt mw_cmd_cnt_chk #(
     .read_en         (read_en),
     .offset          (offset),
     .clear           (clear),
+    .hold            (hold),
     .lane_sel_ok     (lane_sel_ok),
     .lane_busy       (lane_busy),
     .lane_nnz        (lane_nnz),
@@ -431,4 +478,48 @@ bind mw_cmd_dsc mw_cmd_dsc_chk u_mw_cmd_dsc_chk (
     .hold_valid     (hold_valid),
     .hold_status    (hold_status),
     .hold_detail    (hold_detail)
+);
+
+// Fatal stop checker at the ports
+
+module mw_stop_chk #(
+    parameter RD_PORTS = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                stop,
+    input logic [RD_PORTS-1:0] m_axi_rd_arvalid,
+    input logic                m_axi_wr_awvalid,
+    input logic                m_axi_wr_bready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Check that no address rises after the stop
+  a_no_read_after_stop :
+  assert property (stop |=> (m_axi_rd_arvalid & ~$past(m_axi_rd_arvalid)) == '0)
+  else $error("mw_stop_chk %m: read address issued after a fatal stop");
+  a_no_write_after_stop :
+  assert property (stop |=> !$rose(m_axi_wr_awvalid))
+  else $error("mw_stop_chk %m: write address issued after a fatal stop");
+
+  // Check that responses are still taken
+  a_bready_after_stop :
+  assert property (stop |-> m_axi_wr_bready)
+  else $error("mw_stop_chk %m: bready low after a fatal stop");
+
+endmodule
+
+bind mw_spmv_top mw_stop_chk #(
+    .RD_PORTS(RD_PORTS)
+) u_mw_stop_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .stop            (stop),
+    .m_axi_rd_arvalid(m_axi_rd_arvalid),
+    .m_axi_wr_awvalid(m_axi_wr_awvalid),
+    .m_axi_wr_bready (m_axi_wr_bready)
 );
