@@ -23,7 +23,8 @@ module mw_wr_mgr_formal #(
     input logic [255:0] s_rec_data,
     input logic [  1:0] wr_clear,
     input logic [  1:0] job_id,
-    input logic [ 31:0] axi_attr
+    input logic [ 31:0] axi_attr,
+    input logic         stop
 );
 
   localparam int AW_W = 48 + 8 + 3 + 2 + 4 + 4 + 3 + 1 + 4;
@@ -53,6 +54,8 @@ module mw_wr_mgr_formal #(
   logic [  1:0] wr_error;
   logic [ 95:0] wr_err_addr;
   logic         idle;
+  logic         head_record;
+  logic         head_slot;
 
   mw_wr_mgr #(
       .MAX_OUT(MAX_OUT)
@@ -99,8 +102,11 @@ module mw_wr_mgr_formal #(
       .wr_error        (wr_error),
       .wr_err_addr     (wr_err_addr),
       .wr_clear        (wr_clear),
+      .head_record     (head_record),
+      .head_slot       (head_slot),
       .job_id          (job_id),
       .axi_attr        (axi_attr),
+      .stop            (stop),
       .idle            (idle)
   );
 

@@ -208,6 +208,7 @@ struct Bench {
     top->rst_n = 0;
     top->axi_attr = 0x33;
     top->abort_port = 0;
+    top->stop = 0;
     top->eval();
   }
 
