@@ -94,9 +94,16 @@ bool AxiMemory::covers_hold(const AxiAddress &address) const {
 
 void AxiMemory::note_rise(const char *channel, int port, const AxiAddress &address, uint64_t cycle) {
   last_valid_rise_ = cycle;
+  rise_channel_ = channel;
+  rise_port_ = port;
+  rise_address_ = address;
+}
+
+std::string AxiMemory::last_valid_rise_what() const {
   std::ostringstream what;
-  what << channel << " port " << port << " addr 0x" << std::hex << address.addr << std::dec << " len " << address.len;
-  last_valid_rise_what_ = what.str();
+  what << rise_channel_ << " port " << rise_port_ << " addr 0x" << std::hex << rise_address_.addr << std::dec
+       << " len " << rise_address_.len;
+  return what.str();
 }
 
 // Pick the held address or data transfer as its valid appears, before ready is driven for it

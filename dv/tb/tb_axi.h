@@ -185,7 +185,7 @@ class AxiMemory {
 
   // Last cycle in which an arvalid or awvalid rose for a new transfer
   uint64_t last_valid_rise() const { return last_valid_rise_; }
-  const std::string &last_valid_rise_what() const { return last_valid_rise_what_; }
+  std::string last_valid_rise_what() const;
   uint64_t write_addresses_taken() const { return write_addresses_taken_; }
 
   size_t outstanding() const;
@@ -271,7 +271,9 @@ class AxiMemory {
   uint64_t aw_beats_total_ = 0;
   uint64_t last_write_event_ = 0;
   uint64_t last_valid_rise_ = 0;
-  std::string last_valid_rise_what_;
+  const char *rise_channel_ = "";
+  int rise_port_ = 0;
+  AxiAddress rise_address_;
   uint64_t write_addresses_taken_ = 0;
 };
 
