@@ -462,12 +462,12 @@ units have no flop, so their only paths run from an input to an output.
      - Port slack (ps)
      - Commit
    * - ``mw_cmd``
-     - 31,155
+     - 32,378
      - 0
      - 0
-     - 1,262.6
-     - 506.8
-     - 3f31e02
+     - 1,257.0
+     - 496.4
+     - caf3bb2
    * - ``mw_pwr``
      - 467
      - 0
@@ -483,12 +483,12 @@ units have no flop, so their only paths run from an input to an output.
      - 877.7
      - 3f31e02
    * - ``mw_fetch``
-     - 389,669
+     - 391,122
      - 349
      - 0
-     - 1,172.6
-     - 621.9
-     - 3f31e02
+     - 1,143.9
+     - 501.4
+     - caf3bb2
    * - ``mw_rd_mgr``
      - 10,763
      - 0
@@ -553,12 +553,12 @@ units have no flop, so their only paths run from an input to an output.
      - 84.8
      - 3f31e02
    * - ``mw_wr_mgr``
-     - 10,445
+     - 10,442
      - 0
      - 0
-     - 1,641.2
-     - 711.3
-     - 3f31e02
+     - 1,609.7
+     - 719.7
+     - caf3bb2
    * - ``mw_ecc_enc``, x and y word
      - 138 and 156
      - 0
@@ -577,6 +577,63 @@ units have no flop, so their only paths run from an input to an output.
 Commit 02b2e02 carries the release RTL, and its ``rtl/`` and ``syn/`` are
 those of 3f31e02.
 
+Commit caf3bb2 carries the transfer watchdog, and its ``rtl/`` and ``syn/``
+are those of 360e838. The watchdog adds ``mw_cmd_wdog`` to ``mw_cmd`` and a
+stop input to ``mw_fetch`` and ``mw_wr_mgr``, so these three units were
+synthesized again on caf3bb2. The other units' own files are those of
+3f31e02. Of the shared header ``mw_defs.vh`` only the ``ID`` value and the
+fatal status fields changed, and only ``mw_cmd`` reads them. In ``mw_cmd``
+the watchdog (``u_wdog``) takes 544 cells, and the worst register path runs
+from ``rec_wait_reg`` through 22 cells into the job counter
+(``u_regs/u_cnt/jobs_reg[31]``). The worst port path of ``mw_cmd`` runs from
+``s_apb_paddr[9]`` to ``s_apb_prdata[23]`` through 11 cells, and that of
+``mw_wr_mgr`` from ``m_axi_wr_wready`` to ``s_rec_ready`` through 6 cells.
+
+The small build's ``mw_cmd`` was synthesized alone as well, with ``make
+synth UNIT=mw_cmd BUILD_KIND=small``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - WNS (ps)
+     - Register slack (ps)
+     - Port slack (ps)
+     - Commit
+   * - ``mw_cmd``
+     - Small
+     - 22,010
+     - 0
+     - 1,262.9
+     - 491.2
+     - caf3bb2
+
+Each unit run on caf3bb2 reported only the expected unconstrained endpoints
+of Constraints, and none holds a clock gate. The run times and peak memory
+of the whole ``make synth`` target, with two flow cores on a machine shared
+with a layout, are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Run time
+     - Peak memory
+   * - ``make synth UNIT=mw_cmd``
+     - 58 s
+     - 254 MiB
+   * - ``make synth UNIT=mw_cmd BUILD_KIND=small``
+     - 39 s
+     - 217 MiB
+   * - ``make synth UNIT=mw_wr_mgr``
+     - 18 s
+     - 173 MiB
+   * - ``make synth UNIT=mw_fetch``
+     - 1 min 44 s
+     - 1.6 GiB
+
 The tightest port path is that of ``mw_decode`` on 1a634d7, from
 ``s_str_data[49]`` through 20 cells of window and pop logic to
 ``m_str_pop[44]``. The next is that of ``mw_ybuf`` on 9490dca, from
@@ -589,14 +646,17 @@ black-box run below.
 In ``mw_fetch`` the worst input path runs from ``s_credit_valid`` into a
 stream's credit counter. Its first cell, the AND of ``s_credit_valid`` with
 the reset that forms the accepted credit, drives 183 inputs without a buffer
-before placement and takes 371.9 ps of the path on 9490dca. The fetch's
-ports to the x buffer and the lanes face black boxes in the top-level run
-with black boxes, so its port paths were read from the netlist of the unit
-run on 9490dca with ``make -C syn sta UNIT=mw_fetch`` and the ``THROUGH``
-patterns below. Every one meets the clock. The worst lane outputs start at
-``job_prec``, which at the top level is a register of ``mw_seq``, and the
-data, entry and count outputs to the x buffer come straight from the flops
-of the load FIFOs.
+before placement and takes 371.9 ps of the path on 9490dca. On caf3bb2 it
+drives 208 inputs and takes 381.8 ps, and the path ends at
+``g_port[0].g_lane[0].u_idx/credit_reg[35]`` through 15 cells. The worst
+output path runs from ``job_prec`` to ``m_val_valid[0]`` (664.3 ps, 7
+cells). The fetch's ports to the x buffer and the lanes face black boxes in
+the top-level run with black boxes, so its port paths were read from the
+netlist of the unit run on 9490dca with ``make -C syn sta UNIT=mw_fetch``
+and the ``THROUGH`` patterns below. Every one meets the clock. The worst
+lane outputs start at ``job_prec``, which at the top level is a register of
+``mw_seq``, and the data, entry and count outputs to the x buffer come
+straight from the flops of the load FIFOs.
 
 .. list-table::
    :header-rows: 1
@@ -730,8 +790,14 @@ The small build is synthesized whole, with no black boxes::
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
 The netlist holds 65 modules and maps ``mw_fp_mul`` once for the four lanes
-and the four writeback multipliers of the y buffer. On 3f31e02 the whole
-target took 25 minutes with a peak of 3.3 GB in OpenSTA, on two cores.
+and the four writeback multipliers of the y buffer. On caf3bb2 the whole
+target took 15 minutes 35 seconds on two cores, of which Yosys took
+13 minutes 50 seconds at 823 MiB, and peaked at 3.1 GiB in OpenSTA. The
+same run on 3f31e02 took 25 minutes with a peak of 3.3 GB. The fetch credit
+and structure pop rows below come from timing the netlist again with the
+``THROUGH`` patterns above (``make -C syn sta UNIT=mw_spmv_top
+BUILD_KIND=small``), which took 1 minute 13 seconds at 3.1 GiB and gave the
+same summary.
 
 .. list-table::
    :header-rows: 1
@@ -741,26 +807,32 @@ target took 25 minutes with a peak of 3.3 GB in OpenSTA, on two cores.
    * - Make target
      - ``make synth UNIT=mw_spmv_top BUILD_KIND=small``
    * - Commit
-     - 3f31e02 (the release RTL)
+     - caf3bb2 (the RTL of 360e838, with the transfer watchdog)
    * - Cells
-     - 929,000
+     - 926,893
    * - Macros
      - 208
    * - WNS, TNS (ps)
      - 0, 0
-   * - Worst register path and clock gating check (10 gates, none
-       unconstrained)
-     - 668.1 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[29]`` to
-       the enable of the fetch's gate, 34 cells
+   * - Worst register path
+     - 724.9 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
+       ``u_fetch/g_port[0].g_lane[1].u_str/u_stage/g_two_regs.head1_reg[100]``,
+       41 cells
+   * - Worst clock gating check (10 gates, none unconstrained)
+     - 772.9 ps, ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]`` to
+       the enable of the fetch's gate (``g_gate[0]``)
    * - Worst port path
-     - 453.6 ps, ``s_apb_paddr[2]`` to ``s_apb_prdata[2]``, 11 cells
+     - 500.9 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[8]``, 10 cells
    * - Fetch credit
-     - 1,144.8 ps, from ``u_seq/abort`` through ``u_fetch/s_credit_valid``
+     - 1,268.6 ps, from ``u_seq/abort`` through ``u_fetch/s_credit_valid``
+       to ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[36]``
    * - Structure pop
-     - 668.1 ps, through ``u_decode/m_str_pop`` to the fetch's gate
+     - 724.9 ps, through ``u_decode/m_str_pop``, the worst register path
 
-The only unconstrained endpoints are the expected ones of Constraints. The
-largest instances of the same run are listed below. Synthesis dissolves the
+On 3f31e02 the worst register path was the gating check of the fetch
+(668.1 ps, 34 cells), and the worst port path 453.6 ps. The only
+unconstrained endpoints are the expected ones of Constraints. The largest
+instances of the same run are listed below. Synthesis dissolves the
 row accumulators into the top level apart from their ``u_ctx``, ``u_pool``
 and ``u_rob`` and their adders, so the breakdown gives no total for them.
 
@@ -770,25 +842,25 @@ and ``u_rob`` and their adders, so the breakdown gives no total for them.
    * - Instance
      - Cells
    * - ``u_ybuf``
-     - 164,486 (``u_wb`` 141,276, ``u_upd`` 11,821)
+     - 161,707 (``u_wb`` 138,475, ``u_upd`` 11,869)
    * - ``u_fetch``
-     - 110,220 (each of its two ``u_mgr`` 10,930)
+     - 111,509 (each of its two ``u_mgr`` 10,921)
    * - ``u_xbuf``
-     - 76,952 (``g_replica[0].u_replica`` 69,250)
+     - 77,739 (``g_replica[0].u_replica`` 70,037)
    * - ``u_comb``
-     - 62,643
+     - 62,904
    * - ``g_lane[0..3].u_racc``, each
-     - ``u_pool`` 20,180, ``u_rob`` 19,654
+     - ``u_pool`` 20,045, ``u_rob`` 19,654
    * - ``g_lane[0..3].u_lane``, each
-     - 46,419 (``u_mul`` 27,053)
+     - 45,669 (``u_mul`` 26,303, ``u_tag_fifo`` 14,267)
    * - ``u_seq``
-     - 31,395
+     - 31,279 (``u_tbl`` 19,869)
    * - ``u_decode``
-     - 31,008
+     - 30,564
    * - ``u_cmd``
-     - 20,948
+     - 22,392
    * - ``u_wr_mgr``
-     - 10,447
+     - 10,451
 
 Large build, whole
 ^^^^^^^^^^^^^^^^^^
@@ -1216,34 +1288,36 @@ Measured throughput
      - Large, block
      - Small, row
      - Small, block
-   * - Cycles, doorbell to interrupt (6c4f655)
+   * - Cycles, doorbell to interrupt (caf3bb2)
      - 14,131
      - 15,380
      - 51,818
      - 58,826
-   * - Share of peak, with the target (6c4f655)
+   * - Share of peak, with the target (caf3bb2)
      - 88.45% (85%)
      - 81.27% (80%)
      - 96.49% (85%)
      - 84.99% (80%)
-   * - Last nonzero to interrupt (a51a3d7)
+   * - Last nonzero to interrupt (caf3bb2)
      - 494
      - 876
      - 491
      - 905
-   * - Write beats left at the last nonzero (a51a3d7)
+   * - Write beats left at the last nonzero (caf3bb2)
      - 19 of 1,781
      - 311 of 1,337
      - 10 of 1,789
      - 246 of 1,335
-   * - Decoder halted on the combiner order (a51a3d7)
+   * - Decoder halted on the combiner order (caf3bb2)
      - 0
      - 2,277
      - 0
      - 0
 
-All rows come from ``make throughput``. The four runs on a51a3d7 took the
-same cycles as those on 6c4f655.
+All rows come from ``make throughput`` on caf3bb2, which carries the
+transfer watchdog. Every figure is the same as on a51a3d7, and the cycles
+are those of 6c4f655. The whole target, with both harness builds, took
+7 minutes 7 seconds at ``TB_JOBS=2``.
 
 Cycle account
 ~~~~~~~~~~~~~
@@ -1381,14 +1455,14 @@ cycle in which the expander passed the tile end, the range of open rows in
 them and how many came while the oldest unsent row had a segment in every
 lane (the tile's long row).
 
-The halts of the large block run (2,277 on a51a3d7) come from the contexts.
-They are counted as no free context, or as an entry placed while the queue
-was full in the cycles in which the expander resumes after a shortage. A
-context stays in use until its row is sent, and finished rows wait behind
-the oldest unfinished one, so that wait limits the large build. ``make
-test-comb`` paces its segment sums by the top level's delays but has no lane
-stalls and no output backpressure, so it overstates the large build's share
-of cycles free of halts.
+The halts of the large block run (2,277 on a51a3d7 and caf3bb2) come from
+the contexts. They are counted as no free context, or as an entry placed
+while the queue was full in the cycles in which the expander resumes after a
+shortage. A context stays in use until its row is sent, and finished rows
+wait behind the oldest unfinished one, so that wait limits the large build.
+``make test-comb`` paces its segment sums by the top level's delays but has
+no lane stalls and no output backpressure, so it overstates the large
+build's share of cycles free of halts.
 
 Limits
 ------
@@ -1396,12 +1470,17 @@ Limits
 The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout.
 
-Both whole builds and every unit are timed on the release RTL. The whole
-large build, ``mw_xbuf`` and ``mw_comb`` ran on 02b2e02, whose ``rtl/`` and
-``syn/`` are those of 3f31e02, and the small build and the other units on
-3f31e02. The top level with black boxes ran on ed34d55, which lacks the
-read burst framing of ``mw_rd_mgr`` and the write counters of ``mw_wr_mgr``
-stepped as one sum.
+The small build and every unit are timed on the RTL with the transfer
+watchdog. The whole small build, ``mw_cmd``, ``mw_fetch`` and ``mw_wr_mgr``
+ran on caf3bb2, whose ``rtl/`` is that of 360e838. The other units' files
+are those of the release RTL, and ``mw_xbuf`` and ``mw_comb`` ran on 02b2e02
+and the rest on 3f31e02. The whole large build ran on 02b2e02 and was not
+run again on caf3bb2, so in the large build the stop net from ``mw_cmd`` to
+the fetch and the write manager is timed only at the ports of the unit runs.
+The top level with black boxes ran on ed34d55, which lacks the read burst
+framing of ``mw_rd_mgr``, the write counters of ``mw_wr_mgr`` stepped as one
+sum and the watchdog. The layouts of ``mw_cmd`` and ``mw_wr_mgr`` are of the
+release RTL (afcf5e3) and were not run again with the watchdog.
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
