@@ -410,7 +410,8 @@ cycle watchdog stops it at cycle 3,000. The last line is
 ``rtl/mw_small.f``. It takes about 35 seconds and is part of ``make test``.
 Icarus cannot read the bound checkers of ``dv/chk`` (it stops on their
 concurrent assertions), so both runs leave them out. Building the bench on
-the netlist of 3f31e02 takes Icarus about 8.3 GB of memory.
+the netlist of 3f31e02 took Icarus about 8.3 GB of memory, and the whole
+run on the netlist of caf3bb2 peaked at 7.9 GiB.
 
 You trace an unknown value with a waveform. ``GATE_BUILD_ARGS`` passes
 arguments to ``iverilog``, and with ``-DMW_GATE_DUMP`` set to the argument
@@ -1200,16 +1201,18 @@ Gate-level results
        SoftFloat vectors matched at 6 cycles.
    * - Small build's synthesized top level
      - ``make gate UNIT=mw_spmv_top BUILD_KIND=small``
-     - 3f31e02
+     - caf3bb2
      - Pass. The 17 control output bits are known after reset, the doorbell
-       comes at cycle 40, the interrupt at cycle 382, and every y row and
-       the record match the model at cycle 400, as in the RTL run. The
-       whole run takes 6 minutes and peaks at 8.3 GB in the Icarus build.
+       comes at cycle 40, the interrupt at cycle 382, the record gives 278
+       cycles in the datapath, and every y row and the record match the
+       model at cycle 400, as in the RTL run. The whole run takes 4 minutes
+       35 seconds and peaks at 7.9 GiB.
    * - Small build's RTL
-     - ``make gate-rtl`` in ``.ci/run``
-     - cb45260
-     - Pass. Interrupt at cycle 382, every y row and the record match the
-       model at cycle 400.
+     - ``make gate-rtl``
+     - caf3bb2
+     - Pass. Interrupt at cycle 382, the record gives 278 cycles in the
+       datapath, and every y row and the record match the model at
+       cycle 400.
 
 Earlier netlists of the same bench failed, and each unknown value was
 traced by waveform and netlist to one of the sources below. Each is fixed
