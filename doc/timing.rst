@@ -790,8 +790,9 @@ The small build is synthesized whole, with no black boxes::
     make synth UNIT=mw_spmv_top BUILD_KIND=small \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
 
-The netlist holds 65 modules and maps ``mw_fp_mul`` once for the four lanes
-and the four writeback multipliers of the y buffer. On caf3bb2 the whole
+The netlist holds 66 modules on caf3bb2, ``mw_cmd_wdog`` among them, and
+maps ``mw_fp_mul`` once for the four lanes and the four writeback
+multipliers of the y buffer. On caf3bb2 the whole
 target took 15 minutes 35 seconds on two cores, of which Yosys took
 13 minutes 50 seconds at 823 MiB, and peaked at 3.1 GiB in OpenSTA. The
 same run on 3f31e02 took 25 minutes with a peak of 3.3 GB. The fetch credit
