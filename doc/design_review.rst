@@ -27,6 +27,10 @@ on the RTL before the changes.
 Rows T44 to T47 come from working through the turn that the y buffer's two
 update slots take on a shared bank, made after the cycle account showed the
 writeback frontier held by an update that waited in slot 1.
+Rows W1 to W6 come from working the transfers that the job watchdog did not
+cover through concrete cases, before the descriptor read and write port
+watches were written, and their covering cases were written from the
+interface specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -765,3 +769,75 @@ writeback frontier held by an update that waited in slot 1.
        column tile is written before the barrier whatever the turn.
      - ``make test-ybuf`` (small build bench), ``make test-top-small`` and
        ``make test-top-large``, ``make throughput``
+   * - W1
+     - A descriptor read whose address memory never accepts, or whose first
+       or a later beat never returns, with no job in the datapath or with a
+       job running ahead of it. The job watchdog runs only for the job in the
+       datapath, so the ring holds until reset with no record, no fatal stop
+       and no interrupt, and software cannot see it.
+     - High
+     - A descriptor read watch, on while the fetch is in its request or data
+       state, restarted by every AR handshake and R beat of port 0. Expiry is
+       a fatal stop with ``FATAL_STATUS.SOURCE`` 1 and the ring index in
+       ``FATAL_TAG``.
+     - ``make test-watch-small`` and ``make test-watch-large``
+       (``*_watch_desc_address``, ``_first_beat`` and ``_later_beat``, each
+       also ``_ahead`` of a running job), and the held descriptor reads that
+       ``make regress`` draws
+   * - W2
+     - A record write whose address or data is never accepted, or whose
+       response never returns, and a y response of job k that never returns
+       after job k has left the datapath. Nothing is watched, so job k's
+       record never issues, two jobs stay open and the ring stops.
+     - High
+     - A write port watch, on while the write manager is not idle, restarted
+       by every AW, W and B handshake. Expiry is a fatal stop with ``SOURCE``
+       2 and the tag of the oldest write of the port.
+     - ``*_watch_record_address``, ``_data``, ``_response`` and
+       ``*_watch_y_response``, each also ``_next`` while the next job runs,
+       in ``make test-watch-small`` and ``make test-watch-large``
+   * - W3
+     - A descriptor fetched ahead while the running job has 32 bursts
+       outstanding on port 0 at 400 cycles of latency. A watch restarted only
+       by the descriptor's own beats could expire while memory still answers
+       every burst in order ahead of it.
+     - Medium
+     - The descriptor read watch restarts on every handshake of port 0,
+       because port 0 returns in order and a beat of an earlier burst is
+       progress toward the descriptor.
+     - ``*_watch_desc_slow`` and the random latency and backpressure of
+       every top-level test and regression seed, none of which may stop
+   * - W4
+     - A watch expires in the cycle a read manager grants a request, or while
+       the y buffer offers a burst that the write manager takes a cycle
+       later. An address issued after the stop is a new transfer of a
+       stopped engine.
+     - High
+     - ``fatal_reg`` masks every client request of every read manager and
+       every new write of the write manager combinationally. A registered
+       copy inside those units would miss the stop while their clock gate is
+       closed.
+     - ``mw_stop_chk`` in every top-level test, and every watchdog case
+       checks that no ``arvalid`` or ``awvalid`` rises from the cycle before
+       ``irq``
+   * - W5
+     - A response that memory releases after the stop: a record's OKAY would
+       advance ``CRING_WR`` and set ``IRQ_STATUS.DONE``, a y burst's SLVERR
+       would set ``STATUS.HALTED``, and late R beats would add to
+       ``CNT_RD_BYTES``.
+     - Medium
+     - ``fatal_reg`` masks the record response and every halt event, and
+       holds the counters, the SECDED status and the injection bits, so no
+       register changes after the stop except by an APB write.
+     - Every watchdog case releases its held transfer after the stop and
+       reads the registers again, and ``a_fatal_frozen`` and ``a_hold_all``
+       in the command processor's checkers
+   * - W6
+     - A record of job k and a y burst of job k+1 outstanding together when
+       the write port stops. The cause could be named by either tag.
+     - Low
+     - The tag is that of the oldest write, the head of the write manager's
+       tracking FIFO, whose response is due first. A slot's tag cannot be
+       reloaded while a burst of the slot is outstanding, because a slot is
+       reused only after its record.
+     - ``*_watch_record_response_next`` and ``*_watch_y_response_next``
