@@ -214,6 +214,7 @@ module mw_cmd_cnt_chk #(
     input logic                      read_en,
     input logic [              11:0] offset,
     input logic                      clear,
+    input logic                      hold,
     input logic                      lane_sel_ok,
     input logic [         LANES-1:0] lane_busy,
     input logic [    LANES*`MW_CNT_W-1:0] lane_nnz,
@@ -254,37 +255,54 @@ module mw_cmd_cnt_chk #(
   else $error("mw_cmd_cnt_chk %m: counter left after a clear");
 
   // Keep last cycle's values
+  logic [31:0] jobs_before;
   logic [63:0] nnz_before;
   logic [63:0] busy_before;
   logic [63:0] rd_before;
   logic [63:0] wr_before;
+  logic [CW-1:0] corr_before;
+  logic [CW-1:0] uncorr_before;
   logic [11:0] read_before;
   logic counted_before;
+  logic hold_before;
 
   always_ff @(posedge clk) begin
+    jobs_before    <= jobs_reg;
     nnz_before     <= nnz_reg;
     busy_before    <= busy_reg;
     rd_before      <= rd_bytes;
     wr_before      <= wr_bytes;
+    corr_before    <= corr_count_reg;
+    uncorr_before  <= uncorr_count_reg;
     read_before    <= read_en ? offset : 12'hFFF;
     counted_before <= rst_n && !clear;
+    hold_before    <= hold;
   end
 
+  // Check that no counter moves in a cycle of hold
+  a_hold_keeps :
+  assert property (counted_before && hold_before |-> jobs_reg == jobs_before && nnz_reg == nnz_before &&
+      busy_reg == busy_before && rd_bytes == rd_before && wr_bytes == wr_before &&
+      corr_count_reg == corr_before && uncorr_count_reg == uncorr_before)
+  else $error("mw_cmd_cnt_chk %m: counter moved while held");
+
   // Check that a low-half read latches the high half of the same cycle
+  // A read in a held cycle is left out, because the interface specification does not say whether it
+  // loads the latch.
   a_latch_nnz :
-  assert property (counted_before && read_before == `MW_REG_CNT_NNZ_LO |->
+  assert property (counted_before && !hold_before && read_before == `MW_REG_CNT_NNZ_LO |->
       nnz_high_reg == nnz_before[63:32])
   else $error("mw_cmd_cnt_chk %m: CNT_NNZ high half not latched");
   a_latch_busy :
-  assert property (counted_before && read_before == `MW_REG_CNT_BUSY_LO |->
+  assert property (counted_before && !hold_before && read_before == `MW_REG_CNT_BUSY_LO |->
       busy_high_reg == busy_before[63:32])
   else $error("mw_cmd_cnt_chk %m: CNT_BUSY high half not latched");
   a_latch_rd :
-  assert property (counted_before && read_before == `MW_REG_CNT_RD_BYTES_LO |->
+  assert property (counted_before && !hold_before && read_before == `MW_REG_CNT_RD_BYTES_LO |->
       rd_high_reg == rd_before[63:32])
   else $error("mw_cmd_cnt_chk %m: CNT_RD_BYTES high half not latched");
   a_latch_wr :
-  assert property (counted_before && read_before == `MW_REG_CNT_WR_BYTES_LO |->
+  assert property (counted_before && !hold_before && read_before == `MW_REG_CNT_WR_BYTES_LO |->
       wr_high_reg == wr_before[63:32])
   else $error("mw_cmd_cnt_chk %m: CNT_WR_BYTES high half not latched");
 
@@ -317,8 +335,12 @@ module mw_cmd_cnt_chk #(
         lane_busy_before <= lane_busy[lane];
       end
 
+      a_lane_hold_keeps :
+      assert property (counted_before && hold_before |-> total == total_before)
+      else $error("mw_cmd_cnt_chk %m: lane %0d counted while held", lane);
+
       a_one_class :
-      assert property (counted_before |-> total == total_before + CW'(lane_busy_before))
+      assert property (counted_before && !hold_before |-> total == total_before + CW'(lane_busy_before))
       else
         $error(
             "mw_cmd_cnt_chk %m: lane %0d total %0d after %0d with busy %0d", lane, total, total_before,
@@ -343,6 +365,7 @@ bind mw_cmd_cnt mw_cmd_cnt_chk #(
     .read_en         (read_en),
     .offset          (offset),
     .clear           (clear),
+    .hold            (hold),
     .lane_sel_ok     (lane_sel_ok),
     .lane_busy       (lane_busy),
     .lane_nnz        (lane_nnz),

@@ -73,6 +73,15 @@ module cnt_harness #(
   logic [CLASS_W-1:0] class_before[LANES];
   bit events_on = 1'b0;
 
+  // Event classes the hold test quiets or forces around the rise of hold
+  bit quiet_registered = 1'b0;
+  bit force_registered = 1'b0;
+  bit quiet_lanes = 1'b0;
+
+  // Byte and SECDED events as the block registers them, counted one edge later
+  int unsigned pending_rd, pending_wr;
+  longint unsigned pending_corr, pending_uncorr;
+
   task automatic clear_reference();
     ref_jobs = 0;
     ref_nnz = 0;
@@ -85,22 +94,33 @@ module cnt_harness #(
   endtask
 
   // Count as the block should, a lane class against the next cycle's busy
+  // Nothing counts at an edge with clear or hold, and a registered event of that edge counts at the
+  // next one unless it is cleared or held as well.
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       clear_reference();
+      pending_rd = 0;
+      pending_wr = 0;
+      pending_corr = 0;
+      pending_uncorr = 0;
       for (int l = 0; l < LANES; l++) class_before[l] = `MW_LCYC_STREAM;
     end else begin
-      ref_jobs += job_done;
-      if (nnz_add_valid) ref_nnz += nnz_add;
-      ref_busy += datapath_active;
-      ref_rd += $countones(rd_beats);
-      ref_wr += wr_beat;
-      ref_corr += xecc_corr + yecc_corr;
-      ref_uncorr += xecc_uncorr + yecc_uncorr;
-      for (int l = 0; l < LANES; l++) begin
-        if (lane_busy[l]) ref_lane[l][class_before[l]] += 1;
-        class_before[l] = lane_class[l*CLASS_W+:CLASS_W];
+      if (clear) clear_reference();
+      if (!clear && !hold) begin
+        ref_jobs += job_done;
+        if (nnz_add_valid) ref_nnz += nnz_add;
+        ref_busy += datapath_active;
+        ref_rd += pending_rd;
+        ref_wr += pending_wr;
+        ref_corr += pending_corr;
+        ref_uncorr += pending_uncorr;
+        for (int l = 0; l < LANES; l++) if (lane_busy[l]) ref_lane[l][class_before[l]] += 1;
       end
+      pending_rd = $countones(rd_beats);
+      pending_wr = wr_beat;
+      pending_corr = xecc_corr + yecc_corr;
+      pending_uncorr = xecc_uncorr + yecc_uncorr;
+      for (int l = 0; l < LANES; l++) class_before[l] = lane_class[l*CLASS_W+:CLASS_W];
     end
   end
 
@@ -131,6 +151,17 @@ module cnt_harness #(
       yecc_uncorr     <= '0;
       lane_busy       <= '0;
     end
+
+    // Override the registered classes and the lanes for the cycles around the rise of hold
+    if (quiet_registered || force_registered) begin
+      rd_beats    <= force_registered ? '1 : '0;
+      wr_beat     <= force_registered;
+      xecc_corr   <= ECC_W'(force_registered);
+      yecc_corr   <= ECC_W'(force_registered);
+      xecc_uncorr <= ECC_W'(force_registered);
+      yecc_uncorr <= ECC_W'(force_registered);
+    end
+    if (quiet_lanes) lane_busy <= '0;
   end
 
   task automatic fail(string msg);
@@ -156,12 +187,25 @@ module cnt_harness #(
     if (value !== want[31:0]) fail($sformatf("%s reads %08h, expected %08h", name, value, want[31:0]));
   endtask
 
+  // High halves as the latches hold them after the last low read made outside a hold
+  logic [31:0] latch_seen[logic [11:0]];
+
+  // Read a 64-bit pair, low half first
+  // While hold is high, a high half that equals the latch of the last low read before the hold is
+  // also taken, because the interface specification does not say whether a read loads the latch
+  // after a fatal stop.
   task automatic expect_pair(input logic [11:0] low, input logic [11:0] high, input longint unsigned want,
                              input string name);
     logic [31:0] value_low;
     logic [31:0] value_high;
+    bit held;
+    held = hold;
     read_reg(low, value_low);
     read_reg(high, value_high);
+    if (!held) latch_seen[low] = value_high;
+    if (held && value_low === want[31:0] && latch_seen.exists(low) && value_high === latch_seen[low] &&
+        value_high !== want[63:32])
+      return;
     if ({value_high, value_low} !== want)
       fail($sformatf("%s reads %016h, expected %016h", name, {value_high, value_low}, want));
   endtask
@@ -196,12 +240,13 @@ module cnt_harness #(
     end
   endtask
 
+  event load_lanes;
+
   // Load the counters and the reference with start values a few events short of a wrap
   // The values are deposited into the counter registers from here, in the cycle after a reset, because
   // the bench cannot reach 2^32 events in a few seconds and the block has no preload of its own.
   // The reset keeps the bound checker from comparing the deposit with the cycle before it. The byte
-  // and lane counters start from zero, because the signals the checker binds for them are derived
-  // from other registers and do not hold a written value.
+  // counters are deposited as beat counts, which read as bytes with five zero bits below.
   task automatic preload(input longint unsigned wide_start, input string what);
     $display("cnt %0d lanes: preloading every counter %s", LANES, what);
     settle();
@@ -212,35 +257,131 @@ module cnt_harness #(
     ref_jobs = 64'hFFFF_FFFC;
     ref_nnz = wide_start - 64'h1000;
     ref_busy = wide_start - 64'd300;
+    ref_rd = (wide_start >> 5) - 64'd40 * RD_PORTS;
+    ref_wr = (wide_start >> 5) - 64'd100;
     ref_corr = 64'hFFFF_FF00;
     ref_uncorr = 64'hFFFF_FF80;
+    for (int l = 0; l < LANES; l++) begin
+      ref_lane[l][`MW_LCYC_NNZ] = 64'hFFFF_FFFF - 64'd40 - 64'(l);
+      ref_lane[l][`MW_LCYC_X] = 64'hFFFF_FFFF - 64'd60 - 64'(2 * l);
+      ref_lane[l][`MW_LCYC_STREAM] = 64'hFFFF_FFFF - 64'd20 - 64'(3 * l);
+      ref_lane[l][`MW_LCYC_Y] = 64'hFFFF_FFFF - 64'd80 + 64'(l);
+    end
     dut.jobs_reg = ref_jobs[31:0];
     dut.nnz_reg = ref_nnz;
     dut.busy_reg = ref_busy;
+    dut.rd_count_reg = ref_rd;
+    dut.wr_count_reg = ref_wr;
     dut.corr_count_reg = ref_corr[31:0];
     dut.uncorr_count_reg = ref_uncorr[31:0];
+    ->load_lanes;
+    @(negedge clk);
     check_all($sformatf("preloaded %s", what));
   endtask
 
-  // Drive events across the wrap, with the high half of CNT_BUSY latched while its low half carries
+  // Tell whether a beat count moved from start past a boundary, modulo the 2^59 beats of 2^64 bytes
+  function automatic bit passed_beats(longint unsigned start, longint unsigned now, longint unsigned boundary);
+    longint unsigned mask = 64'h07FF_FFFF_FFFF_FFFF;
+    longint unsigned distance = (boundary - start) & mask;
+    return distance != 0 && ((now - start) & mask) >= distance;
+  endfunction
+
+  // Drive events across the wrap, with the high halves of CNT_BUSY and the byte counters latched while
+  // their low halves carry
   task automatic wrap_round(input longint unsigned wide_start, input string what);
-    logic [31:0] low_busy;
-    logic [31:0] high_busy;
-    longint unsigned busy_at_read;
+    logic [31:0] low_busy, low_rd, low_wr;
+    logic [31:0] high_busy, high_rd, high_wr;
+    longint unsigned busy_at_read, rd_at_read, wr_at_read;
+    longint unsigned beat_wrap, rd_start, wr_start;
     preload(wide_start, what);
+    rd_start = ref_rd;
+    wr_start = ref_wr;
     read_reg(`MW_SW_REG_CNT_BUSY_LO, low_busy);
     busy_at_read = ref_busy;
+    read_reg(`MW_SW_REG_CNT_RD_BYTES_LO, low_rd);
+    rd_at_read = 32 * ref_rd;
+    read_reg(`MW_SW_REG_CNT_WR_BYTES_LO, low_wr);
+    wr_at_read = 32 * ref_wr;
     events_on = 1'b1;
     repeat (1000) @(negedge clk);
     settle();
     read_reg(`MW_SW_REG_CNT_BUSY_HI, high_busy);
+    read_reg(`MW_SW_REG_CNT_RD_BYTES_HI, high_rd);
+    read_reg(`MW_SW_REG_CNT_WR_BYTES_HI, high_wr);
     if ({high_busy, low_busy} !== busy_at_read)
       fail($sformatf("CNT_BUSY pair %08h_%08h across the carry, expected %016h", high_busy, low_busy,
                      busy_at_read));
+    if ({high_rd, low_rd} !== rd_at_read)
+      fail($sformatf("CNT_RD_BYTES pair %08h_%08h across the carry, expected %016h", high_rd, low_rd,
+                     rd_at_read));
+    if ({high_wr, low_wr} !== wr_at_read)
+      fail($sformatf("CNT_WR_BYTES pair %08h_%08h across the carry, expected %016h", high_wr, low_wr,
+                     wr_at_read));
     if (ref_busy[63:32] == busy_at_read[63:32]) fail("CNT_BUSY did not carry into its high half");
+
+    // A byte count passes 2^32 bytes at 2^27 beats and wraps at 2^64 bytes, 2^59 beats
+    beat_wrap = wide_start >> 5;
+    if (!passed_beats(rd_start, ref_rd, beat_wrap) || !passed_beats(wr_start, ref_wr, beat_wrap))
+      fail("a byte counter did not pass its carry or wrap");
     if (ref_jobs < 64'h1_0000_0000 || ref_corr < 64'h1_0000_0000 || ref_uncorr < 64'h1_0000_0000)
       fail("a 32-bit counter did not pass its width");
+    for (int l = 0; l < LANES; l++)
+      for (int c = 0; c < 4; c++)
+        if (ref_lane[l][c] < 64'h1_0000_0000)
+          fail($sformatf("lane %0d class %0d counter did not pass its width", l, c));
     check_all($sformatf("past the wrap %s", what));
+  endtask
+
+  // Hold the counters as after a fatal stop, clear them while held and let them run again
+  // Only the cycles that the interface specification gives around the rise carry events of the
+  // registered classes: one in the cycle before the rise, which must be dropped, none in the cycle
+  // before that. The lanes are quiet in both cycles and every class is quiet around the fall.
+  task automatic hold_round();
+    $display("cnt %0d lanes: hold raised with events running", LANES);
+    events_on = 1'b1;
+    repeat (100 + $urandom % 100) @(negedge clk);
+    @(posedge clk);
+    #1;
+    quiet_registered = 1'b1;
+    quiet_lanes = 1'b1;
+    @(posedge clk);
+    #1;
+    quiet_registered = 1'b0;
+    force_registered = 1'b1;
+    @(posedge clk);
+    #1;
+    hold = 1'b1;
+    @(posedge clk);
+    #1;
+    force_registered = 1'b0;
+    quiet_lanes = 1'b0;
+    repeat (300) @(negedge clk);
+    settle();
+    check_all("held, after 300 cycles of events");
+
+    $display("cnt %0d lanes: more events while held", LANES);
+    events_on = 1'b1;
+    repeat (300) @(negedge clk);
+    settle();
+    check_all("held, after 600 cycles of events");
+
+    $display("cnt %0d lanes: CNT_CLEAR while held, with events running", LANES);
+    events_on = 1'b1;
+    repeat (20) @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    repeat (300) @(negedge clk);
+    settle();
+    check_all("held, after the clear");
+
+    $display("cnt %0d lanes: hold dropped", LANES);
+    hold = 1'b0;
+    repeat (4) @(negedge clk);
+    events_on = 1'b1;
+    repeat (500) @(negedge clk);
+    settle();
+    check_all("after the hold fell");
   endtask
 
   initial begin
@@ -288,6 +429,7 @@ module cnt_harness #(
     // Wrap the loaded 32-bit counters, carry the 64-bit ones into their high half, then wrap them
     wrap_round(64'h1_0000_0000, "below 2^32");
     wrap_round(64'h0, "below 2^64");
+    hold_round();
     done = 1'b1;
   end
 
@@ -325,6 +467,27 @@ module tb_cnt;
       .done  (done_large),
       .errors(errors_large)
   );
+
+  // Deposit the lane counters of each harness from its reference
+  // The deposits are made from here because Verilator fails on a write into a generate scope of the
+  // counter block from the harness, which is built twice with different parameters.
+  for (genvar l = 0; l < 4; l++) begin : g_load_small
+    always @(u_small.load_lanes) begin
+      u_small.dut.g_lane[l].nnz_count_reg = 32'(u_small.ref_lane[l][`MW_LCYC_NNZ]);
+      u_small.dut.g_lane[l].x_count_reg = 32'(u_small.ref_lane[l][`MW_LCYC_X]);
+      u_small.dut.g_lane[l].stream_count_reg = 32'(u_small.ref_lane[l][`MW_LCYC_STREAM]);
+      u_small.dut.g_lane[l].y_count_reg = 32'(u_small.ref_lane[l][`MW_LCYC_Y]);
+    end
+  end
+
+  for (genvar l = 0; l < 16; l++) begin : g_load_large
+    always @(u_large.load_lanes) begin
+      u_large.dut.g_lane[l].nnz_count_reg = 32'(u_large.ref_lane[l][`MW_LCYC_NNZ]);
+      u_large.dut.g_lane[l].x_count_reg = 32'(u_large.ref_lane[l][`MW_LCYC_X]);
+      u_large.dut.g_lane[l].stream_count_reg = 32'(u_large.ref_lane[l][`MW_LCYC_STREAM]);
+      u_large.dut.g_lane[l].y_count_reg = 32'(u_large.ref_lane[l][`MW_LCYC_Y]);
+    end
+  end
 
   initial begin
     #20 start = 1'b1;
