@@ -164,7 +164,9 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
   if (!b_presenting_) {
     write_drive_.bvalid = false;
     bool gap = config_.backpressure && chance(config_.gap_percent);
-    if (!write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap) {
+    bool ready = !write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap;
+    if (ready && events_.hold_response && events_.hold_response(write_responses_.front().aw)) ready = false;
+    if (ready) {
       write_drive_.bvalid = true;
       write_drive_.bresp = write_responses_.front().resp;
       b_presenting_ = true;
@@ -246,6 +248,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       cover_read_beat(beat_addr, port.drive.rresp, cycle);
       read_beats_++;
       last_handshake_ = cycle;
+      last_beat_ = cycle;
       port.presenting = false;
       port.drive.rvalid = false;
       if (burst.beat == burst.ar.len || port.early_last) {
@@ -285,6 +288,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
     write_beats_.push_back(w);
     write_beats_total_++;
     last_handshake_ = cycle;
+    last_beat_ = cycle;
   }
   match_writes(cycle);
 

@@ -116,6 +116,8 @@ struct AxiEvents {
   std::function<void(const AxiAddress &aw, const std::vector<AxiWriteBeat> &beats, uint64_t cycle)>
       on_write_burst;
   std::function<void(const AxiAddress &aw, unsigned resp, uint64_t cycle)> on_write_response;
+  // Return true to keep the response of the burst at the head back for this cycle
+  std::function<bool(const AxiAddress &aw)> hold_response;
   std::function<void(const std::string &message)> on_error;
 };
 
@@ -151,6 +153,8 @@ class AxiMemory {
   uint64_t read_beats() const { return read_beats_; }
   uint64_t write_beats() const { return write_beats_total_; }
   uint64_t last_handshake() const { return last_handshake_; }
+  // Last R or W beat on any port
+  uint64_t last_beat() const { return last_beat_; }
 
  private:
   struct ReadBurst {
@@ -207,6 +211,7 @@ class AxiMemory {
   uint64_t write_beats_total_ = 0;
   uint64_t reset_cycles_ = 0;
   uint64_t last_handshake_ = 0;
+  uint64_t last_beat_ = 0;
   uint64_t stall_addr_ = 0;
   bool stall_armed_ = false;
   bool stall_taken_ = false;

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "tb_case.h"
+#include "tb_irq.h"
 #include "tb_monitor.h"
 #include "tb_sim.h"
 
@@ -49,7 +50,7 @@ static const uint64_t kBoundPerRow = 4;
 // The record's write response sets IRQ_STATUS, which the registered irq follows
 // The specification gives no cycle count for this, so the pin gets the same four cycles that an
 // injected error response has to reach the write port.
-static const uint64_t kIrqCycles = 4;
+static const uint64_t kIrqCycles = RecordIrq::kRiseCycles;
 
 // Cycles between the STATUS reads that watch a held read
 static const uint64_t kHoldPoll = 4;
@@ -97,12 +98,16 @@ inline void write_with_request(Sim &sim, uint32_t addr, uint32_t data, int offse
 class CaseRun {
  public:
   CaseRun(Sim &sim, const CaseSetup &setup, const Options &options)
-      : sim_(sim), setup_(setup), options_(options), monitor_(sim, setup, options.error_grace) {
+      : sim_(sim),
+        setup_(setup),
+        options_(options),
+        monitor_(sim, setup, options.error_grace),
+        irq_check_(sim, setup, monitor_) {
     sim.cycle_hooks.clear();
     sim.cycle_hooks.push_back([this]() {
       if (sim_.irq() && !irq_previous_) irq_rise_cycle_ = sim_.cycle();
       irq_previous_ = sim_.irq();
-      check_record_irq();
+      irq_check_.cycle();
     });
     std::vector<AxiInjection> injections;
     for (const auto &job : setup.jobs) {
@@ -216,7 +221,7 @@ class CaseRun {
       if (sampler_ && sim_.cycle() - last_sample >= sample_interval_) {
         sampler_();
         last_sample = sim_.cycle();
-      } else if (sim_.irq() || sim_.cycle() - last_poll >= poll_interval) {
+      } else if (sim_.irq() || irq_check_.take_service() || sim_.cycle() - last_poll >= poll_interval) {
         service();
         last_poll = sim_.cycle();
       } else {
@@ -234,12 +239,6 @@ class CaseRun {
     }
     check_interrupts();
     check_idle();
-    if (irq_records_ != 0) {
-      sim_.note("interrupt: " + std::to_string(irq_records_) + " records saw irq high within " +
-                std::to_string(irq_worst_) + " cycles of their write response" +
-                (irq_excused_ ? ", " + std::to_string(irq_excused_) + " met an IRQ_STATUS clear and were not judged"
-                              : ""));
-    }
   }
 
   // Dump every job's y in the format of the SciPy check
@@ -300,7 +299,8 @@ class CaseRun {
                      kBoundPerProduct * job.busiest_lane_nnz() + kBoundPerRow * job.m;
     for (const auto &region : job.slow_reads)
       bound += static_cast<uint64_t>(region.extra) * ((region.bytes + kBeatBytes - 1) / kBeatBytes);
-    return bound + hold_window(index) + options_.bresp_hold + 2ULL * options_.record_delay + options_.slow_reader;
+    return bound + hold_window(index) + options_.bresp_hold + 2ULL * options_.record_delay + options_.slow_reader +
+           irq_check_.held_cycles(index);
   }
 
   // Cycles a held read may add: TIMEOUT, and the work the job can still do after its last handshake
@@ -313,29 +313,34 @@ class CaseRun {
     return job.hold ? job.hold_timeout + hold_slack(job) : 0;
   }
 
+  // Last event of the job watch that the ports show: an R or W beat of any kind on any port
+  // Retired products and tiles are not visible, so they only move the watch's last restart later, by
+  // at most the work that the job can do without the bus.
+  uint64_t hold_progress() const { return sim_.axi.last_beat(); }
+
   // Release the held read once the ring halts, judging the cycle against TIMEOUT
-  // HALTED may not be set before TIMEOUT cycles have passed since the job's last data beat, and must
-  // be set TIMEOUT cycles after the last handshake of any port plus the work left after it.
+  // HALTED may not be set before TIMEOUT cycles have passed since the last R or W beat, and must be
+  // set TIMEOUT cycles after that beat plus the work left after it.
   void watch_hold() {
     if (hold_index_ < 0 || hold_released_ || !sim_.axi.stall_taken() || sim_.cycle() < next_hold_poll_) return;
     const JobInfo &job = setup_.jobs[hold_index_];
     uint32_t status = sim_.read(MW_REG_STATUS);
     uint64_t read_cycle = sim_.apb_last().end_cycle;
     next_hold_poll_ = sim_.cycle() + kHoldPoll;
-    uint64_t progress = monitor_.last_data_beat();
-    uint64_t latest = sim_.axi.last_handshake() + job.hold_timeout + hold_slack(job);
+    uint64_t progress = hold_progress();
+    uint64_t latest = progress + job.hold_timeout + hold_slack(job);
     if (status & MW_STATUS_HALTED) {
       sim_.note("ring halted with job " + std::to_string(hold_index_) + " on the held read, STATUS read at cycle " +
                 std::to_string(read_cycle) + ", " + std::to_string(read_cycle - progress) +
-                " cycles after its last data beat");
+                " cycles after the last R or W beat");
       if (read_cycle + 2 < progress + job.hold_timeout)
         sim_.fail("job " + std::to_string(hold_index_) + " halted the ring by cycle " + std::to_string(read_cycle) +
-                  ", only " + std::to_string(read_cycle - progress) + " cycles after its last data beat at cycle " +
+                  ", only " + std::to_string(read_cycle - progress) + " cycles after the last R or W beat at cycle " +
                   std::to_string(progress) + ", with TIMEOUT " + std::to_string(job.hold_timeout));
       monitor_.set_detected(static_cast<size_t>(hold_index_), read_cycle);
     } else if (read_cycle > latest) {
       hold_late_cycle_ = read_cycle;
-      hold_quiet_since_ = sim_.axi.last_handshake();
+      hold_quiet_since_ = progress;
       sim_.note("ring not halted by cycle " + std::to_string(read_cycle) + ", releasing the held read");
     } else {
       return;
@@ -352,68 +357,9 @@ class CaseRun {
     if (hold_late_cycle_ != 0)
       sim_.fail("STATUS.HALTED still clear at cycle " + std::to_string(hold_late_cycle_) + ", more than TIMEOUT " +
                 std::to_string(setup_.jobs[hold_index_].hold_timeout) + " and " +
-                std::to_string(hold_slack(setup_.jobs[hold_index_])) + " cycles after the last AXI handshake (cycle " +
+                std::to_string(hold_slack(setup_.jobs[hold_index_])) + " cycles after the last R or W beat (cycle " +
                 std::to_string(hold_quiet_since_) + "), with job " + std::to_string(hold_index_) +
                 " stalled on the held read");
-  }
-
-  // IRQ_STATUS bits that the write response of a record sets
-  // A descriptor whose first beat fails has its flags taken as 0, so it sets ERROR alone.
-  uint32_t raised_bits(size_t index) const {
-    const JobTrace &trace = monitor_.trace(index);
-    int status = trace.record[MW_REC_STATUS];
-    bool tag_failed = status == MW_ST_READ_ERROR && monitor_.entry_read(index).tag_failed;
-    uint32_t bits = status != MW_ST_OK ? MW_IRQ_ERROR : 0;
-    if (setup_.jobs[index].irq && !tag_failed) bits |= MW_IRQ_DONE;
-    return bits;
-  }
-
-  // IRQ_STATUS.DONE and ERROR may be set only by a record response since the last read of IRQ_STATUS
-  void check_irq_cause(uint32_t irq_status, uint64_t read_cycle) {
-    uint32_t cause = 0;
-    for (uint64_t k = 0; k < monitor_.records_done(); k++) {
-      uint64_t response = monitor_.trace(k).record_done_cycle;
-      if (response + 2 >= irq_read_cycle_ && response <= read_cycle) cause |= raised_bits(k);
-    }
-    uint32_t unexplained = irq_status & (MW_IRQ_DONE | MW_IRQ_ERROR) & ~cause;
-    if (unexplained != 0)
-      sim_.fail("IRQ_STATUS reads " + hex(irq_status) + " at cycle " + std::to_string(read_cycle) +
-                " with no record response since cycle " + std::to_string(irq_read_cycle_) + " that sets " +
-                hex(unexplained));
-    irq_read_cycle_ = read_cycle;
-  }
-
-  // Check that irq is high within kIrqCycles of every write response of a record with an enabled
-  // interrupt. This is a level check, so a bit left set by an earlier record also satisfies it.
-  void check_record_irq() {
-    while (irq_checked_ < monitor_.records_done()) {
-      size_t index = static_cast<size_t>(irq_checked_);
-      const JobTrace &trace = monitor_.trace(index);
-      int status = trace.record[MW_REC_STATUS];
-      uint64_t response = trace.record_done_cycle;
-      uint64_t now = sim_.cycle();
-      if ((raised_bits(index) & sim_.irq_enable()) == 0) {
-        irq_checked_++;
-        continue;
-      }
-      if (now > response && now <= response + kIrqCycles && sim_.irq()) {
-        irq_worst_ = std::max(irq_worst_, now - response);
-        irq_records_++;
-        irq_checked_++;
-        continue;
-      }
-      if (now <= response + kIrqCycles) return;
-
-      // A clear of IRQ_STATUS around the response can take the bit before the pin shows it
-      if (sim_.irq_cleared_between(response, response + kIrqCycles)) {
-        irq_excused_++;
-        irq_checked_++;
-        continue;
-      }
-      sim_.fail("irq still low " + std::to_string(now - response) + " cycles after the write response of job " +
-                std::to_string(index) + "'s record (status " + std::to_string(status) + ") at cycle " +
-                std::to_string(response));
-    }
   }
 
   // First cycle a job may run: posted, its predecessor's record answered, the ring resumed and a slot free
@@ -472,13 +418,10 @@ class CaseRun {
 
   // Interrupt handler
   void service() {
+    // DONE and ERROR belong to the record interrupt check, which clears them itself
     uint32_t irq_status = sim_.read(MW_REG_IRQ_STATUS);
     bool irq_pin = sim_.irq();
-    check_irq_cause(irq_status, sim_.apb_last().end_cycle);
-    if (irq_status != 0) {
-      irq_seen_ |= irq_status;
-      sim_.write(MW_REG_IRQ_STATUS, irq_status);
-    }
+    if (irq_status & MW_IRQ_FATAL) sim_.write(MW_REG_IRQ_STATUS, MW_IRQ_FATAL);
     if ((irq_status & MW_IRQ_FATAL) && !fatal_expected_) {
       sim_.fail("fatal stop: FATAL_TAG " + hex(sim_.read(MW_REG_FATAL_TAG)) + ", FATAL_STATUS " +
                 hex(sim_.read(MW_REG_FATAL_STATUS)));
@@ -745,21 +688,26 @@ class CaseRun {
     }
   }
 
+  // Every record's interrupt was judged before the run ends
   void check_interrupts() {
-    bool any_error = false;
-    bool any_done = false;
-    for (size_t j = 0; j < setup_.jobs.size(); j++) {
-      any_error = any_error || setup_.jobs[j].expect_status != MW_ST_OK;
-      any_done = any_done || (setup_.jobs[j].irq && setup_.jobs[j].expect_status == MW_ST_OK);
+    uint64_t start = sim_.cycle();
+    while (!irq_check_.idle()) {
+      if (sim_.cycle() - start > 1000)
+        sim_.fail("the interrupt of job " + std::to_string(irq_check_.pending_job()) +
+                  "'s record was not judged 1000 cycles after the last record");
+      sim_.step();
     }
-    if (any_done && !(irq_seen_ & MW_IRQ_DONE)) sim_.fail("IRQ_STATUS.DONE never set");
-    if (any_error && !(irq_seen_ & MW_IRQ_ERROR)) sim_.fail("IRQ_STATUS.ERROR never set");
+    if (irq_check_.judged() != monitor_.records_done())
+      sim_.fail(std::to_string(irq_check_.judged()) + " record interrupts judged for " +
+                std::to_string(monitor_.records_done()) + " records");
+    sim_.note(irq_check_.summary());
   }
 
   Sim &sim_;
   const CaseSetup &setup_;
   const Options &options_;
   JobMonitor monitor_;
+  RecordIrq irq_check_;
   uint64_t posted_ = 0;
   uint64_t doorbell_posted_ = 0;
   uint64_t records_read_ = 0;
@@ -772,14 +720,8 @@ class CaseRun {
   uint64_t doorbell_cycle_ = 0;
   uint64_t irq_rise_cycle_ = 0;
   uint64_t job_start_ = 0;
-  uint32_t irq_seen_ = 0;
   uint32_t jobs_counted_ = 0;
   bool irq_previous_ = false;
-  uint64_t irq_checked_ = 0;
-  uint64_t irq_records_ = 0;
-  uint64_t irq_excused_ = 0;
-  uint64_t irq_worst_ = 0;
-  uint64_t irq_read_cycle_ = 0;
   int hold_index_ = -1;
   bool hold_released_ = false;
   uint64_t next_hold_poll_ = 0;

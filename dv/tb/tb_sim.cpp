@@ -61,12 +61,13 @@ void Sim::drive_inputs() {
 
   // APB
   bool active = apb_state_ != kApbIdle;
+  const ApbTransfer &apb = apb_queued_active_ ? apb_queued_.transfer : apb_current_;
   top_->s_apb_psel = active;
   top_->s_apb_penable = apb_state_ == kApbAccess;
-  top_->s_apb_pwrite = active && apb_current_.write;
-  top_->s_apb_paddr = active ? apb_current_.addr : 0;
-  top_->s_apb_pwdata = active && apb_current_.write ? apb_current_.wdata : 0;
-  top_->s_apb_pstrb = active && apb_current_.write ? apb_current_.strb : 0;
+  top_->s_apb_pwrite = active && apb.write;
+  top_->s_apb_paddr = active ? apb.addr : 0;
+  top_->s_apb_pwdata = active && apb.write ? apb.wdata : 0;
+  top_->s_apb_pstrb = active && apb.write ? apb.strb : 0;
   top_->s_apb_pprot = apb_prot_;
 
   top_->rst_n = rst_n_;
@@ -157,22 +158,23 @@ void Sim::step() {
   // Complete the APB access phase
   bool apb_done = false;
   if (apb_state_ == kApbAccess && top_->s_apb_pready && rst_n_) {
-    apb_current_.rdata = top_->s_apb_prdata;
-    apb_current_.slverr = top_->s_apb_pslverr;
-    apb_current_.done = true;
-    apb_current_.end_cycle = cycle_;
+    ApbTransfer &done = apb_queued_active_ ? apb_queued_.transfer : apb_current_;
+    done.rdata = top_->s_apb_prdata;
+    done.slverr = top_->s_apb_pslverr;
+    done.done = true;
+    done.end_cycle = cycle_;
     apb_done = true;
-    if (apb_current_.write) cover_apb_write(apb_current_.addr, apb_current_.wdata, cycle_);
+    if (done.write) cover_apb_write(done.addr, done.wdata, cycle_);
 
-    // Follow the interrupt registers for the record interrupt check
-    if (apb_current_.write && !apb_current_.slverr && (apb_current_.addr & ~3U) == MW_REG_IRQ_ENABLE) {
+    // Follow IRQ_ENABLE for the record interrupt check
+    if (done.write && !done.slverr && (done.addr & ~3U) == MW_REG_IRQ_ENABLE) {
       for (int lane = 0; lane < 4; lane++) {
         uint32_t mask = 0xFFU << (8 * lane);
-        if ((apb_current_.strb >> lane) & 1U) irq_enable_ = (irq_enable_ & ~mask) | (apb_current_.wdata & mask);
+        if ((done.strb >> lane) & 1U) irq_enable_ = (irq_enable_ & ~mask) | (done.wdata & mask);
       }
       irq_enable_ &= kIrqBits;
     }
-    if (apb_current_.write && (apb_current_.addr & ~3U) == MW_REG_IRQ_STATUS) irq_clear_end_ = cycle_;
+    if (apb_queued_active_ && apb_queued_.done) apb_queued_.done(done);
   }
 
   for (auto &hook : cycle_hooks) hook();
@@ -190,8 +192,33 @@ void Sim::step() {
     apb_state_ = kApbAccess;
   } else if (apb_done) {
     apb_state_ = kApbIdle;
+    apb_queued_active_ = false;
   }
+  if (apb_state_ == kApbIdle && rst_n_ && !apb_queue_.empty()) start_queued();
   cycle_++;
+}
+
+void Sim::start_queued() {
+  apb_queued_ = apb_queue_.front();
+  apb_queue_.pop_front();
+  apb_queued_.transfer.start_cycle = cycle_;
+  apb_queued_active_ = true;
+  apb_state_ = kApbSetup;
+}
+
+void Sim::apb_queue(bool write, uint32_t addr, uint32_t wdata, const std::function<void(const ApbTransfer &)> &done) {
+  QueuedTransfer queued;
+  queued.transfer.write = write;
+  queued.transfer.addr = addr;
+  queued.transfer.wdata = wdata;
+  queued.done = done;
+  apb_queue_.push_back(queued);
+}
+
+// Keep a queued transfer that is on the bus, so that its phases complete, but drop its callback
+void Sim::apb_drop_queue() {
+  apb_queue_.clear();
+  apb_queued_.done = nullptr;
 }
 
 void Sim::steps(uint64_t count) {
@@ -202,20 +229,25 @@ void Sim::hold_reset(unsigned cycles) {
   rst_n_ = false;
   irq_enable_ = 0;
   apb_state_ = kApbIdle;
+  apb_queue_.clear();
+  apb_queued_active_ = false;
+  apb_queued_.done = nullptr;
   steps(cycles);
 }
 
 void Sim::apb_start(bool write, uint32_t addr, uint32_t wdata, uint32_t strb) {
+  uint64_t queued_since = cycle_;
+  while (apb_queued_active_ || (apb_state_ == kApbIdle && rst_n_ && !apb_queue_.empty())) {
+    if (cycle_ - queued_since > 20000) fail("queued APB transfers got no pready in 20000 cycles");
+    if (apb_state_ == kApbIdle) start_queued();
+    step();
+  }
   apb_current_ = ApbTransfer();
   apb_current_.write = write;
   apb_current_.addr = addr;
   apb_current_.wdata = wdata;
   apb_current_.strb = strb;
   apb_current_.start_cycle = cycle_;
-  if (write && (addr & ~3U) == MW_REG_IRQ_STATUS) {
-    irq_clear_start_ = cycle_;
-    irq_clear_end_ = UINT64_MAX / 2;
-  }
   apb_prot_ = static_cast<uint32_t>((cycle_ * 5) & 7);
   apb_state_ = kApbSetup;
 }

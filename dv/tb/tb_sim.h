@@ -4,6 +4,7 @@
 #define TB_SIM_H
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <string>
@@ -63,11 +64,16 @@ class Sim {
 
   // APB transfers
   void apb_start(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF);
-  bool apb_busy() const { return apb_state_ != kApbIdle; }
+  bool apb_busy() const { return apb_state_ != kApbIdle && !apb_queued_active_; }
   const ApbTransfer &apb_last() const { return apb_current_; }
   uint32_t read(uint32_t addr, bool expect_error = false);
   void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, bool expect_error = false);
   void wait_apb(uint64_t limit = 20000);
+
+  // Transfers of the cycle hooks. Each starts once the bus is free and ahead of the next transfer of the
+  // test, and its callback runs in the cycle it completes.
+  void apb_queue(bool write, uint32_t addr, uint32_t wdata, const std::function<void(const ApbTransfer &)> &done);
+  void apb_drop_queue();
 
   // Q-channel and interrupt
   void set_qreq_n(bool value) { qreq_n_ = value; }
@@ -76,11 +82,8 @@ class Sim {
   bool qactive() const { return top_->qactive; }
   bool irq() const { return top_->irq; }
 
-  // IRQ_ENABLE as last written, and whether a write to IRQ_STATUS was in flight in a window of cycles
+  // IRQ_ENABLE as last written
   uint32_t irq_enable() const { return irq_enable_; }
-  bool irq_cleared_between(uint64_t first, uint64_t last) const {
-    return irq_clear_start_ != 0 && irq_clear_start_ <= last && irq_clear_end_ + 2 >= first;
-  }
 
   // Failures
   void fail(const std::string &message);
@@ -97,6 +100,7 @@ class Sim {
 
   void drive_inputs();
   void sample_outputs();
+  void start_queued();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmw_spmv_top> top_;
@@ -111,8 +115,13 @@ class Sim {
   ApbTransfer apb_current_;
   uint32_t apb_prot_ = 0;
   uint32_t irq_enable_ = 0;
-  uint64_t irq_clear_start_ = 0;
-  uint64_t irq_clear_end_ = 0;
+  struct QueuedTransfer {
+    ApbTransfer transfer;
+    std::function<void(const ApbTransfer &)> done;
+  };
+  std::deque<QueuedTransfer> apb_queue_;
+  bool apb_queued_active_ = false;
+  QueuedTransfer apb_queued_;
   std::vector<AxiReadPortIn> read_in_;
   AxiWritePortIn write_in_;
 };
