@@ -1163,8 +1163,9 @@ busiest lane and M rows is
    8,000 + 1,000·T + 16·R + 2·P + 4·M cycles
 
 plus any delay the testbench adds on purpose (``+bresp_hold``,
-``+record_delay``, ``+slow_reader``, slow reads, and for a job with a held
-read ``TIMEOUT`` + 1,000 + 2·P + 4·M). The terms follow from the
+``+record_delay``, ``+slow_reader``, slow reads, the cycles its record's
+write response was kept back for the interrupt check, and for a job with a
+held read ``TIMEOUT`` + 1,000 + 2·P + 4·M). The terms follow from the
 specification and the memory model:
 
 * 8,000 covers the dependent reads before the first product (descriptor,
@@ -1208,10 +1209,10 @@ checks each in every run that meets it.
        progress, ``STATUS.HALTED`` is set when the error is detected, and no
        write burst of the job is issued after that
      - While the read is held, ``STATUS`` is read every 4 cycles. ``HALTED``
-       must not read set earlier than ``TIMEOUT`` − 2 cycles after the job's
-       last data beat (an R beat outside the descriptor ring and the lane
-       tables), because a beat that arrives is progress. It must read set by
-       ``TIMEOUT`` cycles after the last handshake on any AXI port plus
+       must not read set earlier than ``TIMEOUT`` − 2 cycles after the last
+       R or W beat on any port, whatever it carries (descriptor, table,
+       stream, x, y_old, y or record), because each of them restarts the job
+       watch. It must read set by ``TIMEOUT`` cycles after that beat plus
        1,000 + 2·P + 4·M, the terms of the completion bound for the work the
        job can do without the bus. The read is released once ``HALTED``
        reads set, and no y burst of the job may issue after that read.
@@ -1231,16 +1232,47 @@ checks each in every run that meets it.
      - ``IRQ_STATUS.DONE`` (descriptor ``IRQ`` flag) and ``ERROR`` (status
        not ``OK``) are set on the record's write response, and ``irq`` is a
        registered level
-     - ``irq`` must be high within 4 cycles of the response's handshake when
-       one of its bits is enabled, unless a write to ``IRQ_STATUS`` was in
-       flight then. Every read of ``IRQ_STATUS`` must find ``DONE`` and
-       ``ERROR`` set only where a record response since the previous read
-       sets them.
+     - Every record is judged on its own, as described below. ``DONE`` and
+       ``ERROR`` must read exactly the bits that the record sets, and clear
+       after the testbench writes them back. ``irq`` must rise within 4
+       cycles of the response's handshake when the record sets an enabled
+       bit, and must stay low until the read otherwise.
 
 The specification gives no cycle count from a write response to
 ``IRQ_STATUS``, so the 4 cycles are the testbench's own allowance, the same
-that an injected error response has to stop the write port. Each run prints
-the largest delay it saw. The specification bounds no other detection time:
+that an injected error response has to stop the write port.
+
+The record interrupt check (``dv/tb/tb_irq.h``) runs in every top-level run
+that posts jobs. From the 4th cycle after a record's write response it reads
+``IRQ_STATUS``, writes the ``DONE`` and ``ERROR`` bits it found back to clear
+them and reads the register again. These transfers take the APB bus ahead of
+the test's own next transfer, so a check ends about ten cycles after its
+response. Until the check of one record has ended, the memory model keeps
+the write response of the next record back. Both bits are therefore clear at
+every record's response, and whatever the reading finds was set by that
+record alone, even for records close together or a job that ends with an
+error. The interrupt handler of the testbench clears only ``FATAL``. After a
+fatal stop a late response changes no register, so a reading that also shows
+``FATAL`` may lack the record's bits but must not show others. A response
+that was kept back adds its cycles to the job's completion bound.
+
+Each run prints how many records were judged, how many set each bit, the
+largest delay from a response to the rise of ``irq``, and the records whose
+response was kept back with the cycles in all. With the memory latencies of
+the suites, a record's write takes more than the check, so no response has
+been kept back in the runs so far. A harness built to start its reading 500
+cycles late, outside the make targets, kept responses back and passed.
+
+The late limit of a held read cannot be tighter than the ports allow. The job
+watch also restarts on every product that a lane retires and every tile
+that the sequencer hands on or sees finished, and neither shows at the
+ports. Such an event can only come after the last beat, so it moves the
+earliest legal halt later and never earlier, and the early limit stays
+sound. For the late limit, the last restart may come as late as the work
+that the job can still do without the bus, so the limit adds that work. A
+halt that comes too early after a product or tile that followed the last
+beat still passes, as long as it comes ``TIMEOUT`` − 2 cycles after that
+beat. The specification bounds no other detection time:
 a planted structure error, a SECDED error or an error response may be
 detected at any point before the record, so for those only the four-cycle
 rule on y bursts after an injected response applies.
@@ -1360,8 +1392,9 @@ a bench are listed in ``dv/tests/cases/``.
      - ``mw_pwr`` with its clock gates
      -
    * - ``test-cnt``
-     - ``mw_cmd_cnt``, then the counters loaded a few events short of
-       2\ :sup:`32` and of 2\ :sup:`64` and driven past them
+     - ``mw_cmd_cnt``, then every counter loaded a few events short of
+       2\ :sup:`32` and of 2\ :sup:`64` and driven past them, then the
+       ``hold`` input
      - Both builds' parameters
    * - ``test-dsc``
      - ``mw_cmd_dsc``, with full reads, reads whose last beat comes early and
@@ -1375,20 +1408,46 @@ The counter bench loads its start values by writing the counter registers of
 ``mw_cmd_cnt`` from the bench in the cycle after a reset, because 2\ :sup:`32`
 events take far too long to simulate and the block has no preload of its own.
 The reset keeps the bound checker from comparing the loaded value with the
-cycle before. ``CNT_JOBS``, ``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` start at
-most 256 events short of 2\ :sup:`32`, and ``CNT_NNZ`` and ``CNT_BUSY`` just
-short of 2\ :sup:`32` and then of 2\ :sup:`64`. After 1,000 cycles of random
-events every counter must equal its reference modulo its width, and the high
-half of ``CNT_BUSY``, latched by a read of its low half before the carry, must
-still read the old value. ``CNT_RD_BYTES``, ``CNT_WR_BYTES`` and the lane
-counters are not loaded, because the signals through which the bound checker
-sees them are derived from other registers, so a value written into them does
-not hold. They start from zero. Driving them past 2\ :sup:`32` takes
-2\ :sup:`24` cycles with all eight read ports of the large build busy,
-2\ :sup:`27` cycles of write beats and 2\ :sup:`32` cycles for a lane
-counter. In a bench of its own, run once outside the make targets,
-``mw_cmd_cnt`` took 22 CPU-seconds for 2\ :sup:`24` cycles, so even the
-shortest of these is far over the few seconds a unit test may cost.
+cycle before. The byte counters are loaded as the beat counts from which they
+read, and the lane counters as their four class counters. The bench writes
+the lane counters from its top module, because Verilator 5.052 stops with an
+internal fault on a write into a generate scope of the block from a harness
+that is built twice with different parameters.
+
+``CNT_JOBS``, ``CNT_ECC_CORR``, ``CNT_ECC_UNCORR`` and every class counter of
+every lane start at most 256 events short of 2\ :sup:`32`. ``CNT_NNZ``,
+``CNT_BUSY``, ``CNT_RD_BYTES`` and ``CNT_WR_BYTES`` start just short of
+2\ :sup:`32` and then just short of 2\ :sup:`64`, so each 64-bit pair
+carries into its high half in the first round and wraps in the second.
+After 1,000 cycles of random events every counter must equal its reference
+modulo its width, ``CNT_LANE_BUSY`` must equal the sum of the four class
+counters modulo 2\ :sup:`32`, and the bench fails when a counter did not
+pass its boundary. The high halves of ``CNT_BUSY``, ``CNT_RD_BYTES`` and
+``CNT_WR_BYTES``, each latched by a read of its low half before the carry,
+must still read the old values.
+
+The ``hold`` input is raised while events run, as a fatal stop raises it.
+The reference follows the Counters section of the interface specification:
+the job, nonzero and busy counters drop the events of the first held cycle
+on, and the byte and SECDED counters, which register their events, also
+drop those of the cycle before. In that cycle the bench presents a beat on
+every read port, a write beat and one SECDED count of each kind, and in the
+cycle before it none, because the specification leaves open whether an event
+two cycles before the rise is dropped. The lanes are idle in both cycles for
+the same reason. After 300 and 600 held cycles of random events every
+counter must read as at the rise. A clear while held, with events running,
+must leave every counter at zero. Then ``hold`` falls with no event in the
+four cycles around it, and after 500 cycles of events every counter must
+count from zero again. While ``hold`` is high the bench also takes a high
+half that equals the latch of the last low-half read before the hold,
+because the specification does not say whether a read loads the latch after
+a fatal stop. The bound checker (``mw_cmd_cnt_chk``) fails on any counter
+that moves in a held cycle without a clear.
+
+The bench drops ``hold``, which the product never does, and the cycles
+around its fall are not checked. No top-level run drives a counter past
+2\ :sup:`32`, so the wrap is checked with the bench's events and not with
+the product's own event sources.
 
 Top-level suite
 ~~~~~~~~~~~~~~~

@@ -233,8 +233,8 @@ release.
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
-| Random regression limits | The large build's 200 seeds last ran on 02b2e02, before the held-read job was drawn. A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is checked against the last data read beat only, so a halt that came early but after the job's last read would pass, and the interrupt check reads the level of `irq` within 4 cycles of each record's response, so a bit left set by an earlier record also satisfies it. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
-| Byte and lane counter wrap not tested | The counter bench loads `CNT_JOBS`, `CNT_NNZ`, `CNT_BUSY` and both ECC counters short of their wrap and drives them past it, but `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters cannot be loaded from the bench and start from zero, and no simulation drives them past 2^32. |
+| Random regression limits | The large build's 200 seeds last ran on 02b2e02, before the held-read job was drawn. A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
+| Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
 | Descriptor read not watched | The `TIMEOUT` watchdog runs only while a job is in the datapath, as the interface specification states. A descriptor read that the memory never answers, which breaks the AXI4 protocol, holds the ring with no record and no fatal stop until reset. |
 | Branches missed in files above 90% | Every file meets 90%, but no test reaches the table read error arm of the sequencer's error priority (`mw_seq.v`, a table error that is not also a read manager error), the default arm of the sequencer's state case, a held-off descriptor request or `hold_drop` in the descriptor fetch's check state (`mw_cmd_dsc.v`), the saturation of the ECC event count (`mw_cmd_regs.v`), or a block-format continuation of length zero (`mw_decode_entry.v`). |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
