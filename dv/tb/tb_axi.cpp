@@ -253,8 +253,10 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
   if (!b_presenting_) {
     write_drive_.bvalid = false;
     bool gap = config_.backpressure && chance(config_.gap_percent);
-    bool held = !write_responses_.empty() && write_responses_.front().held && !hold_.released;
-    if (!write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap && !held) {
+    bool ready = !write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap;
+    if (ready && events_.hold_response && events_.hold_response(write_responses_.front().aw)) ready = false;
+    if (ready && write_responses_.front().held && !hold_.released) ready = false;
+    if (ready) {
       write_drive_.bvalid = true;
       write_drive_.bresp = write_responses_.front().resp;
       b_presenting_ = true;
@@ -343,6 +345,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       cover_read_beat(beat_addr, port.drive.rresp, cycle);
       read_beats_++;
       last_handshake_ = cycle;
+      last_beat_ = cycle;
       port.last_event = cycle;
       port.presenting = false;
       port.drive.rvalid = false;
@@ -394,6 +397,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
     write_beats_.push_back(w);
     write_beats_total_++;
     last_handshake_ = cycle;
+    last_beat_ = cycle;
     last_write_event_ = cycle;
     if (hold_.kind == HoldKind::kWriteData && hold_.released && !hold_.done &&
         write_beats_total_ == hold_.first_beat + hold_.burst_len + 1) {
