@@ -1875,6 +1875,14 @@ the next free number.
    * - M90 to M93
      - Every ``rtl/mw_*.v``, datapath lines only, in place of M28, M65, M81
        and M87 (``dv/mutants/draw.sh 4 mweru-spmv 'rtl/mw_*.v' datapath``)
+   * - M94 to M99
+     - Not drawn. Each is one operator swap on a term of the descriptor read
+       and write port watches, chosen by hand so that every term is faulted
+       once: the write port's outstanding term (M94), the descriptor read's
+       (M95), the progress terms of port 0's R beats (M96) and of the write
+       responses (M97), the expiry compare (M98) and the record response's
+       mask after a fatal stop (M99). Each runs against
+       ``make test-watch-small``.
 
 The fifth argument of ``draw.sh`` keeps only the lines that ``git blame``
 gives to the named commits. The draw of M70 to M89 was::

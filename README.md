@@ -8,8 +8,12 @@ rule, so no lane walks the matrix structure. The RTL is Verilog-2005 with
 SystemVerilog checkers bound to it.
 
 Release 1.0 contains both builds of one RTL, and each build carries every
-feature below. The `ID` register reads 0x4D570100 in both builds, and the
-`BUILD` register gives the lanes, read ports and tile size.
+feature below. The `ID` register reads 0x4D570101 in both builds: block
+0x4D57, major revision 1 and minor revision 1. Minor revision 1 adds the
+descriptor read and write port watches under `TIMEOUT`, `FATAL_STATUS.SOURCE`,
+and the stop of every port and register after a fatal stop, to release 1.0
+(minor revision 0). The `BUILD` register gives the lanes, read ports and tile
+size.
 
 | Build | File list | Lanes | AXI4 read ports | x and y tile entries | SRAM macros |
 |---|---|---|---|---|---|
@@ -70,6 +74,12 @@ read    | mw_rd_mgr |       |mw_decode|------+        | order       | products
 - Errors (invalid descriptor, read and write errors, column range, length
   mismatch, uncorrectable ECC, timeout) abort the job with no write outside
   its y rows and its completion slot, and the record carries the detail.
+- A `TIMEOUT` watchdog on every transfer: the job in the datapath, the
+  descriptor read (also when fetched ahead) and every write of the write
+  port (also a record written while the next job runs). A transfer that
+  makes no progress ends in a fatal stop that names its cause, issues no
+  further address, takes and drops late beats and responses, and holds every
+  register for software to read.
 - AMBA Q-channel, with the accept decision taken from the same registered
   state as the start of work.
 - A power manager that gates the clock of every datapath unit from the units'
