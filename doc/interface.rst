@@ -350,7 +350,7 @@ clear also clears the latches. After a fatal stop every counter holds its
 value, as if each cycle were a clear that keeps the count: the increments of
 the first cycle in which ``STATUS.FATAL`` reads 1 are dropped, and the byte,
 SECDED and lane counters also drop those of the one or two cycles before it.
-A clear still works. To measure a job, read the counters before
+A clear still works, and a read of a low half still loads its latch. To measure a job, read the counters before
 and after it and take the difference modulo the width. ``CNT_LANE_SEL``
 values at or above the build's ``LANES`` read zero from every lane counter.
 
@@ -417,7 +417,8 @@ plus the jobs fetched whose record is not written, plus one, must not exceed
 ``CRING_SIZE - 1``. Software frees slots by advancing ``CRING_RD``.
 
 Each descriptor gets exactly one record, in ring order, and ``CRING_WR``
-advances after the record's write response. ``IRQ_STATUS.DONE`` is set on that
+advances after the record's write response. An error response to a record
+write is a fatal stop (see Fatal stop) and does not advance ``CRING_WR``. ``IRQ_STATUS.DONE`` is set on that
 response when the descriptor had its ``IRQ`` flag set, and ``IRQ_STATUS.ERROR``
 when the record's status is not ``OK``.
 
