@@ -131,34 +131,36 @@ OpenROAD flow with the ASAP7 platform.
 
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
-initial state. The RTL of release 1.0 is `rtl/` of commit 3f31e02, and every
-later commit changes only the testbench, the CI scripts, the documents and
-the layout settings of single units in `syn/config.mk`. The layouts of
-earlier commits are of units whose files are the same in the release RTL.
+initial state. The RTL of minor revision 1 is `rtl/` of commit 360e838, and
+every later commit changes only the testbench, the checkers, the proof
+harnesses, the documents and the layout settings of single units in
+`syn/config.mk`. Commit caf3bb2 has the same `rtl/` and `syn/` as 360e838.
+Figures on earlier commits are of release 1.0's RTL (3f31e02) and are named
+as such where they stand.
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Row-interleaved throughput, large | At least 85% of peak | 88.45% (14,131 cycles) | `make throughput` | c6258a1 |
-| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) | `make throughput` | c6258a1 |
-| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles) | `make throughput` | c6258a1 |
-| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | c6258a1 |
-| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | c6258a1 |
-| Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | c6258a1 |
+| Row-interleaved throughput, large | At least 85% of peak | 88.45% (14,131 cycles) | `make throughput` | caf3bb2 |
+| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) | `make throughput` | caf3bb2 |
+| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles) | `make throughput` | caf3bb2 |
+| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | caf3bb2 |
+| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | caf3bb2 |
+| Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | caf3bb2 |
 | y bit-identical to the reference model, large | Every test | 136 passed, 0 failed | `make test-top-large` in `.ci/run` | e12406f |
 | y bit-identical to the reference model, small | Every test | 193 passed, 0 failed | `make test-top-small` in `.ci/run` | e12406f |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 238 of 238 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | e12406f |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 56.4 minutes at `TB_JOBS=1` | `make regress-large SEEDS=200` | 02b2e02 |
-| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.1 minutes at `TB_JOBS=2`, with the held-read job in a quarter of the seeds | `make regress-small SEEDS=200` | 3206138 |
+| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.7 minutes at `TB_JOBS=2`, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-small SEEDS=200` | 012f350 |
 | Line coverage of `rtl/` | 90% in every file | 863 of 864 points (99.9%), every file at 90% or more | `make coverage` | 3206138 |
 | Branch coverage of `rtl/` | 90% in every file | 1,640 of 1,646 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | 3206138 |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 3206138 |
 | Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | e12406f |
 | Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | e12406f |
-| Synthesis, whole small build | No negative slack at 2,500 ps | 929,000 cells, 208 macros, WNS 0, register and clock gates 668.1 ps, port 453.6 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
-| Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps | `make synth UNIT=mw_spmv_top` | 02b2e02 |
+| Synthesis, whole small build | No negative slack at 2,500 ps | 926,893 cells, 208 macros, WNS 0, register 724.9 ps, port 500.9 ps, clock gates 772.9 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
+| Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Nine unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
-| Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 3f31e02 |
+| Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 34 minutes 25 seconds, CI's own run of a clean checkout on eight cores | `.ci/run` | 02b2e02 |
 | CI on two cores | At most 90 minutes | Passed in 51 minutes 10 seconds (102 CPU-minutes) in a clean clone with an empty HOME and compiler cache, pinned with `taskset` to two cores that nothing else used, so that `nproc` gave 2 (50 minutes 36 seconds on e12406f) | `.ci/run` | 3206138 |
@@ -168,10 +170,10 @@ slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
 
 | Unit | Cells | Macros | WNS (ps) | Register slack (ps) | Commit |
 |---|---|---|---|---|---|
-| `mw_cmd` | 31,155 | 0 | 0 | 1,262.6 | 3f31e02 |
+| `mw_cmd` | 32,378 | 0 | 0 | 1,257.0 | caf3bb2 |
 | `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 3f31e02 |
 | `mw_seq` | 38,004 | 6 | 0 | 1,330.2 | 3f31e02 |
-| `mw_fetch` | 389,669 | 349 | 0 | 1,172.6 | 3f31e02 |
+| `mw_fetch` | 391,122 | 349 | 0 | 1,143.9 | caf3bb2 |
 | `mw_rd_mgr` | 10,763 | 0 | 0 | 1,502.0 | 3f31e02 |
 | `mw_decode` | 137,679 | 0 | 0 | 772.2 | 3f31e02 |
 | `mw_lane` | 46,384 | 0 | 0 | 1,045.9 | 3f31e02 |
@@ -181,12 +183,13 @@ slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
 | `mw_comb` | 309,348 | 5 | 0 | 246.6 | 02b2e02 |
 | `mw_xbuf` | 370,827 | 384 | 0 | 911.5 | 02b2e02 |
 | `mw_ybuf` | 326,965 | 207 | 0 | 775.9 | 3f31e02 |
-| `mw_wr_mgr` | 10,445 | 0 | 0 | 1,641.2 | 3f31e02 |
+| `mw_wr_mgr` | 10,442 | 0 | 0 | 1,609.7 | caf3bb2 |
 | `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | 3f31e02 |
 | `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | 3f31e02 |
 
-Commit 02b2e02 carries the release RTL, and its `rtl/` and `syn/` are
-those of 3f31e02. The tightest port paths are those of `mw_decode`
+Commit 02b2e02 carries release 1.0's RTL, and its `rtl/` and `syn/` are
+those of 3f31e02. The rows on caf3bb2 are the units that minor revision 1
+changed, and every other unit's files are the same in both. The tightest port paths are those of `mw_decode`
 (50.5 ps, `s_str_data` to `m_str_pop`) and `mw_ybuf` (84.8 ps, `job_beta`
 to the writeback's burst address), both against the 750 ps budgets at each
 end.
@@ -245,6 +248,6 @@ release.
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | The large build's 200 seeds last ran on 02b2e02, before the held-read job was drawn. A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
-| Descriptor read not watched | The `TIMEOUT` watchdog runs only while a job is in the datapath, as the interface specification states. A descriptor read that the memory never answers, which breaks the AXI4 protocol, holds the ring with no record and no fatal stop until reset. |
+| Whole large build not synthesized on minor revision 1 | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA and was not run again. Its figures are of release 1.0's RTL. The units that changed (`mw_cmd`, `mw_fetch`, `mw_wr_mgr`) and the whole small build are synthesized and timed on caf3bb2, so the stop from `mw_cmd` to every read manager and the write manager is timed at the units' 750 ps port budgets and in the small build, but not across the large build. |
 | Branches missed in files above 90% | Every file meets 90%, but no test reaches the table read error arm of the sequencer's error priority (`mw_seq.v`, a table error that is not also a read manager error), the default arm of the sequencer's state case, a held-off descriptor request or `hold_drop` in the descriptor fetch's check state (`mw_cmd_dsc.v`), the saturation of the ECC event count (`mw_cmd_regs.v`), or a block-format continuation of length zero (`mw_decode_entry.v`). |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
