@@ -149,7 +149,7 @@ as such where they stand.
 | y bit-identical to the reference model, large | Every test | 136 passed, 0 failed | `make test-top-large` in `.ci/run` | e12406f |
 | y bit-identical to the reference model, small | Every test | 193 passed, 0 failed | `make test-top-small` in `.ci/run` | e12406f |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 238 of 238 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | e12406f |
-| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 56.4 minutes at `TB_JOBS=1` | `make regress-large SEEDS=200` | 02b2e02 |
+| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 17.3 minutes at `TB_JOBS=3` on a shared machine, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-large SEEDS=200` | 012f350 |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.7 minutes at `TB_JOBS=2`, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-small SEEDS=200` | 012f350 |
 | Line coverage of `rtl/` | 90% in every file | 863 of 864 points (99.9%), every file at 90% or more | `make coverage` | 3206138 |
 | Branch coverage of `rtl/` | 90% in every file | 1,640 of 1,646 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | 3206138 |
@@ -246,7 +246,7 @@ release.
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
-| Random regression limits | The large build's 200 seeds last ran on 02b2e02, before the held-read job was drawn. A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
+| Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
 | Whole large build not synthesized on minor revision 1 | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA and was not run again. Its figures are of release 1.0's RTL. The units that changed (`mw_cmd`, `mw_fetch`, `mw_wr_mgr`) and the whole small build are synthesized and timed on caf3bb2, so the stop from `mw_cmd` to every read manager and the write manager is timed at the units' 750 ps port budgets and in the small build, but not across the large build. |
 | Branches missed in files above 90% | Every file meets 90%, but no test reaches the table read error arm of the sequencer's error priority (`mw_seq.v`, a table error that is not also a read manager error), the default arm of the sequencer's state case, a held-off descriptor request or `hold_drop` in the descriptor fetch's check state (`mw_cmd_dsc.v`), the saturation of the ECC event count (`mw_cmd_regs.v`), or a block-format continuation of length zero (`mw_decode_entry.v`). |
