@@ -146,24 +146,24 @@ as such where they stand.
 | Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | caf3bb2 |
 | Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | caf3bb2 |
 | Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | caf3bb2 |
-| y bit-identical to the reference model, large | Every test | 136 passed, 0 failed | `make test-top-large` in `.ci/run` | e12406f |
-| y bit-identical to the reference model, small | Every test | 193 passed, 0 failed | `make test-top-small` in `.ci/run` | e12406f |
-| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 238 of 238 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | e12406f |
+| y bit-identical to the reference model, large | Every test | 155 passed, 0 failed, the 19 watchdog cases included | `make test-top-large` in `.ci/run` | ff14bc4 |
+| y bit-identical to the reference model, small | Every test | 212 passed, 0 failed, the 19 watchdog cases included | `make test-top-small` in `.ci/run` | ff14bc4 |
+| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 276 of 276 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | ff14bc4 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 17.3 minutes at `TB_JOBS=3` on a shared machine, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-large SEEDS=200` | 012f350 |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.7 minutes at `TB_JOBS=2`, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-small SEEDS=200` | 012f350 |
 | Line coverage of `rtl/` | 90% in every file | 863 of 864 points (99.9%), every file at 90% or more | `make coverage` | 3206138 |
 | Branch coverage of `rtl/` | 90% in every file | 1,640 of 1,646 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | 3206138 |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 3206138 |
-| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | e12406f |
-| Mutants | At least 30, every one killed or proved, at most two waived | 93 rows, 78 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | e12406f |
+| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | ff14bc4 |
+| Mutants | At least 30, every one killed or proved, at most two waived | 99 rows, 84 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | ff14bc4 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 926,893 cells, 208 macros, WNS 0, register 724.9 ps, port 500.9 ps, clock gates 772.9 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Nine unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
-| CI on eight cores | About half an hour | Passed in 34 minutes 25 seconds, CI's own run of a clean checkout on eight cores | `.ci/run` | 02b2e02 |
-| CI on two cores | At most 90 minutes | Passed in 51 minutes 10 seconds (102 CPU-minutes) in a clean clone with an empty HOME and compiler cache, pinned with `taskset` to two cores that nothing else used, so that `nproc` gave 2 (50 minutes 36 seconds on e12406f) | `.ci/run` | 3206138 |
+| CI on eight cores | About half an hour | Passed in 33 minutes 55 seconds (120 CPU-minutes of recipes) in a clean clone with an empty HOME and compiler cache, on a machine shared with a coverage run, a regression and a layout | `.ci/run` | ff14bc4 |
+| CI on two cores | At most 90 minutes | Passed in 51 minutes 10 seconds (102 CPU-minutes) in a clean clone pinned with `taskset` to two cores, on release 1.0's tree. Not measured again on two cores: the watchdog cases and mutant rows added about 18 CPU-minutes | `.ci/run` | 3206138 |
 
 Every unit is also synthesized alone in the large build and timed at the
 slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
