@@ -2701,15 +2701,16 @@ cases leave empty. They run in the CI suites like any other case.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``taskset -c 4,5 make -j2 coverage``
-on commit 3206138, whose ``rtl/`` is the release RTL, on two cores of a
-machine that ran a layout and a CI run on its other cores. It built both
-coverage harnesses and the ten unit benches, ran the ten unit tests, the
-small CI suite (193 passed, 0 failed) and the large CI suite (136 passed, 0
-failed), and the report ended with ``coverage: PASS`` after 23 minutes of
-wall time, with the compiler cache of a run on e12406f. That run took 29
-minutes, gave the same figures and failed only on ``mw_fanout_buf.v``, which
-has no point and was then not listed as known.
+The figures below come from one run of ``make coverage TB_JOBS=2`` on commit
+012f350, whose ``rtl/`` is that of minor revision 1, on a machine shared with
+a CI run, a regression and a layout. It built both coverage harnesses and the
+ten unit benches, ran the unit tests, the small CI suite (212 cases) and the
+large CI suite (155 cases), and took 52 minutes. Its report failed twice: the
+exclusion of the descriptor fetch's default state arm named a line that the
+new ``fetching`` port had moved down by one, and ``mw_cmd_wdog.v`` had 1 of 2
+branch points, the missed one being the stop of a watch count at all ones.
+With the waivers of 9f2cff3, which move the first and exclude the second,
+the report read again from the same data ends with ``coverage: PASS``.
 
 .. list-table::
    :header-rows: 1
@@ -2719,8 +2720,8 @@ has no point and was then not listed as known.
      - Result
    * - Files of ``rtl/`` at or above 90% of line and branch points
      - 90% lines and branches in every file
-     - 55 of the 56 files with points; all points together 863 of 864 lines (99.9%)
-       and 1,640 of 1,646 branches (99.6%); ``mw_fp_lzc.v`` branches 75% (3 of
+     - 56 of the 57 files with points; all points together 873 of 874 lines (99.9%)
+       and 1,649 of 1,654 branches (99.7%); ``mw_fp_lzc.v`` branches 75% (3 of
        4), listed as known
    * - Files without a line or branch point
      -
@@ -2741,17 +2742,20 @@ has no point and was then not listed as known.
      - 100% (1 of 1)
      - 100% (2 of 2)
    * - ``mw_cmd.v``
-     - 100% (13 of 13)
-     - 100% (54 of 54)
+     - 100% (19 of 19)
+     - 100% (58 of 58)
    * - ``mw_cmd_cnt.v``
-     - 100% (33 of 33)
+     - 100% (35 of 35)
      - 100% (28 of 28)
    * - ``mw_cmd_dsc.v``
      - 100% (24 of 24)
-     - 92.9% (26 of 28)
+     - 96.4% (27 of 28)
    * - ``mw_cmd_regs.v``
      - 100% (47 of 47)
-     - 98.2% (55 of 56)
+     - 98.3% (59 of 60)
+   * - ``mw_cmd_wdog.v``
+     - 100% (2 of 2)
+     - No point
    * - ``mw_comb.v``
      - 100% (47 of 47)
      - 100% (88 of 88)

@@ -151,9 +151,9 @@ as such where they stand.
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 276 of 276 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | ff14bc4 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 17.3 minutes at `TB_JOBS=3` on a shared machine, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-large SEEDS=200` | 012f350 |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.7 minutes at `TB_JOBS=2`, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-small SEEDS=200` | 012f350 |
-| Line coverage of `rtl/` | 90% in every file | 863 of 864 points (99.9%), every file at 90% or more | `make coverage` | 3206138 |
-| Branch coverage of `rtl/` | 90% in every file | 1,640 of 1,646 points (99.6%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage` | 3206138 |
-| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 3206138 |
+| Line coverage of `rtl/` | 90% in every file | 873 of 874 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
+| Branch coverage of `rtl/` | 90% in every file | 1,649 of 1,654 points (99.7%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
+| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 012f350 |
 | Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | ff14bc4 |
 | Mutants | At least 30, every one killed or proved, at most two waived | 99 rows, 84 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | ff14bc4 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 926,893 cells, 208 macros, WNS 0, register 724.9 ps, port 500.9 ps, clock gates 772.9 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
