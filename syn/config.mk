@@ -111,4 +111,12 @@ endif
 ifneq ($(filter mw_ybuf_bank mw_xbuf_bank,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL  = $(MW_ROOT)/syn/pnr_macros.tcl
 endif
+# Place the sequencer's six table store macros in two facing columns at the
+# centre of the core, clear of the ports (see syn/pnr_seq_macros.tcl). The
+# flow's macro placer put two of them with their pins to the core edge, where
+# the ports also enter, and global routing overflowed in the 2 um channels
+# between.
+ifeq ($(DESIGN_NAME),mw_seq)
+export MACRO_PLACEMENT_TCL  = $(MW_ROOT)/syn/pnr_seq_macros.tcl
+endif
 endif
