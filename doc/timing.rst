@@ -230,6 +230,18 @@ channels between them fit the core with room for the cells. Every other unit
 is placed at 40% and 0.55, ``mw_seq`` with its six register file macros
 included.
 
+The table store of ``mw_seq`` holds its beats in six ``fakeregfile_32x46``
+macros (6.08 by 16.8 um, pins on one long edge), whose write data come
+straight from the ports. The flow's macro placer put two of
+them with their pin edges to the core edge, where the ports also enter.
+``syn/pnr_seq_macros.tcl`` therefore places them in two columns of three at
+the centre of the core, the left column mirrored so that both pin edges face
+a 20 um channel that carries the 256-bit beat bus. Rows are two halos apart.
+Every core edge is left to the 3,778 ports. A first version backed the
+columns onto the left and right core edges and kept the ports off the edge
+beside them, but the pin placer then found 3,594 positions for the 3,778
+ports (``PPL-0024``).
+
 The small build's x buffer bank is placed at 20% instead. At 30% its core is
 85 um square, which holds one row of its six 42 um macros, while six columns
 with their channels need 100 um, and ``syn/pnr_macros.tcl`` stops with an
@@ -1080,14 +1092,14 @@ and tap cells included.
      - afcf5e3
    * - ``mw_seq``
      - Large
-     - Failed in global routing (59 overflows)
-     - 50,761 after clock tree synthesis
+     - Failed, hold at BC
+     - 52,234
      - 6
-     -
-     -
-     - 20,718, 35.0%
-     -
-     - 02b2e02, settings below
+     - 520.3, 737.3
+     - 48.1, -15.1
+     - 15,520, 47.4%
+     - 24.3, 30.5
+     - 599acde
    * - ``mw_racc``
      - Large
      - Met
@@ -1133,9 +1145,9 @@ Q-channel synchronizer and no clock gate. Its worst setup path runs from
      - 2,543, 8
    * - ``mw_seq``
      - Large
-     - 66, to the failure
-     - 1.5
-     - 7,956, none
+     - 68, alone with four threads
+     - 15.2
+     - 8,424, 742
    * - ``mw_racc``
      - Large
      - 73, alone with four threads
@@ -1152,25 +1164,38 @@ above 4 GB was reached in detailed routing.
 ``mw_cmd`` left the machine no free memory. Its figures above are of a second
 run alone with ``NUM_CORES=4``, whose detailed routing peaked at 17.5 GB.
 
-``mw_seq`` ran on 02b2e02 with these settings for
-``mw_seq`` alone: 30% utilization and a density of 0.50, a hold margin of
-5 ps, and ``-allow_congestion`` added to the flow's global routing
-arguments (``GLOBAL_ROUTE_ARGS``). None of them is in ``syn/config.mk``.
-Hold repair after clock tree synthesis found 5,931 endpoints short and
-ended with every endpoint 5.0 ps or more above zero after 7,956 buffers,
-and the worst setup slack was 386.6 ps. Global routing then ended with 59
-overflows on M2 to M7, as in the run before without ``-allow_congestion``. The flow's incremental
-routing after the repair of the design does not read ``GLOBAL_ROUTE_ARGS``,
-so the run stopped there with ``[ERROR GRT-0116] Global routing finished
-with congestion`` and never reached detailed routing. In the run before, the overflows lay in
-the 2 um channels between the core edge and the two macros whose pin edge
-faces it, where the unit's ports also enter, and over the macro columns. On
-the default 40% core ``mw_seq`` fails hold repair after clock tree
-synthesis with ``RSZ-0060`` (the flow's limit of hold buffers, 20% of the
-instances). Its worst endpoints are the write data pins of the table
-store's ``fakeregfile_32x46`` macros, 67.2 ps short before repair, and a
-5 ps margin ended 0.6 ps short at the same limit. A 5 um halo moved the
-macros away from the ports and left hold repair 50.2 ps short at the limit.
+``mw_seq`` ran on 599acde with ``make pnr UNIT=mw_seq``, on the floorplan
+of ``syn/pnr_seq_macros.tcl`` at the default 40% core and hold margin of
+10 ps. Hold repair after clock tree synthesis found 6,302 endpoints short
+and ended with every endpoint 10 ps or more above zero after 8,424 buffers,
+about 200 under the flow's limit. Global routing ended with no overflow, and
+the repair after it added 742 buffers. Detailed routing left no DRC
+violation, every instance is on both grids, and setup and the slow corner's
+hold are met, but hold fails at the fast corner. The write data pins of the
+table store macros end short, the worst by 15.1 ps from
+``s_tbl_rsp_data[179]`` to ``wdata_in[41]`` of macro ``g_w[3]``, with a hold
+TNS of -92.2 ps. These paths had been repaired to 10 ps after global
+routing, so detailed routing moved them by about 25 ps. On the worst one
+the macro's ``wclk`` is driven by a leaf buffer that carries four macro
+clock pins (102 fF) and arrives with a slew of 48.9 ps.
+
+A second run kept that layout up to clock tree synthesis and raised the
+margin of the repair after global routing alone to 35 ps, through the flow's
+``PRE_GLOBAL_ROUTE_TCL`` hook. The repair found 8,510 endpoints under the
+margin and spent 1,987 buffers on its first 670 of them in about five
+minutes. At that rate it would have passed the flow's limit of buffers after
+about an hour, so the run was stopped, and the setting was not kept in
+``syn/config.mk``. A larger margin for the whole unit stops the repair after
+clock tree synthesis at the same limit, because 10 ps already takes nearly
+all of it. The flow has no margin for the macro pins alone.
+
+Earlier runs of ``mw_seq`` on 02b2e02 placed the macros with the flow's
+macro placer. On the default 40% core hold repair after clock tree synthesis
+stopped at the flow's limit of hold buffers (``RSZ-0060``) with the write
+data pins of the table store 67.2 ps short before repair. On a 30% core the
+repair passed with a 5 ps margin, but global routing ended with 59
+overflows (``GRT-0116``) in the 2 um channels between the core edge and the
+two macros whose pin edge faced it, where the ports also enter.
 
 Hold repair after clock tree synthesis inserted 874 buffers in the adder,
 868 in the multiplier, 1,119 in the large y buffer bank, 998 in the small
