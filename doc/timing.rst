@@ -1110,6 +1110,36 @@ and tap cells included.
      - 17,733, 41.6%
      - 5.8, 9.2
      - afcf5e3
+   * - ``mw_rd_mgr``
+     - Large
+     - Met
+     - 14,399
+     - 0
+     - 404.8, 699.3
+     - 57.2, 12.0
+     - 3,766, 47.7%
+     - 1.73, 2.73
+     - ca97306
+   * - ``mw_cmd``
+     - Small
+     - Met
+     - 26,562
+     - 0
+     - 168.3, 585.7
+     - 54.4, 8.4
+     - 7,819, 45.1%
+     - 3.06, 4.83
+     - ca97306
+   * - ``mw_wr_mgr``
+     - Small
+     - Failed in hold repair (``RSZ-0060``)
+     -
+     - 0
+     -
+     -
+     -
+     -
+     - ca97306
 
 afcf5e3 is the release tree 02b2e02 with the two changes to
 ``syn/config.mk`` described above, the small x buffer bank's 20% utilization
@@ -1119,6 +1149,29 @@ Each run on it was started with ``make pnr UNIT=<unit>`` and
 0 ps in each met run. ``mw_cmd`` is laid out with ``mw_pwr`` and the
 Q-channel synchronizer and no clock gate. Its worst setup path runs from
 ``s_apb_paddr[5]`` to ``s_apb_prdata[23]`` and passes both port budgets.
+
+ca97306 holds the transfer watchdog of ``mw_cmd`` and the stop input of
+``mw_wr_mgr`` (360e838), with ``mw_rd_mgr`` as in the release. Its runs were
+started one at a time, each with ``NUM_CORES=4`` and with no setting added
+for them, as ``make pnr UNIT=mw_rd_mgr``,
+``make pnr UNIT=mw_cmd BUILD_KIND=small`` and
+``make pnr UNIT=mw_wr_mgr BUILD_KIND=small``. In both met runs the TNS of
+both corners is 0 ps and detailed routing left no DRC violation. The small
+build's ``mw_cmd`` holds ``mw_pwr``, and its worst setup path runs from
+``s_apb_paddr[2]`` to ``s_apb_prdata[11]``.
+
+The small build's write manager keeps the 5 ps hold margin of the large one
+and fails hold repair after clock tree synthesis at the flow's limit of
+buffers (``RSZ-0060``). The repair found 1,909 endpoints short, the worst
+by 34.3 ps, and when it stopped after 2,359 buffers every endpoint was 1.1 ps
+or more above zero, short of the margin. The run stopped there after 3 min
+and 0.6 GB and was not run a second time.
+
+The small build's ``mw_racc`` was started on ca97306 with
+``make pnr UNIT=mw_racc BUILD_KIND=small`` and stopped in global placement,
+because the time left was too short. Its floorplan holds 57,645 instances,
+as many as the large build's, so its run would take about as long as the
+large one and about 17.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1153,6 +1206,21 @@ Q-channel synchronizer and no clock gate. Its worst setup path runs from
      - 73, alone with four threads
      - 17.5
      - not recorded
+   * - ``mw_rd_mgr``
+     - Large
+     - 15, alone with four threads
+     - 4.9
+     - 2,377, none
+   * - ``mw_cmd``
+     - Small
+     - 29, alone with four threads
+     - 8.5
+     - 2,562, 2
+   * - ``mw_wr_mgr``
+     - Small
+     - 3, to the failure
+     - 0.6
+     - 2,359, not reached
 
 The other four runs were started together with the first run of
 ``mw_racc``, two threads each (``NUM_CORES=2``) on four shared cores, so
@@ -1513,14 +1581,17 @@ release RTL (afcf5e3) and were not run again with the watchdog.
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
-multiplier, the y buffer bank and the x buffer bank of both builds, the write
-manager, ``mw_cmd`` and ``mw_racc`` are laid out, and the x buffer bank
-holds the SECDED words without their encoder and decoder. ``mw_seq`` fails in global
-routing or in hold repair (see Layout results). ``mw_decode``, ``mw_comb``,
-``mw_xbuf``, ``mw_ybuf``, ``mw_fetch`` and both top levels do not fit the
-machine. ``mw_lane``, ``mw_rd_mgr``, ``mw_pwr`` alone, the x buffer replica
-and lane, the SECDED units alone and every unit of the small build but the
-adder, the multiplier and the buffer banks were not run.
+multiplier, the y buffer bank and the x buffer bank of both builds, the large
+build's write manager, ``mw_cmd``, ``mw_racc`` and ``mw_rd_mgr``, and the
+small build's ``mw_cmd`` and write manager are laid out, and the x buffer
+bank holds the SECDED words without their encoder and decoder. The large
+build's ``mw_cmd`` and write manager were laid out on the release RTL,
+before the transfer watchdog. ``mw_seq`` routes but fails hold at the fast
+corner (see Layout results). ``mw_decode``, ``mw_comb``, ``mw_xbuf``,
+``mw_ybuf``, ``mw_fetch`` and both top levels of the large build do not fit
+the machine. ``mw_lane``, ``mw_pwr`` alone, the x buffer replica and lane,
+the SECDED units alone and the small build's ``mw_seq``, ``mw_rd_mgr``,
+``mw_decode``, ``mw_racc`` and ``mw_comb`` were not run to the end.
 
 The large build is not simulated at gate level.
 
