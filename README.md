@@ -200,17 +200,20 @@ the commit given with each.
 | `mw_xbuf_bank` | Large | Met | 5,919 cells and 12 macros, setup 1,103.8 ps (WC) and 1,429.2 ps (BC), hold 78.8 and 14.0 ps, 31.6% utilization, 14.7 and 14.9 mW | 34dc8db |
 | `mw_xbuf_bank` | Small | Met | 3,925 cells and 6 macros, setup 1,355.2 ps (WC) and 1,539.3 ps (BC), hold 91.1 and 7.7 ps, 21.4% utilization, 7.41 and 7.51 mW | afcf5e3 |
 | `mw_cmd` | Large | Met | 35,998 cells, with `mw_pwr` and the Q-channel synchronizer and no clock gate, setup 144.5 ps (WC) and 564.7 ps (BC), hold 49.7 and 5.5 ps, 44.0% utilization, 4.29 and 6.77 mW | afcf5e3 |
-| `mw_cmd` | Small | Not laid out | 20,948 cells in the small build's whole run, not run | 3f31e02 |
+| `mw_cmd` | Small | Met | 26,562 cells, with `mw_pwr` and the transfer watchdog, setup 168.3 ps (WC) and 585.7 ps (BC), hold 54.4 and 8.4 ps, 45.1% utilization, 3.06 and 4.83 mW | ca97306 |
 | `mw_pwr` | Large, small | Not laid out | 467 cells (37a4229), inside `u_cmd` in the small build, not run | |
-| `mw_seq` | Large, small | Not laid out | 37,896 cells and 6 macros (large), failed in hold repair or global routing (known issue). 31,395 cells in the small build's whole run (3f31e02), not run | 02b2e02 with the settings in the timing guide |
-| `mw_rd_mgr` | Large, small | Not laid out | 10,268 cells (37a4229) and 9,987 (d8841a7), not run | |
+| `mw_seq` | Large | Failed after two attempts | 52,234 cells and 6 macros, routed with no DRC violation, setup 520.3 ps (WC) and 737.3 ps (BC), hold 48.1 ps (WC) and -15.1 ps (BC) on the table store macros' write data pins, 47.4% utilization, 24.3 and 30.5 mW (known issue) | 599acde |
+| `mw_seq` | Small | Not laid out | 31,395 cells in the small build's whole run (3f31e02), not run for lack of time | |
+| `mw_rd_mgr` | Large | Met | 14,399 cells, setup 404.8 ps (WC) and 699.3 ps (BC), hold 57.2 and 12.0 ps, 47.7% utilization, 1.73 and 2.73 mW | ca97306 |
+| `mw_rd_mgr` | Small | Not laid out | 9,987 cells (d8841a7), not run for lack of time | |
 | `mw_wr_mgr` | Large | Met | 14,142 cells, setup 624.7 ps (WC) and 808.7 ps (BC), hold 39.4 and 0.6 ps, 47.7% utilization, 2.29 and 3.65 mW | afcf5e3 |
-| `mw_wr_mgr` | Small | Not laid out | 10,497 cells, not run | d8841a7 |
-| `mw_decode` | Large, small | Not laid out | 136,571 cells (1a634d7), past the memory of the machine, and 30,881 (d8841a7), not run | |
-| `mw_lane` | Large, small | Not laid out | 46,679 cells (35f907d) and 46,401 (d8841a7) with its multiplier, not run | |
+| `mw_wr_mgr` | Small | Failed in hold repair | 10,442 instances at floorplan, with the stop input. Hold repair after clock tree synthesis stopped at the flow's limit of 2,359 buffers (`RSZ-0060`) with every endpoint 1.1 ps or more above zero, short of the 5 ps margin, one run | ca97306 |
+| `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | |
+| `mw_decode` | Small | Not laid out | 30,881 cells (d8841a7), not run for lack of time | |
+| `mw_lane` | Large, small | Not laid out | 46,679 cells (35f907d) and 46,401 (d8841a7) with its multiplier, not run for lack of time | |
 | `mw_racc` | Large | Met | 59,542 cells, setup 440.8 ps (WC) and 780.7 ps (BC), hold 42.9 and 3.4 ps, 41.6% utilization, 5.84 and 9.19 mW, 17.5 GB at its peak | afcf5e3 |
-| `mw_racc` | Small | Not laid out | Not run | |
-| `mw_comb` | Large, small | Not laid out | 309,155 cells (f8751bf) and 62,522 (d8841a7), past the memory of the machine | |
+| `mw_racc` | Small | Not laid out | 57,645 instances at floorplan, as many as the large build's, stopped in global placement because its run of about 73 min and 17.5 GB did not fit the time left | ca97306 |
+| `mw_comb` | Large, small | Not laid out | 309,155 cells (f8751bf), past the memory of the machine, and 62,522 (d8841a7), above the 59,542 of `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, not run for lack of time | |
 | `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | |
 | `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | |
 | `mw_fetch` | Large, small | Not laid out | 384,599 cells (9490dca) and 108,419 (d8841a7), past the memory of the machine | |
@@ -226,7 +229,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Layout incomplete | The adder, the multiplier, the y and x buffer banks of both builds, and the large build's `mw_wr_mgr`, `mw_cmd` and `mw_racc` are laid out and met. `mw_wr_mgr` meets with a 5 ps hold repair margin and ends 0.6 ps above zero at the fast corner. `mw_seq` fails hold repair after clock tree synthesis at the flow's limit of hold buffers (`RSZ-0060`) on a 40% core, and on a 30% core its hold repair passes but global routing ends with 59 overflows around the two table store macros whose pins face the core edge (`GRT-0116`), also with `-allow_congestion`, which the flow's incremental routing after repair does not read. Larger units do not fit the machine's memory, and the other units were not run. |
+| Layout incomplete | The adder, the multiplier, the y and x buffer banks of both builds, the large build's `mw_wr_mgr`, `mw_cmd`, `mw_racc` and `mw_rd_mgr`, and the small build's `mw_cmd` are laid out and met. The large build's `mw_wr_mgr` and `mw_cmd` were laid out on the release RTL, before the transfer watchdog. `mw_wr_mgr` meets with a 5 ps hold repair margin and ends 0.6 ps above zero at the fast corner, and in the small build the same margin stops hold repair after clock tree synthesis at the flow's limit of buffers (`RSZ-0060`). `mw_seq`, with its table store macros placed by `syn/pnr_seq_macros.tcl`, routes with no overflow and no DRC violation but ends 15.1 ps short of hold at the fast corner on the macros' write data pins. A larger hold margin for the whole unit takes more buffers than the flow allows, and the flow has no margin for the macro pins alone. Larger units do not fit the machine's memory. `mw_lane` and the small build's `mw_seq`, `mw_rd_mgr`, `mw_decode`, `mw_racc` and `mw_comb` were not run to the end for lack of time, and the other units were not run. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, which would bring the two-core CI to about 80 minutes. That sum was not measured, so coverage was left out of `.ci/run` for this release. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
