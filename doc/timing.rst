@@ -1111,7 +1111,7 @@ and tap cells included.
      - 5.8, 9.2
      - afcf5e3
    * - ``mw_rd_mgr``
-     - Large
+     - Both
      - Met
      - 14,399
      - 0
@@ -1153,12 +1153,13 @@ Q-channel synchronizer and no clock gate. Its worst setup path runs from
 ca97306 holds the transfer watchdog of ``mw_cmd`` and the stop input of
 ``mw_wr_mgr`` (360e838), with ``mw_rd_mgr`` as in the release. Its runs were
 started one at a time, each with ``NUM_CORES=4`` and with no setting added
-for them, as ``make pnr UNIT=mw_rd_mgr``,
-``make pnr UNIT=mw_cmd BUILD_KIND=small`` and
-``make pnr UNIT=mw_wr_mgr BUILD_KIND=small``. In both met runs the TNS of
+for them, as ``make pnr UNIT=mw_rd_mgr`` with and without
+``BUILD_KIND=small``, ``make pnr UNIT=mw_cmd BUILD_KIND=small`` and
+``make pnr UNIT=mw_wr_mgr BUILD_KIND=small``. In the met runs the TNS of
 both corners is 0 ps and detailed routing left no DRC violation. The small
 build's ``mw_cmd`` holds ``mw_pwr``, and its worst setup path runs from
-``s_apb_paddr[2]`` to ``s_apb_prdata[11]``.
+``s_apb_paddr[2]`` to ``s_apb_prdata[11]``. Both builds' runs of
+``mw_rd_mgr`` gave the same figures, because no build parameter reaches it.
 
 The small build's write manager keeps the 5 ps hold margin of the large one
 and fails hold repair after clock tree synthesis at the flow's limit of
@@ -1207,7 +1208,7 @@ large one and about 17.5 GB.
      - 17.5
      - not recorded
    * - ``mw_rd_mgr``
-     - Large
+     - Both
      - 15, alone with four threads
      - 4.9
      - 2,377, none
@@ -1582,16 +1583,17 @@ release RTL (afcf5e3) and were not run again with the watchdog.
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
 multiplier, the y buffer bank and the x buffer bank of both builds, the large
-build's write manager, ``mw_cmd``, ``mw_racc`` and ``mw_rd_mgr``, and the
-small build's ``mw_cmd`` and write manager are laid out, and the x buffer
+build's write manager, ``mw_cmd`` and ``mw_racc``, ``mw_rd_mgr`` of both
+builds and the small build's ``mw_cmd`` are laid out, and the x buffer
 bank holds the SECDED words without their encoder and decoder. The large
 build's ``mw_cmd`` and write manager were laid out on the release RTL,
 before the transfer watchdog. ``mw_seq`` routes but fails hold at the fast
 corner (see Layout results). ``mw_decode``, ``mw_comb``, ``mw_xbuf``,
 ``mw_ybuf``, ``mw_fetch`` and both top levels of the large build do not fit
 the machine. ``mw_lane``, ``mw_pwr`` alone, the x buffer replica and lane,
-the SECDED units alone and the small build's ``mw_seq``, ``mw_rd_mgr``,
-``mw_decode``, ``mw_racc`` and ``mw_comb`` were not run to the end.
+the SECDED units alone and the small build's ``mw_seq``, ``mw_decode``,
+``mw_racc`` and ``mw_comb`` were not run to the end, and the small build's
+write manager fails hold repair.
 
 The large build is not simulated at gate level.
 

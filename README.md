@@ -204,8 +204,7 @@ the commit given with each.
 | `mw_pwr` | Large, small | Not laid out | 467 cells (37a4229), inside `u_cmd` in the small build, not run | |
 | `mw_seq` | Large | Failed after two attempts | 52,234 cells and 6 macros, routed with no DRC violation, setup 520.3 ps (WC) and 737.3 ps (BC), hold 48.1 ps (WC) and -15.1 ps (BC) on the table store macros' write data pins, 47.4% utilization, 24.3 and 30.5 mW (known issue) | 599acde |
 | `mw_seq` | Small | Not laid out | 31,395 cells in the small build's whole run (3f31e02), not run for lack of time | |
-| `mw_rd_mgr` | Large | Met | 14,399 cells, setup 404.8 ps (WC) and 699.3 ps (BC), hold 57.2 and 12.0 ps, 47.7% utilization, 1.73 and 2.73 mW | ca97306 |
-| `mw_rd_mgr` | Small | Not laid out | 9,987 cells (d8841a7), not run for lack of time | |
+| `mw_rd_mgr` | Both | Met | 14,399 cells, setup 404.8 ps (WC) and 699.3 ps (BC), hold 57.2 and 12.0 ps, 47.7% utilization, 1.73 and 2.73 mW, the same in both builds' runs | ca97306 |
 | `mw_wr_mgr` | Large | Met | 14,142 cells, setup 624.7 ps (WC) and 808.7 ps (BC), hold 39.4 and 0.6 ps, 47.7% utilization, 2.29 and 3.65 mW | afcf5e3 |
 | `mw_wr_mgr` | Small | Failed in hold repair | 10,442 instances at floorplan, with the stop input. Hold repair after clock tree synthesis stopped at the flow's limit of 2,359 buffers (`RSZ-0060`) with every endpoint 1.1 ps or more above zero, short of the 5 ps margin, one run | ca97306 |
 | `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | |
@@ -229,7 +228,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Layout incomplete | The adder, the multiplier, the y and x buffer banks of both builds, the large build's `mw_wr_mgr`, `mw_cmd`, `mw_racc` and `mw_rd_mgr`, and the small build's `mw_cmd` are laid out and met. The large build's `mw_wr_mgr` and `mw_cmd` were laid out on the release RTL, before the transfer watchdog. `mw_wr_mgr` meets with a 5 ps hold repair margin and ends 0.6 ps above zero at the fast corner, and in the small build the same margin stops hold repair after clock tree synthesis at the flow's limit of buffers (`RSZ-0060`). `mw_seq`, with its table store macros placed by `syn/pnr_seq_macros.tcl`, routes with no overflow and no DRC violation but ends 15.1 ps short of hold at the fast corner on the macros' write data pins. A larger hold margin for the whole unit takes more buffers than the flow allows, and the flow has no margin for the macro pins alone. Larger units do not fit the machine's memory. `mw_lane` and the small build's `mw_seq`, `mw_rd_mgr`, `mw_decode`, `mw_racc` and `mw_comb` were not run to the end for lack of time, and the other units were not run. |
+| Layout incomplete | The adder, the multiplier, the y and x buffer banks of both builds, `mw_rd_mgr` of both builds, the large build's `mw_wr_mgr`, `mw_cmd` and `mw_racc`, and the small build's `mw_cmd` are laid out and met. The large build's `mw_wr_mgr` and `mw_cmd` were laid out on the release RTL, before the transfer watchdog. `mw_wr_mgr` meets with a 5 ps hold repair margin and ends 0.6 ps above zero at the fast corner, and in the small build the same margin stops hold repair after clock tree synthesis at the flow's limit of buffers (`RSZ-0060`). `mw_seq`, with its table store macros placed by `syn/pnr_seq_macros.tcl`, routes with no overflow and no DRC violation but ends 15.1 ps short of hold at the fast corner on the macros' write data pins. A larger hold margin for the whole unit takes more buffers than the flow allows, and the flow has no margin for the macro pins alone. Larger units do not fit the machine's memory. `mw_lane` and the small build's `mw_seq`, `mw_decode`, `mw_racc` and `mw_comb` were not run to the end for lack of time, and the other units were not run. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, which would bring the two-core CI to about 80 minutes. That sum was not measured, so coverage was left out of `.ci/run` for this release. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
