@@ -1577,8 +1577,9 @@ run again on caf3bb2, so in the large build the stop net from ``mw_cmd`` to
 the fetch and the write manager is timed only at the ports of the unit runs.
 The top level with black boxes ran on ed34d55, which lacks the read burst
 framing of ``mw_rd_mgr``, the write counters of ``mw_wr_mgr`` stepped as one
-sum and the watchdog. The layouts of ``mw_cmd`` and ``mw_wr_mgr`` are of the
-release RTL (afcf5e3) and were not run again with the watchdog.
+sum and the watchdog. The large build's layouts of ``mw_cmd`` and ``mw_wr_mgr``
+are of the release RTL (afcf5e3), and only the small build's were run with
+the watchdog (ca97306).
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
