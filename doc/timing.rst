@@ -230,6 +230,18 @@ channels between them fit the core with room for the cells. Every other unit
 is placed at 40% and 0.55, ``mw_seq`` with its six register file macros
 included.
 
+The table store of ``mw_seq`` holds its beats in six ``fakeregfile_32x46``
+macros (6.08 by 16.8 um, pins on one long edge), whose write data come
+straight from the ports. The flow's macro placer put two of
+them with their pin edges to the core edge, where the ports also enter.
+``syn/pnr_seq_macros.tcl`` therefore places them in two columns of three at
+the centre of the core, the left column mirrored so that both pin edges face
+a 20 um channel that carries the 256-bit beat bus. Rows are two halos apart.
+Every core edge is left to the 3,778 ports. A first version backed the
+columns onto the left and right core edges and kept the ports off the edge
+beside them, but the pin placer then found 3,594 positions for the 3,778
+ports (``PPL-0024``).
+
 The small build's x buffer bank is placed at 20% instead. At 30% its core is
 85 um square, which holds one row of its six 42 um macros, while six columns
 with their channels need 100 um, and ``syn/pnr_macros.tcl`` stops with an
@@ -1080,14 +1092,14 @@ and tap cells included.
      - afcf5e3
    * - ``mw_seq``
      - Large
-     - Failed in global routing (59 overflows)
-     - 50,761 after clock tree synthesis
+     - Failed, hold at BC
+     - 52,234
      - 6
-     -
-     -
-     - 20,718, 35.0%
-     -
-     - 02b2e02, settings below
+     - 520.3, 737.3
+     - 48.1, -15.1
+     - 15,520, 47.4%
+     - 24.3, 30.5
+     - 599acde
    * - ``mw_racc``
      - Large
      - Met
@@ -1098,6 +1110,36 @@ and tap cells included.
      - 17,733, 41.6%
      - 5.8, 9.2
      - afcf5e3
+   * - ``mw_rd_mgr``
+     - Both
+     - Met
+     - 14,399
+     - 0
+     - 404.8, 699.3
+     - 57.2, 12.0
+     - 3,766, 47.7%
+     - 1.73, 2.73
+     - ca97306
+   * - ``mw_cmd``
+     - Small
+     - Met
+     - 26,562
+     - 0
+     - 168.3, 585.7
+     - 54.4, 8.4
+     - 7,819, 45.1%
+     - 3.06, 4.83
+     - ca97306
+   * - ``mw_wr_mgr``
+     - Small
+     - Failed in hold repair (``RSZ-0060``)
+     -
+     - 0
+     -
+     -
+     -
+     -
+     - ca97306
 
 afcf5e3 is the release tree 02b2e02 with the two changes to
 ``syn/config.mk`` described above, the small x buffer bank's 20% utilization
@@ -1107,6 +1149,30 @@ Each run on it was started with ``make pnr UNIT=<unit>`` and
 0 ps in each met run. ``mw_cmd`` is laid out with ``mw_pwr`` and the
 Q-channel synchronizer and no clock gate. Its worst setup path runs from
 ``s_apb_paddr[5]`` to ``s_apb_prdata[23]`` and passes both port budgets.
+
+ca97306 holds the transfer watchdog of ``mw_cmd`` and the stop input of
+``mw_wr_mgr`` (360e838), with ``mw_rd_mgr`` as in the release. Its runs were
+started one at a time, each with ``NUM_CORES=4`` and with no setting added
+for them, as ``make pnr UNIT=mw_rd_mgr`` with and without
+``BUILD_KIND=small``, ``make pnr UNIT=mw_cmd BUILD_KIND=small`` and
+``make pnr UNIT=mw_wr_mgr BUILD_KIND=small``. In the met runs the TNS of
+both corners is 0 ps and detailed routing left no DRC violation. The small
+build's ``mw_cmd`` holds ``mw_pwr``, and its worst setup path runs from
+``s_apb_paddr[2]`` to ``s_apb_prdata[11]``. Both builds' runs of
+``mw_rd_mgr`` gave the same figures, because no build parameter reaches it.
+
+The small build's write manager keeps the 5 ps hold margin of the large one
+and fails hold repair after clock tree synthesis at the flow's limit of
+buffers (``RSZ-0060``). The repair found 1,909 endpoints short, the worst
+by 34.3 ps, and when it stopped after 2,359 buffers every endpoint was 1.1 ps
+or more above zero, short of the margin. The run stopped there after 3 min
+and 0.6 GB and was not run a second time.
+
+The small build's ``mw_racc`` was started on ca97306 with
+``make pnr UNIT=mw_racc BUILD_KIND=small`` and stopped in global placement,
+because the time left was too short. Its floorplan holds 57,645 instances,
+as many as the large build's, so its run would take about as long as the
+large one and about 17.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1133,14 +1199,29 @@ Q-channel synchronizer and no clock gate. Its worst setup path runs from
      - 2,543, 8
    * - ``mw_seq``
      - Large
-     - 66, to the failure
-     - 1.5
-     - 7,956, none
+     - 68, alone with four threads
+     - 15.2
+     - 8,424, 742
    * - ``mw_racc``
      - Large
      - 73, alone with four threads
      - 17.5
      - not recorded
+   * - ``mw_rd_mgr``
+     - Both
+     - 15, alone with four threads
+     - 4.9
+     - 2,377, none
+   * - ``mw_cmd``
+     - Small
+     - 29, alone with four threads
+     - 8.5
+     - 2,562, 2
+   * - ``mw_wr_mgr``
+     - Small
+     - 3, to the failure
+     - 0.6
+     - 2,359, not reached
 
 The other four runs were started together with the first run of
 ``mw_racc``, two threads each (``NUM_CORES=2``) on four shared cores, so
@@ -1152,25 +1233,38 @@ above 4 GB was reached in detailed routing.
 ``mw_cmd`` left the machine no free memory. Its figures above are of a second
 run alone with ``NUM_CORES=4``, whose detailed routing peaked at 17.5 GB.
 
-``mw_seq`` ran on 02b2e02 with these settings for
-``mw_seq`` alone: 30% utilization and a density of 0.50, a hold margin of
-5 ps, and ``-allow_congestion`` added to the flow's global routing
-arguments (``GLOBAL_ROUTE_ARGS``). None of them is in ``syn/config.mk``.
-Hold repair after clock tree synthesis found 5,931 endpoints short and
-ended with every endpoint 5.0 ps or more above zero after 7,956 buffers,
-and the worst setup slack was 386.6 ps. Global routing then ended with 59
-overflows on M2 to M7, as in the run before without ``-allow_congestion``. The flow's incremental
-routing after the repair of the design does not read ``GLOBAL_ROUTE_ARGS``,
-so the run stopped there with ``[ERROR GRT-0116] Global routing finished
-with congestion`` and never reached detailed routing. In the run before, the overflows lay in
-the 2 um channels between the core edge and the two macros whose pin edge
-faces it, where the unit's ports also enter, and over the macro columns. On
-the default 40% core ``mw_seq`` fails hold repair after clock tree
-synthesis with ``RSZ-0060`` (the flow's limit of hold buffers, 20% of the
-instances). Its worst endpoints are the write data pins of the table
-store's ``fakeregfile_32x46`` macros, 67.2 ps short before repair, and a
-5 ps margin ended 0.6 ps short at the same limit. A 5 um halo moved the
-macros away from the ports and left hold repair 50.2 ps short at the limit.
+``mw_seq`` ran on 599acde with ``make pnr UNIT=mw_seq``, on the floorplan
+of ``syn/pnr_seq_macros.tcl`` at the default 40% core and hold margin of
+10 ps. Hold repair after clock tree synthesis found 6,302 endpoints short
+and ended with every endpoint 10 ps or more above zero after 8,424 buffers,
+about 200 under the flow's limit. Global routing ended with no overflow, and
+the repair after it added 742 buffers. Detailed routing left no DRC
+violation, every instance is on both grids, and setup and the slow corner's
+hold are met, but hold fails at the fast corner. The write data pins of the
+table store macros end short, the worst by 15.1 ps from
+``s_tbl_rsp_data[179]`` to ``wdata_in[41]`` of macro ``g_w[3]``, with a hold
+TNS of -92.2 ps. These paths had been repaired to 10 ps after global
+routing, so detailed routing moved them by about 25 ps. On the worst one
+the macro's ``wclk`` is driven by a leaf buffer that carries four macro
+clock pins (102 fF) and arrives with a slew of 48.9 ps.
+
+A second run kept that layout up to clock tree synthesis and raised the
+margin of the repair after global routing alone to 35 ps, through the flow's
+``PRE_GLOBAL_ROUTE_TCL`` hook. The repair found 8,510 endpoints under the
+margin and spent 1,987 buffers on its first 670 of them in about five
+minutes. At that rate it would have passed the flow's limit of buffers after
+about an hour, so the run was stopped, and the setting was not kept in
+``syn/config.mk``. A larger margin for the whole unit stops the repair after
+clock tree synthesis at the same limit, because 10 ps already takes nearly
+all of it. The flow has no margin for the macro pins alone.
+
+Earlier runs of ``mw_seq`` on 02b2e02 placed the macros with the flow's
+macro placer. On the default 40% core hold repair after clock tree synthesis
+stopped at the flow's limit of hold buffers (``RSZ-0060``) with the write
+data pins of the table store 67.2 ps short before repair. On a 30% core the
+repair passed with a 5 ps margin, but global routing ended with 59
+overflows (``GRT-0116``) in the 2 um channels between the core edge and the
+two macros whose pin edge faced it, where the ports also enter.
 
 Hold repair after clock tree synthesis inserted 874 buffers in the adder,
 868 in the multiplier, 1,119 in the large y buffer bank, 998 in the small
@@ -1483,19 +1577,24 @@ run again on caf3bb2, so in the large build the stop net from ``mw_cmd`` to
 the fetch and the write manager is timed only at the ports of the unit runs.
 The top level with black boxes ran on ed34d55, which lacks the read burst
 framing of ``mw_rd_mgr``, the write counters of ``mw_wr_mgr`` stepped as one
-sum and the watchdog. The layouts of ``mw_cmd`` and ``mw_wr_mgr`` are of the
-release RTL (afcf5e3) and were not run again with the watchdog.
+sum and the watchdog. The large build's layouts of ``mw_cmd`` and ``mw_wr_mgr``
+are of the release RTL (afcf5e3), and only the small build's were run with
+the watchdog (ca97306).
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Only the adder, the
-multiplier, the y buffer bank and the x buffer bank of both builds, the write
-manager, ``mw_cmd`` and ``mw_racc`` are laid out, and the x buffer bank
-holds the SECDED words without their encoder and decoder. ``mw_seq`` fails in global
-routing or in hold repair (see Layout results). ``mw_decode``, ``mw_comb``,
-``mw_xbuf``, ``mw_ybuf``, ``mw_fetch`` and both top levels do not fit the
-machine. ``mw_lane``, ``mw_rd_mgr``, ``mw_pwr`` alone, the x buffer replica
-and lane, the SECDED units alone and every unit of the small build but the
-adder, the multiplier and the buffer banks were not run.
+multiplier, the y buffer bank and the x buffer bank of both builds, the large
+build's write manager, ``mw_cmd`` and ``mw_racc``, ``mw_rd_mgr`` of both
+builds and the small build's ``mw_cmd`` are laid out, and the x buffer
+bank holds the SECDED words without their encoder and decoder. The large
+build's ``mw_cmd`` and write manager were laid out on the release RTL,
+before the transfer watchdog. ``mw_seq`` routes but fails hold at the fast
+corner (see Layout results). ``mw_decode``, ``mw_comb``, ``mw_xbuf``,
+``mw_ybuf``, ``mw_fetch`` and both top levels of the large build do not fit
+the machine. ``mw_lane``, ``mw_pwr`` alone, the x buffer replica and lane,
+the SECDED units alone and the small build's ``mw_seq``, ``mw_decode``,
+``mw_racc`` and ``mw_comb`` were not run to the end, and the small build's
+write manager fails hold repair.
 
 The large build is not simulated at gate level.
 
