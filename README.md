@@ -159,7 +159,7 @@ as such where they stand.
 | Synthesis, whole small build | No negative slack at 2,500 ps | 926,893 cells, 208 macros, WNS 0, register 724.9 ps, port 500.9 ps, clock gates 772.9 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
-| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Nine unit layouts met, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
+| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Eleven unit layouts met, `mw_seq` and the small build's `mw_wr_mgr` fail, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 33 minutes 55 seconds (120 CPU-minutes of recipes) in a clean clone with an empty HOME and compiler cache, on a machine shared with a coverage run, a regression and a layout | `.ci/run` | ff14bc4 |
@@ -212,13 +212,13 @@ the commit given with each.
 | `mw_ybuf_bank` | Small | Met | 6,725 cells and 12 macros, setup 943.6 ps (WC) and 1,493.3 ps (BC), hold 85.4 and 11.4 ps, 31.7% utilization, 15.6 and 16.2 mW | 34dc8db |
 | `mw_xbuf_bank` | Large | Met | 5,919 cells and 12 macros, setup 1,103.8 ps (WC) and 1,429.2 ps (BC), hold 78.8 and 14.0 ps, 31.6% utilization, 14.7 and 14.9 mW | 34dc8db |
 | `mw_xbuf_bank` | Small | Met | 3,925 cells and 6 macros, setup 1,355.2 ps (WC) and 1,539.3 ps (BC), hold 91.1 and 7.7 ps, 21.4% utilization, 7.41 and 7.51 mW | afcf5e3 |
-| `mw_cmd` | Large | Met | 35,998 cells, with `mw_pwr` and the Q-channel synchronizer and no clock gate, setup 144.5 ps (WC) and 564.7 ps (BC), hold 49.7 and 5.5 ps, 44.0% utilization, 4.29 and 6.77 mW | afcf5e3 |
+| `mw_cmd` | Large | Met on release 1.0's RTL, before the watchdog | 35,998 cells, with `mw_pwr` and the Q-channel synchronizer and no clock gate, setup 144.5 ps (WC) and 564.7 ps (BC), hold 49.7 and 5.5 ps, 44.0% utilization, 4.29 and 6.77 mW | afcf5e3 |
 | `mw_cmd` | Small | Met | 26,562 cells, with `mw_pwr` and the transfer watchdog, setup 168.3 ps (WC) and 585.7 ps (BC), hold 54.4 and 8.4 ps, 45.1% utilization, 3.06 and 4.83 mW | ca97306 |
 | `mw_pwr` | Large, small | Not laid out | 467 cells (37a4229), inside `u_cmd` in the small build, not run | |
-| `mw_seq` | Large | Failed after two attempts | 52,234 cells and 6 macros, routed with no DRC violation, setup 520.3 ps (WC) and 737.3 ps (BC), hold 48.1 ps (WC) and -15.1 ps (BC) on the table store macros' write data pins, 47.4% utilization, 24.3 and 30.5 mW (known issue) | 599acde |
+| `mw_seq` | Large | Failed, one full run and one stopped run on its macro floorplan | 52,234 cells and 6 macros, routed with no DRC violation, setup 520.3 ps (WC) and 737.3 ps (BC), hold 48.1 ps (WC) and -15.1 ps (BC) on the table store macros' write data pins, 47.4% utilization, 24.3 and 30.5 mW (known issue) | 599acde |
 | `mw_seq` | Small | Not laid out | 31,395 cells in the small build's whole run (3f31e02), not run for lack of time | |
 | `mw_rd_mgr` | Both | Met | 14,399 cells, setup 404.8 ps (WC) and 699.3 ps (BC), hold 57.2 and 12.0 ps, 47.7% utilization, 1.73 and 2.73 mW, the same in both builds' runs | ca97306 |
-| `mw_wr_mgr` | Large | Met | 14,142 cells, setup 624.7 ps (WC) and 808.7 ps (BC), hold 39.4 and 0.6 ps, 47.7% utilization, 2.29 and 3.65 mW | afcf5e3 |
+| `mw_wr_mgr` | Large | Met on release 1.0's RTL, before the stop input | 14,142 cells, setup 624.7 ps (WC) and 808.7 ps (BC), hold 39.4 and 0.6 ps, 47.7% utilization, 2.29 and 3.65 mW | afcf5e3 |
 | `mw_wr_mgr` | Small | Failed in hold repair | 10,442 instances at floorplan, with the stop input. Hold repair after clock tree synthesis stopped at the flow's limit of 2,359 buffers (`RSZ-0060`) with every endpoint 1.1 ps or more above zero, short of the 5 ps margin, one run | ca97306 |
 | `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | |
 | `mw_decode` | Small | Not laid out | 30,881 cells (d8841a7), not run for lack of time | |
