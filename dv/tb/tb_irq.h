@@ -5,7 +5,6 @@
 
 #include <algorithm>
 #include <cstdint>
-#include <cstdio>
 #include <string>
 #include <vector>
 
@@ -125,8 +124,8 @@ class RecordIrq {
     // After a fatal stop a late response changes no register, so its bits may be missing
     bool bits_ok = fatal ? (found & ~want) == 0 : found == want;
     if (!bits_ok)
-      sim_.fail("IRQ_STATUS reads " + hex_text(value) + " at cycle " + std::to_string(read.end_cycle) + " after " +
-                record_name(index) + ", expected DONE and ERROR to read " + hex_text(want));
+      sim_.fail("IRQ_STATUS reads " + hex(value) + " at cycle " + std::to_string(read.end_cycle) + " after " +
+                record_name(index) + ", expected DONE and ERROR to read " + hex(want));
 
     // The pin rises for an enabled bit of this record and stays low otherwise
     bool other = (value & enabled & ~(MW_IRQ_DONE | MW_IRQ_ERROR)) != 0;
@@ -161,20 +160,14 @@ class RecordIrq {
   void check_clear(const ApbTransfer &read) {
     size_t index = static_cast<size_t>(judged_);
     if (read.rdata & cleared_)
-      sim_.fail("IRQ_STATUS reads " + hex_text(read.rdata) + " at cycle " + std::to_string(read.end_cycle) +
-                " after writing " + hex_text(cleared_) + " to clear the bits of " + record_name(index));
+      sim_.fail("IRQ_STATUS reads " + hex(read.rdata) + " at cycle " + std::to_string(read.end_cycle) +
+                " after writing " + hex(cleared_) + " to clear the bits of " + record_name(index));
     close();
   }
 
   void close() {
     judged_++;
     state_ = kIdle;
-  }
-
-  static std::string hex_text(uint64_t value) {
-    char text[24];
-    std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
-    return text;
   }
 
   Sim &sim_;

@@ -3,17 +3,6 @@
 #include "tb_monitor.h"
 
 #include <algorithm>
-#include <sstream>
-
-namespace {
-
-std::string hex(uint64_t value) {
-  std::ostringstream text;
-  text << "0x" << std::hex << value;
-  return text.str();
-}
-
-}  // namespace
 
 JobMonitor::JobMonitor(Sim &sim, const CaseSetup &setup, unsigned error_grace)
     : sim_(sim),

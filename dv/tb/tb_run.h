@@ -9,7 +9,6 @@
 #include <cstring>
 #include <fstream>
 #include <functional>
-#include <sstream>
 #include <string>
 #include <vector>
 
@@ -54,12 +53,6 @@ static const uint64_t kIrqCycles = RecordIrq::kRiseCycles;
 
 // Cycles between the STATUS reads that watch a held read
 static const uint64_t kHoldPoll = 4;
-
-inline std::string hex(uint64_t value) {
-  std::ostringstream text;
-  text << "0x" << std::hex << value;
-  return text.str();
-}
 
 // Write a register while a Q-channel request falls the given number of cycles from the access phase
 inline void write_with_request(Sim &sim, uint32_t addr, uint32_t data, int offset, const std::string &what) {

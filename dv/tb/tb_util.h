@@ -123,4 +123,11 @@ struct JsonValue {
 
 bool parse_json_file(const std::string &path, JsonValue &root, std::string &error);
 
+// Format a value as 0x-prefixed hexadecimal
+inline std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
 #endif
