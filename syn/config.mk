@@ -104,6 +104,14 @@ endif
 ifeq ($(DESIGN_NAME),mw_wr_mgr)
 export HOLD_SLACK_MARGIN    = 5
 endif
+# Let the hold repair after clock tree synthesis in the small build's write
+# manager insert buffers up to 30% of the instances (see
+# syn/pnr_buffer_limit.tcl). At the flow's 20%, 2,359 buffers, it stopped
+# with every endpoint 1.1 ps or more above zero, short of the 5 ps margin.
+ifeq ($(DESIGN_NAME)-$(BUILD_KIND),mw_wr_mgr-small)
+export PRE_CTS_TCL          = $(MW_ROOT)/syn/pnr_buffer_limit.tcl
+export MW_MAX_BUFFER_PERCENT = 30
+endif
 # Place the macros of both buffer banks in facing columns (see
 # syn/pnr_macros.tcl). The x buffer bank is built like the y buffer bank, of
 # slices of one macro kind with their flops, so it takes the same floorplan
