@@ -267,7 +267,8 @@ block-interleaved jobs keeps its name and carries the tag as well.
        transfer is held. Without ``release`` it is held until the fatal stop,
        and this job and every later one expect no record. ``records`` and
        ``consumed`` give the records answered and the descriptors started
-       before the stop, when the case fixes them
+       before the stop, when the case fixes them. The keys of the fatal stop
+       cases are given under Watchdog.
    * - ``report_double_steps``
      - The packer prints, for the job's tiles, how often a replay that serves
        finish times t and t+1 in one cycle would meet each of its cases (see
@@ -1041,6 +1042,91 @@ with ``IRQ_STATUS.FATAL`` (see Detection and interrupt timing, which
   registers, the ring indices, ``ECC_STATUS`` and every counter, the lane
   counters of every lane included, read as they did at the stop.
 
+The cases in ``dv/tests/cases/fatal_stop.json`` (tag ``watch`` as well) use
+the same held transfers with the further keys of the job's ``watch`` below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Effect
+   * - ``edge``
+     - The held descriptor beat or record response is released so that its
+       handshake falls exactly ``TIMEOUT`` − 1 cycles after the last event of
+       its watch, and it is presented without a backpressure gap. The run
+       must end with no fatal stop, and it fails when the handshake lands on
+       any other cycle.
+   * - ``timeout_write``
+     - ``after`` and ``value``: ``TIMEOUT`` is written with ``value``
+       ``after`` cycles into the hold. The hold must still be in place when
+       the write completes.
+   * - ``after_stop``
+     - After the stop the testbench writes ``CTRL.RESUME``, a doorbell, an
+       x injection into ``ECC_INJECT``, ``TIMEOUT`` 64 and ones to
+       ``IRQ_STATUS``, all before the held transfer is released. Besides the
+       usual checks, ``CTRL`` must read ``ENABLE`` alone and ``DRING_PROD``,
+       ``ECC_INJECT`` and ``TIMEOUT`` the written values. A final
+       ``CTRL.CNT_CLEAR`` must read every counter as 0, leave the other held
+       registers alone, and the counters must still read 0 500 cycles later.
+   * - ``reset``
+     - After the stop checks the engine and the memory model are reset for
+       5 cycles. The first access and the reset values are checked as after
+       any reset, and every job of the case runs again with nothing held,
+       each expecting its modelled status.
+   * - ``qreq``
+     - ``qreq_n`` falls this many cycles from ``TIMEOUT`` after the watch's
+       last event and stays low through the stop. It must be denied and
+       never accepted, and ``qdeny`` must stay high until ``qreq_n`` rises.
+   * - ``post_after_y``, ``record_error_at``
+     - The job is posted only when the job before it issues its first y
+       burst, so that its descriptor read overlaps that job's record. The
+       record answers SLVERR, kept back until its B handshake falls
+       ``record_error_at`` cycles from ``TIMEOUT`` after the last event of
+       read port 0. These cases run without backpressure, and each fails
+       when the handshake lands on any other cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``watch_desc_timeout_one``, ``watch_desc_address_timeout_one``
+     - ``TIMEOUT`` 1 with the first descriptor's data or address held. The
+       stop must fall in the usual window.
+   * - ``watch_desc_edge``, ``watch_record_edge``
+     - The fourth beat of the first descriptor and the record response of
+       the only job complete one cycle before their watch reaches
+       ``TIMEOUT``, with no stop
+   * - ``watch_desc_timeout_zero``, ``watch_record_timeout_zero``
+     - ``TIMEOUT`` written to 0 1,000 cycles into a 6,000-cycle hold, after
+       which no watch runs and both runs complete with no stop
+   * - ``watch_desc_after_stop``, ``watch_record_after_stop``
+     - The writes of ``after_stop`` at a descriptor watch stop with no job
+       running, and at a write port watch stop on the second of three jobs
+       while the third runs
+   * - ``watch_desc_reset``, ``watch_y_reset``
+     - A reset after a descriptor watch stop taken while a long job runs, and
+       after a write port watch stop on a y response, each followed by a
+       full run of the case
+   * - ``watch_desc_qreq``, ``watch_record_qreq``
+     - A quiescence request that falls one cycle before the watch reaches
+       ``TIMEOUT``, so that its answer meets the stop
+   * - ``watch_race_three_before``, ``watch_race_one_before``,
+       ``watch_race_same``, ``watch_race_one_after``,
+       ``watch_race_three_after``
+     - A record error response at −3, −1, 0, +1 and +3 cycles from the
+       second descriptor's watch reaching ``TIMEOUT`` (4,000 cycles)
+
+A raced record error answered 3 or more cycles before the watch reaches
+``TIMEOUT`` must be the cause (``FATAL_STATUS`` 0x203, ``FATAL_TAG`` the
+first job's tag, ``irq`` within the 4 cycles of an injected error response),
+because its ``irq`` is then due before the watch's own. One answered 3 or
+more cycles after that point comes after the stop, so the descriptor watch
+must be the cause (``FATAL_STATUS`` 0x107, ``FATAL_TAG`` 1) and the late
+error must change no register. In between, either cause is accepted, but
+``FATAL_STATUS`` and ``FATAL_TAG`` must both belong to it and must not change
+afterwards. In every outcome ``CRING_WR`` stays 0.
+
 ``make test-watch-large`` and ``make test-watch-small`` run only these cases
 of one build, for the mutant rows. The cases also run in the CI suite.
 
@@ -1371,7 +1457,8 @@ every record's response, and whatever the reading finds was set by that
 record alone, even for records close together or a job that ends with an
 error. The interrupt handler of the testbench clears only ``FATAL``. After a
 fatal stop a late response changes no register, so a reading that also shows
-``FATAL`` may lack the record's bits but must not show others. A response
+``FATAL``, or that follows the handler's clear of ``FATAL``, may lack the
+record's bits but must not show others. A response
 that was kept back adds its cycles to the job's completion bound.
 
 Each run prints how many records were judged, how many set each bit, the

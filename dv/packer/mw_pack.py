@@ -792,13 +792,26 @@ def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring
         skip = 0
     timeout = int(spec.get("timeout", 0))
     release = int(spec.get("release", 0))
+    edge = bool(spec.get("edge", False))
     watch = {"transfer": transfer, "addr": address, "skip": skip, "timeout": timeout, "release": release,
-             "fatal": release == 0}
+             "fatal": release == 0 and not edge}
     if release == 0 and timeout == 0 and transfer != "record_error":
         raise ValueError("a transfer held until the fatal stop needs a TIMEOUT")
+    if edge and (release != 0 or not transfer.startswith(("descriptor_data", "record_response"))):
+        raise ValueError("a release at the TIMEOUT edge takes no release time and needs a held data beat or response")
     for key in ("records", "consumed"):
         if key in spec:
             watch[key] = int(spec[key])
+    for key in ("edge", "after_stop", "reset", "post_after_y"):
+        if spec.get(key):
+            watch[key] = True
+    if "qreq" in spec:
+        watch["qreq"] = int(spec["qreq"])
+    if "record_error_at" in spec:
+        watch["record_error_at"] = int(spec["record_error_at"])
+    if "timeout_write" in spec:
+        watch["timeout_write"] = {"after": int(spec["timeout_write"]["after"]),
+                                  "value": int(spec["timeout_write"]["value"])}
     return watch
 
 

@@ -235,6 +235,7 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
       bool gap = config_.backpressure && chance(config_.gap_percent);
       bool held = !port.bursts.empty() && port.bursts.front().held && !hold_.released &&
                   port.bursts.front().beat >= port.bursts.front().held_beat;
+      if (!port.bursts.empty() && port.bursts.front().held && hold_.prompt && hold_.released) gap = false;
       if (!port.bursts.empty() && !port.bursts.front().stalled && !held && port.bursts.front().ready_cycle <= cycle &&
           !gap)
         prepare_beat(port);
@@ -253,6 +254,7 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
   if (!b_presenting_) {
     write_drive_.bvalid = false;
     bool gap = config_.backpressure && chance(config_.gap_percent);
+    if (!write_responses_.empty() && write_responses_.front().held && hold_.prompt && hold_.released) gap = false;
     bool ready = !write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap;
     if (ready && events_.hold_response && events_.hold_response(write_responses_.front().aw)) ready = false;
     if (ready && write_responses_.front().held && !hold_.released) ready = false;

@@ -103,6 +103,7 @@ struct TransferHold {
   bool taken = false;
   bool released = false;
   bool done = false;
+  bool prompt = false;
   uint64_t burst_addr = 0;
   unsigned burst_len = 0;
   uint64_t first_beat = 0;
@@ -171,6 +172,8 @@ class AxiMemory {
   // Hold one transfer of a watchdog case until released
   void set_hold(HoldKind kind, uint64_t addr, unsigned skip);
   void release_hold(uint64_t cycle);
+  // Present the held transfer in the cycle after its release, with no gap of the backpressure
+  void hold_promptly() { hold_.prompt = true; }
   const TransferHold &hold() const { return hold_; }
   bool wants_preview() const {
     return hold_.kind != HoldKind::kNone && !hold_.released &&

@@ -64,6 +64,34 @@ static bool load_watch(const JsonValue &item, size_t index, WatchHold &watch, st
   watch.fatal = item.at("fatal").kind == JsonValue::kBool && item.at("fatal").boolean;
   if (item.has("records")) watch.records = static_cast<int>(item.at("records").as_int());
   if (item.has("consumed")) watch.consumed = static_cast<int>(item.at("consumed").as_int());
+  watch.edge = item.at("edge").kind == JsonValue::kBool && item.at("edge").boolean;
+  if (item.has("timeout_write")) {
+    watch.timeout_after = item.at("timeout_write").at("after").as_int();
+    watch.timeout_value = static_cast<uint32_t>(item.at("timeout_write").at("value").as_int());
+  }
+  watch.after_stop = item.at("after_stop").kind == JsonValue::kBool && item.at("after_stop").boolean;
+  watch.reset = item.at("reset").kind == JsonValue::kBool && item.at("reset").boolean;
+  if (item.has("qreq")) {
+    watch.qreq = true;
+    watch.qreq_offset = item.at("qreq").as_int();
+  }
+  watch.post_after_y = item.at("post_after_y").kind == JsonValue::kBool && item.at("post_after_y").boolean;
+  if (item.has("record_error_at")) {
+    watch.race = true;
+    watch.race_offset = item.at("record_error_at").as_int();
+  }
+  if (watch.race && (watch.kind != HoldKind::kReadData || index == 0 || !watch.fatal)) {
+    error = "a record error raced against the descriptor watch needs a held descriptor beat of a later job";
+    return false;
+  }
+  if (watch.edge && (watch.fatal || watch.error || watch.timeout == 0)) {
+    error = "a held transfer released at the TIMEOUT edge needs a TIMEOUT and no fatal stop";
+    return false;
+  }
+  if ((watch.after_stop || watch.reset || watch.qreq) && !watch.fatal) {
+    error = "writes after the stop, a reset or a request around it need a fatal stop";
+    return false;
+  }
   return true;
 }
 

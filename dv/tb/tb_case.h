@@ -37,6 +37,25 @@ struct WatchHold {
   int consumed = -1;
   bool error = false;
 
+  // Release so that the held transfer completes one cycle before its watch reaches TIMEOUT
+  bool edge = false;
+
+  // TIMEOUT written while the transfer is held, this many cycles after it was taken
+  int64_t timeout_after = -1;
+  uint32_t timeout_value = 0;
+
+  // Register writes after the stop, a reset and a fresh run, and a quiescence request around the stop
+  bool after_stop = false;
+  bool reset = false;
+  bool qreq = false;
+  int64_t qreq_offset = 0;
+
+  // Post this job once the job before it writes y, and answer that job's record with SLVERR this many
+  // cycles from the descriptor watch's TIMEOUT
+  bool post_after_y = false;
+  bool race = false;
+  int64_t race_offset = 0;
+
   bool descriptor() const { return kind == HoldKind::kReadAddress || kind == HoldKind::kReadData; }
 };
 

@@ -62,6 +62,9 @@ class RecordIrq {
   // Cycles the response of a job's record was kept back, which its completion bound allows
   uint64_t held_cycles(size_t job) const { return held_cycles_[job]; }
 
+  // The handler saw IRQ_STATUS.FATAL, which it clears before a later reading here can show it
+  void stop_seen() { stopped_ = true; }
+
   // A record set a bit since the handler last looked
   bool take_service() {
     bool due = service_due_;
@@ -119,7 +122,7 @@ class RecordIrq {
     uint32_t found = value & (MW_IRQ_DONE | MW_IRQ_ERROR);
     uint32_t want = raised_bits(index);
     uint32_t enabled = sim_.irq_enable();
-    bool fatal = (value & MW_IRQ_FATAL) != 0;
+    bool fatal = (value & MW_IRQ_FATAL) != 0 || stopped_;
 
     // After a fatal stop a late response changes no register, so its bits may be missing
     bool bits_ok = fatal ? (found & ~want) == 0 : found == want;
@@ -181,6 +184,7 @@ class RecordIrq {
   uint64_t pin_rise_ = 0;
   uint32_t cleared_ = 0;
   bool service_due_ = false;
+  bool stopped_ = false;
   uint64_t done_ = 0;
   uint64_t error_ = 0;
   uint64_t none_ = 0;

@@ -156,6 +156,27 @@ std::unique_ptr<Sim> fresh_sim(const Options &options, const CaseSetup *setup, u
   return sim;
 }
 
+CaseSetup without_injections(const CaseSetup &setup);
+void check_first_access(Sim &sim);
+
+// Reset after a watchdog's fatal stop, then run every job of the case again with nothing held
+void reset_after_stop(const Options &options, const CaseSetup &setup, Sim &sim) {
+  // Drop the stopped run's hooks first, because the watch hook takes bready low in reset for a fault
+  sim.cycle_hooks.clear();
+  sim.note("asserting rst_n after the fatal stop with " + std::to_string(sim.axi.outstanding()) +
+           " bursts outstanding");
+  sim.hold_reset(5);
+  sim.release_reset();
+  check_first_access(sim);
+  CaseSetup again = without_injections(setup);
+  again.watch = WatchHold();
+  sim.memory = again.image;
+  sim.note("fresh run after the reset");
+  CaseRun run(sim, again, options);
+  if (options.sleep) run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
+  run.run_to_end();
+}
+
 // Plain run of a case
 void test_run(const Options &options, const CaseSetup &setup) {
   auto sim = fresh_sim(options, &setup);
@@ -164,6 +185,10 @@ void test_run(const Options &options, const CaseSetup &setup) {
   if (options.sleep) run.set_ctrl_bits(MW_CTRL_SLEEP_EN);
   run.run_to_end(dump_path(options, setup));
   watch.finish();
+  if (setup.watch.reset) {
+    reset_after_stop(options, setup, *sim);
+    return;
+  }
 
   if (options.mode == "throughput") {
     uint64_t cycles = run.irq_rise_cycle() - run.doorbell_cycle();

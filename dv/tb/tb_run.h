@@ -142,7 +142,7 @@ class CaseRun {
   // Place as many descriptors as the ring holds, returning true when any were added
   bool stage() {
     uint64_t before = posted_;
-    while (posted_ < setup_.jobs.size() && posted_ - records_read_ < setup_.dring_size - 1) {
+    while (posted_ < std::min(setup_.jobs.size(), post_limit_) && posted_ - records_read_ < setup_.dring_size - 1) {
       const JobInfo &job = setup_.jobs[posted_];
 
       // Run a job with a SECDED injection alone, so that its counts and the next job's are its own
@@ -266,6 +266,9 @@ class CaseRun {
 
   // Post each job only after the record of the one before
   void set_one_at_a_time(bool value) { one_at_a_time_ = value; }
+
+  // Post no job from this index on until the limit is raised
+  void set_post_limit(size_t limit) { post_limit_ = limit; }
   void set_before_post(const std::function<void(size_t)> &action) { before_post_ = action; }
   void set_after_record(const std::function<void(size_t, int)> &action) { after_record_ = action; }
   void set_sampler(const std::function<void()> &action, uint64_t interval) {
@@ -421,6 +424,7 @@ class CaseRun {
     // DONE and ERROR belong to the record interrupt check, which clears them itself
     uint32_t irq_status = sim_.read(MW_REG_IRQ_STATUS);
     bool irq_pin = sim_.irq();
+    if (irq_status & MW_IRQ_FATAL) irq_check_.stop_seen();
     if (irq_status & MW_IRQ_FATAL) sim_.write(MW_REG_IRQ_STATUS, MW_IRQ_FATAL);
     if ((irq_status & MW_IRQ_FATAL) && !fatal_expected_) {
       sim_.fail("fatal stop: FATAL_TAG " + hex(sim_.read(MW_REG_FATAL_TAG)) + ", FATAL_STATUS " +
@@ -740,6 +744,7 @@ class CaseRun {
   uint64_t sample_interval_ = 0;
   uint32_t ctrl_bits_ = 0;
   bool one_at_a_time_ = false;
+  size_t post_limit_ = SIZE_MAX;
   static const int kNoRequest = 1000;
   int resume_request_ = kNoRequest;
 };
