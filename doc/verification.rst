@@ -1061,9 +1061,11 @@ the same held transfers with the further keys of the job's ``watch`` below.
        ``after`` cycles into the hold. The hold must still be in place when
        the write completes.
    * - ``after_stop``
-     - After the stop the testbench writes ``CTRL.RESUME``, a doorbell, an
+     - After the stop the testbench clears ``CTRL.ENABLE``, sets it again
+       with ``CTRL.RESUME``, and writes a doorbell, an
        x injection into ``ECC_INJECT``, ``TIMEOUT`` 64 and ones to
-       ``IRQ_STATUS``, all before the held transfer is released. Besides the
+       ``IRQ_STATUS``, and keeps the transfer held for 256 cycles more, four
+       times the new ``TIMEOUT``, before it is released. Besides the
        usual checks, ``CTRL`` must read ``ENABLE`` alone and ``DRING_PROD``,
        ``ECC_INJECT`` and ``TIMEOUT`` the written values. A final
        ``CTRL.CNT_CLEAR`` must read every counter as 0, leave the other held
@@ -1084,6 +1086,17 @@ the same held transfers with the further keys of the job's ``watch`` below.
        ``record_error_at`` cycles from ``TIMEOUT`` after the last event of
        read port 0. These cases run without backpressure, and each fails
        when the handshake lands on any other cycle.
+   * - ``post_after_y``, ``meet_at``
+     - The job is posted as above. Once read port 0 holds nothing but the
+       held descriptor burst and its data are due, the memory model stops
+       the AR channel of port 0 and every handshake of the write port. 50
+       cycles later it lets AW, W and B through for one cycle, and
+       ``meet_at`` cycles after that cycle it returns one descriptor beat,
+       so that the two watches' last events lie ``meet_at`` cycles apart.
+       These cases run without backpressure, and each fails when either
+       event is missing or another event of port 0 or the write port
+       follows it. y bursts that were already offered at the stop complete
+       after it, so only the rise of a new ``awvalid`` counts against them.
 
 .. list-table::
    :header-rows: 1
@@ -1116,6 +1129,14 @@ the same held transfers with the further keys of the job's ``watch`` below.
        ``watch_race_three_after``
      - A record error response at −3, −1, 0, +1 and +3 cycles from the
        second descriptor's watch reaching ``TIMEOUT`` (4,000 cycles)
+   * - ``watch_meet_desc_first``, ``watch_meet_same``,
+       ``watch_meet_write_first``
+     - The descriptor watch's last event one cycle before, in the same cycle
+       as, and one cycle after the write port watch's. ``irq`` must rise
+       ``TIMEOUT`` + 3 cycles after the earlier event. The earlier watch
+       names the stop, and in the same cycle the write port watch does
+       (``FATAL_STATUS`` 0x207 and the first job's tag, or 0x107 and
+       ``FATAL_TAG`` 1).
 
 A raced record error answered 3 or more cycles before the watch reaches
 ``TIMEOUT`` must be the cause (``FATAL_STATUS`` 0x203, ``FATAL_TAG`` the

@@ -809,6 +809,8 @@ def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring
         watch["qreq"] = int(spec["qreq"])
     if "record_error_at" in spec:
         watch["record_error_at"] = int(spec["record_error_at"])
+    if "meet_at" in spec:
+        watch["meet_at"] = int(spec["meet_at"])
     if "timeout_write" in spec:
         watch["timeout_write"] = {"after": int(spec["timeout_write"]["after"]),
                                   "value": int(spec["timeout_write"]["value"])}

@@ -69,6 +69,10 @@ void AxiMemory::release_stall() {
   }
 }
 
+void AxiMemory::release_held_beat(int port) {
+  if (!ports_[port].bursts.empty() && ports_[port].bursts.front().held) ports_[port].bursts.front().held_beat++;
+}
+
 void AxiMemory::set_hold(HoldKind kind, uint64_t addr, unsigned skip) {
   hold_ = TransferHold();
   hold_.kind = kind;
@@ -230,6 +234,7 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
     port.drive.arready = (!config_.backpressure || chance(config_.ready_percent)) &&
                          port.bursts.size() < 64;
     if (hold_ar_block_ && p == hold_.port && !hold_.released) port.drive.arready = false;
+    if (frozen_ && p == 0) port.drive.arready = false;
     if (!port.presenting) {
       port.drive.rvalid = false;
       bool gap = config_.backpressure && chance(config_.gap_percent);
@@ -249,6 +254,12 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
   write_drive_.wready = (!config_.backpressure || chance(config_.ready_percent)) &&
                         write_beats_.size() < 64;
   if (hold_aw_block_ && !hold_.released) write_drive_.awready = false;
+  bool open = open_write_;
+  open_write_ = false;
+  if (frozen_) {
+    write_drive_.awready = open;
+    write_drive_.wready = open;
+  }
   if (hold_.kind == HoldKind::kWriteData && hold_.taken && !hold_.released && write_beats_total_ == hold_.first_beat)
     write_drive_.wready = false;
   if (!b_presenting_) {
@@ -258,6 +269,7 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
     bool ready = !write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap;
     if (ready && events_.hold_response && events_.hold_response(write_responses_.front().aw)) ready = false;
     if (ready && write_responses_.front().held && !hold_.released) ready = false;
+    if (frozen_ && !open) ready = false;
     if (ready) {
       write_drive_.bvalid = true;
       write_drive_.bresp = write_responses_.front().resp;

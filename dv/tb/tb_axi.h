@@ -174,6 +174,17 @@ class AxiMemory {
   void release_hold(uint64_t cycle);
   // Present the held transfer in the cycle after its release, with no gap of the backpressure
   void hold_promptly() { hold_.prompt = true; }
+
+  // Stop the AR channel of port 0 and every handshake of the write port, letting AW, W and B through for
+  // one cycle on request, and return one more beat of the held read burst
+  void set_freeze(bool on) { frozen_ = on; }
+  void open_write_once() { open_write_ = true; }
+  void release_held_beat(int port);
+  // The port has nothing outstanding but the held burst, whose data are due
+  bool only_hold_left(int port, uint64_t cycle) const {
+    return ports_[port].bursts.size() == 1 && ports_[port].bursts.front().held && !ports_[port].presenting &&
+           ports_[port].bursts.front().ready_cycle < cycle;
+  }
   const TransferHold &hold() const { return hold_; }
   bool wants_preview() const {
     return hold_.kind != HoldKind::kNone && !hold_.released &&
@@ -283,6 +294,8 @@ class AxiMemory {
   int rise_port_ = 0;
   AxiAddress rise_address_;
   uint64_t write_addresses_taken_ = 0;
+  bool frozen_ = false;
+  bool open_write_ = false;
 };
 
 #endif

@@ -80,6 +80,14 @@ static bool load_watch(const JsonValue &item, size_t index, WatchHold &watch, st
     watch.race = true;
     watch.race_offset = item.at("record_error_at").as_int();
   }
+  if (item.has("meet_at")) {
+    watch.meet = true;
+    watch.meet_offset = item.at("meet_at").as_int();
+  }
+  if (watch.meet && (watch.kind != HoldKind::kReadData || !watch.post_after_y || !watch.fatal)) {
+    error = "meeting watches need a held descriptor beat of a job posted after the first y burst";
+    return false;
+  }
   if (watch.race && (watch.kind != HoldKind::kReadData || index == 0 || !watch.fatal)) {
     error = "a record error raced against the descriptor watch needs a held descriptor beat of a later job";
     return false;

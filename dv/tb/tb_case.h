@@ -56,6 +56,11 @@ struct WatchHold {
   bool race = false;
   int64_t race_offset = 0;
 
+  // Freeze port 0 and the write port, then let one write handshake through and one descriptor beat this
+  // many cycles after it, so that the two watches' last events lie this far apart
+  bool meet = false;
+  int64_t meet_offset = 0;
+
   bool descriptor() const { return kind == HoldKind::kReadAddress || kind == HoldKind::kReadData; }
 };
 

@@ -114,6 +114,8 @@ class WatchRun {
       sim_.note("irq of the fatal stop at cycle " + std::to_string(rise_cycle_));
     } else if (watch_.race) {
       check_race();
+    } else if (watch_.meet) {
+      check_meet();
     } else {
       check_window();
     }
@@ -129,6 +131,9 @@ class WatchRun {
 
   // TIMEOUT written after the stop, short enough to expire again on the held transfer
   static const uint32_t kStopTimeout = 64;
+
+  // Cycles from the freeze of a meeting case to its write handshake
+  static const uint64_t kMeetDelay = 50;
 
   // Last event of the watch that covers the held transfer
   uint64_t watch_event(const Events &events) const { return watch_.descriptor() ? events.read : events.write; }
@@ -204,6 +209,21 @@ class WatchRun {
                 ", the last event of read port 0 at cycle " + std::to_string(now.read));
     }
 
+    // Freeze the two ports once port 0 holds nothing but the held descriptor, and set the two last events
+    if (watch_.meet && hold.taken && meet_write_ == 0 && sim_.axi.only_hold_left(0, now.cycle)) {
+      sim_.axi.set_freeze(true);
+      meet_write_ = now.cycle + kMeetDelay;
+      meet_read_ = meet_write_ + watch_.meet_offset;
+      sim_.note("freezing port 0 and the write port, one write handshake at cycle " + std::to_string(meet_write_) +
+                " and one descriptor beat at cycle " + std::to_string(meet_read_));
+    }
+    if (meet_write_ != 0) {
+      if (now.cycle + 1 == meet_write_) sim_.axi.open_write_once();
+      if (now.cycle + 1 == meet_read_) sim_.axi.release_held_beat(0);
+      if (now.cycle == meet_write_) meet_write_seen_ = now.write == now.cycle;
+      if (now.cycle == meet_read_) meet_read_seen_ = now.read == now.cycle;
+    }
+
     // Release so that the transfer completes in the cycle before the count reaches TIMEOUT
     if (watch_.edge && hold.taken && !hold.released && now.cycle + 2 >= watch_event(now) + watch_.timeout) {
       edge_event_ = watch_event(now);
@@ -253,6 +273,8 @@ class WatchRun {
     sim_.note("record error response at cycle " + std::to_string(response) + ", offset " + offset +
               " from TIMEOUT after the last event of read port 0 at cycle " + std::to_string(race_event_) +
               "; FATAL_STATUS " + hex(fatal_status) + ", irq at cycle " + std::to_string(run_.irq_rise_cycle()));
+
+    // Check that the response came where the case put it, then judge the cause by its distance
     if (race_event_ == 0 || response != expiry + watch_.race_offset)
       sim_.fail("the record error response came at offset " + offset + ", not " +
                 std::to_string(watch_.race_offset) + ", so the case did not test its distance");
@@ -264,6 +286,8 @@ class WatchRun {
     if (watch_first && source != MW_FATAL_SOURCE_DESC)
       sim_.fail("FATAL_STATUS reads " + hex(fatal_status) + " with the record error response " + offset +
                 " cycles from the descriptor watch's TIMEOUT, expected the descriptor watch (SOURCE 1)");
+
+    // Take the window of the cause that was named
     race_write_ = source == MW_FATAL_SOURCE_WRITE;
     if (!race_write_) {
       check_window();
@@ -273,6 +297,31 @@ class WatchRun {
     if (rise != rise_cycle_ || rise < response || rise > response + RecordIrq::kRiseCycles)
       sim_.fail("irq of the record error's fatal stop rose at cycle " + std::to_string(rise) + ", outside cycles " +
                 std::to_string(response) + " to " + std::to_string(response + RecordIrq::kRiseCycles));
+  }
+
+  // Both watches end on the events the case set, so the earlier TIMEOUT wins and the write port watch wins a tie
+  void check_meet() {
+    uint64_t rise = run_.irq_rise_cycle();
+    if (!meet_write_seen_)
+      sim_.fail("no write handshake in cycle " + std::to_string(meet_write_) +
+                ", so the case did not set the write port watch's last event");
+    if (!meet_read_seen_)
+      sim_.fail("no descriptor beat in cycle " + std::to_string(meet_read_) +
+                ", so the case did not set the descriptor watch's last event");
+    if (rise != rise_cycle_ || !rise_events_valid_ || rise_events_.write != meet_write_ ||
+        rise_events_.read != meet_read_)
+      sim_.fail("the watches' last events before the irq rise at cycle " + std::to_string(rise) + " are cycles " +
+                std::to_string(rise_events_.write) + " (write port) and " + std::to_string(rise_events_.read) +
+                " (read port 0), not the cycles " + std::to_string(meet_write_) + " and " +
+                std::to_string(meet_read_) + " that the case set");
+    meet_source_ = meet_write_ <= meet_read_ ? MW_FATAL_SOURCE_WRITE : MW_FATAL_SOURCE_DESC;
+    uint64_t expected = std::min(meet_write_, meet_read_) + watch_.timeout + 3;
+    sim_.note("write port watch's last event at cycle " + std::to_string(meet_write_) + ", descriptor watch's at cycle " +
+              std::to_string(meet_read_) + ", irq at cycle " + std::to_string(rise) + ", expected " +
+              std::to_string(expected) + " for SOURCE " + std::to_string(meet_source_));
+    if (rise != expected)
+      sim_.fail("irq of the fatal stop rose at cycle " + std::to_string(rise) + ", expected " + std::to_string(expected) +
+                " (TIMEOUT " + std::to_string(watch_.timeout) + " + 3 after the earlier last event)");
   }
 
   // The held transfer completed exactly one cycle before its watch reached TIMEOUT, with no stop
@@ -306,13 +355,20 @@ class WatchRun {
 
   // Writes after the stop that must neither start work nor move a held register
   void write_after_stop() {
-    sim_.note("writing CTRL.RESUME, a doorbell, ECC_INJECT, TIMEOUT " + std::to_string(kStopTimeout) +
+    sim_.note("clearing and setting ENABLE with RESUME, then writing a doorbell, ECC_INJECT, TIMEOUT " +
+              std::to_string(kStopTimeout) +
               " and IRQ_STATUS after the fatal stop");
+    // Toggle ENABLE and ask for a resume
+    sim_.write(MW_REG_CTRL, 0);
     sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | MW_CTRL_RESUME);
     expect_read(MW_REG_CTRL, "CTRL", MW_CTRL_ENABLE, "after RESUME was written at the fatal stop");
+
+    // Ring a doorbell past the last posted entry
     stop_producer_ = ((sim_.read(MW_REG_DRING_PROD) & MW_RING_INDEX_MASK) + 1) % setup_.dring_size;
     sim_.write(MW_REG_DRING_PROD, stop_producer_);
     expect_read(MW_REG_DRING_PROD, "DRING_PROD", stop_producer_, "after a doorbell at the fatal stop");
+
+    // Arm an x injection, shorten TIMEOUT and clear every interrupt bit
     stop_inject_ = MW_INJ_X_SINGLE | MW_INJ_BIT0(3);
     sim_.write(MW_REG_ECC_ENTRY, 0);
     sim_.write(MW_REG_ECC_INJECT, stop_inject_);
@@ -320,6 +376,9 @@ class WatchRun {
     sim_.write(MW_REG_TIMEOUT, kStopTimeout);
     expect_read(MW_REG_TIMEOUT, "TIMEOUT", kStopTimeout, "after a write at the fatal stop");
     sim_.write(MW_REG_IRQ_STATUS, kIrqBits);
+
+    // Keep the transfer held past the new TIMEOUT, so that a watch still counting would expire again
+    sim_.steps(4 * kStopTimeout);
   }
 
   // The writes took no effect on the engine, and CNT_CLEAR still clears the counters, which then hold
@@ -327,6 +386,8 @@ class WatchRun {
     expect_read(MW_REG_CTRL, "CTRL", MW_CTRL_ENABLE, "after the writes at the fatal stop");
     expect_read(MW_REG_DRING_PROD, "DRING_PROD", stop_producer_, "after the writes at the fatal stop");
     expect_read(MW_REG_ECC_INJECT, "ECC_INJECT", stop_inject_, "after the writes at the fatal stop");
+
+    // Clear the counters and check them at once and 500 cycles later
     sim_.note("writing CTRL.CNT_CLEAR after the fatal stop");
     sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | MW_CTRL_CNT_CLEAR);
     StopRegisters cleared;
@@ -397,6 +458,9 @@ class WatchRun {
     if (race_write_) {
       expect(first, "FATAL_STATUS", (MW_FATAL_SOURCE_WRITE << 8) | MW_ST_WRITE_ERROR);
       expect(first, "FATAL_TAG", setup_.jobs[watch_.job - 1].tag);
+    } else if (meet_source_ == MW_FATAL_SOURCE_WRITE) {
+      expect(first, "FATAL_STATUS", (MW_FATAL_SOURCE_WRITE << 8) | MW_ST_TIMEOUT);
+      expect(first, "FATAL_TAG", setup_.jobs[watch_.job - 1].tag);
     } else {
       uint32_t source = watch_.descriptor() ? MW_FATAL_SOURCE_DESC : MW_FATAL_SOURCE_WRITE;
       expect(first, "FATAL_STATUS", (source << 8) | (watch_.error ? MW_ST_WRITE_ERROR : MW_ST_TIMEOUT));
@@ -461,6 +525,7 @@ class WatchRun {
     if (watch_.after_stop) write_after_stop();
 
     // Let the held transfer go and wait for it and everything outstanding
+    sim_.axi.set_freeze(false);
     if (!watch_.error) sim_.note("releasing the held " + watch_.transfer + " transfer");
     uint64_t issued = run_.monitor().records_issued();
     uint64_t y_bursts = run_.monitor().y_bursts();
@@ -482,7 +547,8 @@ class WatchRun {
     uint64_t held_record = watch_.kind == HoldKind::kWriteAddress ? 1 : 0;
     if (run_.monitor().records_issued() > issued + held_record)
       sim_.fail("record written after the fatal stop");
-    if (run_.monitor().y_bursts() != y_bursts) sim_.fail("y written after the fatal stop");
+    // A meeting case freezes y bursts whose address or data were already offered, and these complete
+    if (run_.monitor().y_bursts() != y_bursts && !watch_.meet) sim_.fail("y written after the fatal stop");
     StopRegisters second;
     second.read(sim_);
     for (size_t i = 0; i < first.values.size(); i++) {
@@ -519,6 +585,11 @@ class WatchRun {
   bool race_released_ = false;
   uint64_t race_event_ = 0;
   bool race_write_ = false;
+  uint64_t meet_write_ = 0;
+  uint64_t meet_read_ = 0;
+  bool meet_write_seen_ = false;
+  bool meet_read_seen_ = false;
+  uint32_t meet_source_ = 0;
   uint32_t stop_inject_ = 0;
 };
 
