@@ -1,5 +1,7 @@
 # Macro floorplan of a RAM unit
 
+source [file join [file dirname [info script]] pnr_macro_grid.tcl]
+
 # The flow's macro placer packed the y buffer bank's macros against the core
 # edge with their clock pins facing it, where the halos left no row for the
 # clock buffers, and detailed placement after clock tree synthesis failed.
@@ -11,26 +13,12 @@ set gap_x [expr {2.0 * $halo_x}]
 set gap_y [expr {2.0 * $halo_y}]
 
 # Collect the macros in name order, so that slices and words line up
-set block [ord::get_db_block]
-set macros {}
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    lappend macros [list [$inst getName] $inst]
-  }
-}
-set macros [lsort -index 0 $macros]
+set macros [mw_macro_list]
 set count [llength $macros]
 
 # Size the array from the first macro and the core
-set master [[lindex $macros 0 1] getMaster]
-set dbu [$block getDbUnitsPerMicron]
-set width [expr {double([$master getWidth]) / $dbu}]
-set height [expr {double([$master getHeight]) / $dbu}]
-set core [$block getCoreArea]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_w [expr {double([$core xMax] - [$core xMin]) / $dbu}]
-set core_h [expr {double([$core yMax] - [$core yMin]) / $dbu}]
+lassign [mw_macro_size [lindex $macros 0 1]] width height
+lassign [mw_core_box] core_lx core_ly core_w core_h
 set rows [expr {int(($core_h - $gap_y) / ($height + $gap_y))}]
 if {$rows < 1} {
   error "pnr: macro of $height um does not fit a core of $core_h um"
@@ -45,10 +33,8 @@ if {$array_w > $core_w - 2 * $gap_x} {
 }
 
 # Centre the array on the core, on the placement grid
-set site_w 0.054
-set row_h 0.270
-set origin_x [expr {$core_lx + $site_w * round(($core_w - $array_w) / 2 / $site_w)}]
-set origin_y [expr {$core_ly + $row_h * round(($core_h - $array_h) / 2 / $row_h)}]
+set origin_x [expr {$core_lx + [mw_snap_x [expr {($core_w - $array_w) / 2}]]}]
+set origin_y [expr {$core_ly + [mw_snap_y [expr {($core_h - $array_h) / 2}]]}]
 
 # Place each pair of columns, the left one mirrored so its pins face the channel
 set index 0
@@ -64,9 +50,7 @@ foreach entry $macros {
     set orientation MY
   }
   set y [expr {$origin_y + $row * ($height + $gap_y)}]
-  set x [expr {$site_w * round($x / $site_w)}]
-  set y [expr {$row_h * round($y / $row_h)}]
-  place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation $orientation
+  mw_place_on_grid [lindex $entry 0] $x $y $orientation
   incr index
 }
 puts "pnr: placed $count macros in $rows rows and $columns columns"

@@ -1,5 +1,7 @@
 # Macro floorplan of the sequencer
 
+source [file join [file dirname [info script]] pnr_macro_grid.tcl]
+
 # The flow's macro placer put the table store's register files against the
 # core edge among the unit's ports. They are placed here instead in two
 # columns at the centre of the core, with their pin edges facing each other
@@ -9,33 +11,14 @@
 set channel_width 20.0
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set gap_y [expr {2.0 * $halo_y}]
-set site_w 0.054
-set row_h 0.270
 
 # Collect the macros in name order
-set block [ord::get_db_block]
-set macros {}
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    lappend macros [list [$inst getName] $inst]
-  }
-}
-set macros [lsort -index 0 $macros]
+set macros [mw_macro_list]
 set count [llength $macros]
-if {$count == 0} {
-  error "pnr: no macro to place"
-}
 
 # Size the columns from the first macro and the core
-set master [[lindex $macros 0 1] getMaster]
-set dbu [$block getDbUnitsPerMicron]
-set width [expr {double([$master getWidth]) / $dbu}]
-set height [expr {double([$master getHeight]) / $dbu}]
-set core [$block getCoreArea]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_w [expr {double([$core xMax] - [$core xMin]) / $dbu}]
-set core_h [expr {double([$core yMax] - [$core yMin]) / $dbu}]
+lassign [mw_macro_size [lindex $macros 0 1]] width height
+lassign [mw_core_box] core_lx core_ly core_w core_h
 set rows [expr {($count + 1) / 2}]
 set column_h [expr {$rows * $height + ($rows - 1) * $gap_y}]
 if {$column_h > $core_h - 2 * $gap_y} {
@@ -60,9 +43,7 @@ foreach entry $macros {
     set orientation R0
   }
   set y [expr {$origin_y + $row * ($height + $gap_y)}]
-  set x [expr {$site_w * round($x / $site_w)}]
-  set y [expr {$row_h * round($y / $row_h)}]
-  place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation $orientation
+  mw_place_on_grid [lindex $entry 0] $x $y $orientation
   incr index
 }
 puts "pnr: placed $count macros in two columns of $rows across a $channel_width um channel"
