@@ -62,15 +62,14 @@ takes every port delay from its ideal edge, as at the top level.
 two-flop synchronizer in ``mw_pwr``. A setup or hold check on it has no
 meaning, and hold repair would only pad it, so every path from it is false.
 
-``syn/sta.tcl`` also leaves ``rst_n`` untimed in synthesis runs, because
-its fanout is buffered only during placement and its delay before then says
-nothing about the layout and can hide data paths. Layout times the reset
-like any other input. In synthesis runs a flop or output that follows the
-reset alone is therefore an unconstrained endpoint. The expected
-unconstrained endpoints are the first flop of the ``qreq_n`` synchronizer,
-``bready_q`` in ``mw_wr_mgr``, ``run_reg`` in ``mw_xbuf`` and ``mw_ybuf``,
-the ``m_axi_rd_rready`` output of every read port, and ``s_credit_ready``
-and ``s_lane_ready`` of ``mw_fetch``.
+``syn/sta.tcl`` leaves ``rst_n`` untimed in synthesis runs, because its
+fanout is buffered only during placement and its delay before then says
+nothing about the layout and can hide data paths. In synthesis runs a flop
+or output that follows the reset alone is therefore an unconstrained
+endpoint. The expected unconstrained endpoints are the first flop of the
+``qreq_n`` synchronizer, ``bready_q`` in ``mw_wr_mgr``, ``run_reg`` in
+``mw_xbuf`` and ``mw_ybuf``, the ``m_axi_rd_rready`` output of every read
+port, and ``s_credit_ready`` and ``s_lane_ready`` of ``mw_fetch``.
 
 Paths are reported in three groups: from an input port (``input``), to an
 output port (``output``), and between flops and macros (``clk``). A path
@@ -93,8 +92,8 @@ Liberty views. A unit that has the ``LANES``, ``RD_PORTS`` or
 and 16,384) unless you set ``BUILD_KIND=small`` (4, 2 and 4,096). slang
 ignores a parameter that the top module does not declare, so one set serves
 every unit. ``PARAMS`` sets other parameters of the unit as name and value
-pairs. The SECDED units take the x word at their default width and the y
-word (64 data bits and the 8-bit row tile tag) with::
+pairs. The SECDED units take the x word at their default width, and you
+build them for the y word (64 data bits and the 8-bit row tile tag) with::
 
     make synth UNIT=mw_ecc_dec PARAMS="DATA_W 72"
 
@@ -128,8 +127,10 @@ Hierarchy and shared modules
 A run without black boxes is hierarchical (``SYNTH_HIERARCHICAL``). The flow
 keeps every module that it estimates at 1,000 NAND2 equivalents or more (the
 platform's ``SYNTH_MINIMUM_KEEP_SIZE``) and dissolves smaller ones into their
-parent. This is why the row accumulator's own logic lands in the top level
-of a whole build while its pool, context table and reorder buffer stay.
+parent. The row accumulator's own logic therefore lands in the top level of
+a whole build, while its pool (``u_pool``), context table (``u_ctx``),
+reorder buffer (``u_rob``) and adders stay as modules, and the breakdown of
+a whole build gives no total for the row accumulators.
 
 ``syn/config.mk`` turns on slang's instance caching (``SYNTH_SLANG_ARGS``),
 so that each distinct module body is elaborated and mapped once and every
@@ -386,17 +387,18 @@ the same cell models and the macro models of ``dv/models``::
 
 The target reads ``results/asap7/mw_spmv_top/base/1_2_yosys.v`` from the
 work folder of the synthesis run, or the netlist that you name in
-``GATE_NETLIST``, and runs ``dv/gate/tb_gate_top.v`` in zero delay. The
-bench holds ``rst_n`` low for eight cycles, as the top-level testbench does,
-because the interface specification names no minimum. ``test_en`` is low,
-``qreq_n`` high and every other input idle, and the flops start unknown. In
-the first cycle after reset the bench requires 17 control output bits to be
-known and prints each one that is not: ``s_apb_pready``, ``s_apb_pslverr``,
-the ``arvalid``, ``arlock`` and ``rready`` of both read ports, the
-``awvalid``, ``awlock``, ``wvalid``, ``wlast`` and ``bready`` of the write
-port, ``irq``, ``qaccept_n``, ``qdeny`` and ``qactive``. None of
-``pready``, ``arvalid``, ``rready``, ``awvalid``, ``wvalid`` and ``bready``
-may be high in the last reset cycle.
+``GATE_NETLIST``, and runs ``dv/gate/tb_gate_top.v`` in zero delay. Its work
+folder is ``$(BUILD)/gate-small-mw_spmv_top``. The bench holds ``rst_n`` low
+for eight cycles, as the top-level testbench does, because the interface
+specification names no minimum. ``test_en`` is low, ``qreq_n`` high and
+every other input idle, and the flops start unknown. In the first cycle
+after reset the bench requires 17 control output bits to be known and
+prints each one that is not: ``s_apb_pready``, ``s_apb_pslverr``, the
+``arvalid``, ``arlock`` and ``rready`` of both read ports, the ``awvalid``,
+``awlock``, ``wvalid``, ``wlast`` and ``bready`` of the write port, ``irq``,
+``qaccept_n``, ``qdeny`` and ``qactive``. None of ``pready``, ``arvalid``,
+``rready``, ``awvalid``, ``wvalid`` and ``bready`` may be high in the last
+reset cycle.
 
 The bench then runs the case ``small_gate_top``, one 16 by 16 binary64 job
 with 43 nonzeros in one tile, α 1.5 and β 0.5. ``dv/gate/gate_case.py``
@@ -421,9 +423,8 @@ cycle watchdog stops it at cycle 3,000. The last line is
 ``make gate-rtl`` runs the same bench and case on the RTL of
 ``rtl/mw_small.f``. It takes about 35 seconds and is part of ``make test``.
 Icarus cannot read the bound checkers of ``dv/chk`` (it stops on their
-concurrent assertions), so both runs leave them out. Building the bench on
-the netlist of 3f31e02 took Icarus about 8.3 GB of memory, and the whole
-run on the netlist of caf3bb2 peaked at 7.9 GiB.
+concurrent assertions), so both runs leave them out. The run time and peak
+memory of the netlist run are given under Gate-level results.
 
 You trace an unknown value with a waveform. ``GATE_BUILD_ARGS`` passes
 arguments to ``iverilog``, and with ``-DMW_GATE_DUMP`` set to the argument
@@ -435,8 +436,7 @@ between the cycles of ``+dump_from`` and ``+dump_to``::
 
 ``2,u_dut`` takes the top level and the first level of every unit, and
 ``0,u_dut.u_seq`` every level of one unit. ``make gate-rtl`` takes the same
-variables, so you can compare the netlist's waveform with the RTL's. The
-work folder is ``$(BUILD)/gate-small-mw_spmv_top``.
+variables, so you can compare the netlist's waveform with the RTL's.
 
 A netlist simulated in zero delay from unknown flops is more pessimistic
 than the RTL. Where the mapped logic combines an unknown bit with its own
@@ -444,22 +444,37 @@ inverse, as in ``(a & b) | !(a & b)``, the result is 1 for every value of
 the bit, but the cell models give unknown. An unknown that the RTL masks can
 therefore reach a control output in the netlist run, and a waveform is
 needed to tell such a case from a register without reset. The RTL keeps the
-operands of such logic known where it matters (see Gate-level results).
-To check a fix in one unit without synthesizing the top level again, you
-can synthesize the unit alone and put its modules in place of the unit's
-modules in a copy of the top-level netlist.
+operands of such logic known where it matters, and the microarchitecture
+guide's Reset section lists the registers concerned. To check a fix in one
+unit without synthesizing the top level again, you can synthesize the unit
+alone and put its modules in place of the unit's modules in a copy of the
+top-level netlist.
 
 Results
 -------
 
 Every figure below names the make target that measured it and the commit.
-Synthesis figures are at the slow corner at 2,500 ps, with ideal clocks and
-no wire parasitics. A WNS of 0 means that no path has negative slack.
+Synthesis figures are at the slow corner at 2,500 ps. A WNS of 0 means that
+no path has negative slack. The commits of the unit runs and of the whole
+builds hold the RTL below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - RTL
+   * - 3f31e02
+     - The release RTL
+   * - 02b2e02
+     - The release RTL, with the ``rtl/`` and ``syn/`` of 3f31e02
+   * - caf3bb2
+     - The release RTL with the transfer watchdog, with the ``rtl/`` and
+       ``syn/`` of 360e838
 
 Units
 ~~~~~
 
-Every unit of the large build was synthesized alone with ``make synth
+Every unit of the large build is synthesized alone with ``make synth
 UNIT=<unit>`` (the SECDED units of the y word with ``PARAMS="DATA_W 72"``).
 The port slack is that of the worst path through a port budget. The SECDED
 units have no flop, so their only paths run from an input to an output.
@@ -587,23 +602,22 @@ units have no flop, so their only paths run from an input to an output.
      - 338.7 and 345.2
      - 3f31e02
 
-Commit 02b2e02 carries the release RTL, and its ``rtl/`` and ``syn/`` are
-those of 3f31e02.
+The watchdog adds ``mw_cmd_wdog`` to ``mw_cmd`` and a stop input to
+``mw_fetch`` and ``mw_wr_mgr``, so these three units were synthesized again
+on caf3bb2. The other units' own files are those of 3f31e02. Of the shared
+header ``mw_defs.vh`` only the ``ID`` value and the fatal status fields
+changed, and only ``mw_cmd`` reads them. Each unit run on caf3bb2 reported
+only the expected unconstrained endpoints of Constraints.
 
-Commit caf3bb2 carries the transfer watchdog, and its ``rtl/`` and ``syn/``
-are those of 360e838. The watchdog adds ``mw_cmd_wdog`` to ``mw_cmd`` and a
-stop input to ``mw_fetch`` and ``mw_wr_mgr``, so these three units were
-synthesized again on caf3bb2. The other units' own files are those of
-3f31e02. Of the shared header ``mw_defs.vh`` only the ``ID`` value and the
-fatal status fields changed, and only ``mw_cmd`` reads them. In ``mw_cmd``
-the watchdog (``u_wdog``) takes 544 cells, and the worst register path runs
-from ``rec_wait_reg`` through 22 cells into the job counter
-(``u_regs/u_cnt/jobs_reg[31]``). The worst port path of ``mw_cmd`` runs from
-``s_apb_paddr[9]`` to ``s_apb_prdata[23]`` through 11 cells, and that of
-``mw_wr_mgr`` from ``m_axi_wr_wready`` to ``s_rec_ready`` through 6 cells.
+In ``mw_cmd`` the watchdog (``u_wdog``) takes 544 cells, and the worst
+register path runs from ``rec_wait_reg`` through 22 cells into the job
+counter (``u_regs/u_cnt/jobs_reg[31]``). The worst port path of ``mw_cmd``
+runs from ``s_apb_paddr[9]`` to ``s_apb_prdata[23]`` through 11 cells, and
+that of ``mw_wr_mgr`` from ``m_axi_wr_wready`` to ``s_rec_ready`` through 6
+cells.
 
-The small build's ``mw_cmd`` was synthesized alone as well, with ``make
-synth UNIT=mw_cmd BUILD_KIND=small``.
+The small build's ``mw_cmd`` is synthesized alone with ``make synth
+UNIT=mw_cmd BUILD_KIND=small``.
 
 .. list-table::
    :header-rows: 1
@@ -623,10 +637,9 @@ synth UNIT=mw_cmd BUILD_KIND=small``.
      - 491.2
      - caf3bb2
 
-Each unit run on caf3bb2 reported only the expected unconstrained endpoints
-of Constraints, and none holds a clock gate. The run times and peak memory
-of the whole ``make synth`` target, with two flow cores on a machine shared
-with a layout, are listed below.
+The run times and peak memory of the whole ``make synth`` target on
+caf3bb2, with two flow cores on a machine shared with a layout, are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -647,29 +660,28 @@ with a layout, are listed below.
      - 1 min 44 s
      - 1.6 GiB
 
-The tightest port path is that of ``mw_decode`` on 1a634d7, from
-``s_str_data[49]`` through 20 cells of window and pop logic to
-``m_str_pop[44]``. The next is that of ``mw_ybuf`` on 9490dca, from
-``job_beta[8]`` through 33 cells of the writeback into
-``u_wb/group_addr_reg[47]``. At the top level ``job_beta`` and
-``job_prec`` come from registers of ``mw_seq`` rather than through the
+The tightest port paths are those of ``mw_decode`` and ``mw_ybuf``. In the
+run of ``mw_decode`` on 1a634d7 the path ran from ``s_str_data[49]`` through
+20 cells of window and pop logic to ``m_str_pop[44]``, and in the run of
+``mw_ybuf`` on 9490dca from ``job_beta[8]`` through 33 cells of the
+writeback into ``u_wb/group_addr_reg[47]``. At the top level ``job_beta``
+and ``job_prec`` come from registers of ``mw_seq`` rather than through the
 750 ps budget, and the structure pop is timed with the fetch in the
 black-box run below.
 
-In ``mw_fetch`` the worst input path runs from ``s_credit_valid`` into a
-stream's credit counter. Its first cell, the AND of ``s_credit_valid`` with
-the reset that forms the accepted credit, drives 183 inputs without a buffer
-before placement and takes 371.9 ps of the path on 9490dca. On caf3bb2 it
-drives 208 inputs and takes 381.8 ps, and the path ends at
-``g_port[0].g_lane[0].u_idx/credit_reg[35]`` through 15 cells. The worst
-output path runs from ``job_prec`` to ``m_val_valid[0]`` (664.3 ps, 7
-cells). The fetch's ports to the x buffer and the lanes face black boxes in
-the top-level run with black boxes, so its port paths were read from the
+In ``mw_fetch`` the worst input path runs from ``s_credit_valid`` through 15
+cells into ``g_port[0].g_lane[0].u_idx/credit_reg[35]``. Its first cell, the
+AND of ``s_credit_valid`` with the reset that forms the accepted credit,
+drives 208 inputs without a buffer before placement and takes 381.8 ps of
+the path. The worst output path runs from ``job_prec`` to ``m_val_valid[0]``
+(664.3 ps, 7 cells).
+
+The fetch's ports to the x buffer and the lanes face black boxes in the
+top-level run with black boxes, so its port paths were read from the
 netlist of the unit run on 9490dca with ``make -C syn sta UNIT=mw_fetch``
 and the ``THROUGH`` patterns below. Every one meets the clock. The worst
-lane outputs start at ``job_prec``, which at the top level is a register of
-``mw_seq``, and the data, entry and count outputs to the x buffer come
-straight from the flops of the load FIFOs.
+lane outputs start at ``job_prec``, and the data, entry and count outputs
+to the x buffer come straight from the flops of the load FIFOs.
 
 .. list-table::
    :header-rows: 1
@@ -707,11 +719,12 @@ Most of the large units' area is storage and arithmetic that their rates
 need. ``mw_ram_1r1w`` uses a macro from 4,096 bits, so smaller arrays are
 flops: the burst tracking FIFO of each read manager (32 bursts with their
 client, 43-bit beat address and length, 1,600 bits), the row accumulator's
-reorder buffer (32 rows of 79 bits, written at two places per cycle) and value
-pool, the decoder's lane job FIFOs, and the 16-entry reorder buffer of each x
-buffer lane, which is written twice per cycle by its own lane and so cannot
-share a RAM. In the y buffer's unit run on 9490dca the eight writeback multipliers
-and four writeback adders take about three quarters of its cells.
+reorder buffer (32 rows of 79 bits, written at two places per cycle) and
+value pool, the decoder's lane job FIFOs, and the 16-entry reorder buffer of
+each x buffer lane, which is written twice per cycle by its own lane and so
+cannot share a RAM. In the y buffer's unit run on 9490dca the eight
+writeback multipliers and four writeback adders take about three quarters
+of its cells.
 
 Top level
 ~~~~~~~~~
@@ -804,14 +817,12 @@ The small build is synthesized whole, with no black boxes::
 
 The netlist holds 66 modules on caf3bb2, ``mw_cmd_wdog`` among them, and
 maps ``mw_fp_mul`` once for the four lanes and the four writeback
-multipliers of the y buffer. On caf3bb2 the whole
-target took 15 minutes 35 seconds on two cores, of which Yosys took
-13 minutes 50 seconds at 823 MiB, and peaked at 3.1 GiB in OpenSTA. The
-same run on 3f31e02 took 25 minutes with a peak of 3.3 GB. The fetch credit
-and structure pop rows below come from timing the netlist again with the
-``THROUGH`` patterns above (``make -C syn sta UNIT=mw_spmv_top
-BUILD_KIND=small``), which took 1 minute 13 seconds at 3.1 GiB and gave the
-same summary.
+multipliers of the y buffer. On caf3bb2 the whole target took 15 minutes 35
+seconds on two cores, of which Yosys took 13 minutes 50 seconds at
+823 MiB, and peaked at 3.1 GiB in OpenSTA. The fetch credit and structure
+pop rows below come from timing the netlist again with the ``THROUGH``
+patterns above (``make -C syn sta UNIT=mw_spmv_top BUILD_KIND=small``),
+which took 1 minute 13 seconds at 3.1 GiB and gave the same summary.
 
 .. list-table::
    :header-rows: 1
@@ -843,12 +854,9 @@ same summary.
    * - Structure pop
      - 724.9 ps, through ``u_decode/m_str_pop``, the worst register path
 
-On 3f31e02 the worst register path was the gating check of the fetch
-(668.1 ps, 34 cells), and the worst port path 453.6 ps. The only
-unconstrained endpoints are the expected ones of Constraints. The largest
-instances of the same run are listed below. Synthesis dissolves the
-row accumulators into the top level apart from their ``u_ctx``, ``u_pool``
-and ``u_rob`` and their adders, so the breakdown gives no total for them.
+The only unconstrained endpoints are the expected ones of Constraints. The
+largest instances of the same run are listed below, with no total for the
+row accumulators (see Hierarchy and shared modules).
 
 .. list-table::
    :header-rows: 1
@@ -888,10 +896,9 @@ The large build is synthesized whole like the small build::
 With shared modules the netlist holds 70 modules, and Yosys maps each of
 them once. The 24 multipliers (16 lanes and 8 writeback rows) take about a
 fifth of the cells. The sequencer's ``abort`` leaves a flop and reaches each
-unit through its own ``mw_fanout_buf`` (see the microarchitecture guide),
-because hierarchical synthesis inserts no buffer on a net that crosses a
-module boundary. Driven from one state decode, that net had 810 loads in
-this build, and every path through it missed the clock before placement.
+unit through its own ``mw_fanout_buf``, because hierarchical synthesis
+inserts no buffer on a net that crosses a module boundary (see the
+microarchitecture guide).
 
 .. list-table::
    :header-rows: 1
@@ -937,13 +944,11 @@ inside ``u_fetch`` runs from the same register through 40 cells into
 The worst path from ``u_decode`` to ``u_fetch`` ends at the same register.
 The only unconstrained endpoints are the expected ones of Constraints.
 
-The largest instances of the same run are listed below. As in the small
-build the row accumulators dissolve into the top level apart from their
-``u_ctx``, ``u_pool`` and ``u_rob`` and their adders, so the breakdown
-gives no total for them. The counts that the summary's breakdown leaves
-out (``u_cmd``, ``u_wr_mgr``, the read managers, the multipliers and the
-parts of the row accumulators) are summed from the modules of the netlist.
-The top level's own logic, with the clock gates and the rest of the row
+The largest instances of the same run are listed below, again with no total
+for the row accumulators. The counts that the summary's breakdown leaves out
+(``u_cmd``, ``u_wr_mgr``, the read managers, the multipliers and the parts
+of the row accumulators) are summed from the modules of the netlist. The top
+level's own logic, with the clock gates and the rest of the row
 accumulators, is 17,762 cells.
 
 .. list-table::
@@ -984,8 +989,8 @@ accumulators, is 17,762 cells.
      - 10,447
      - 0
 
-OpenSTA needs about 12 GB for this netlist, so the run must not share the
-machine with another job of that size.
+Because of OpenSTA's peak memory, you must not run this target beside
+another job of similar size.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1309,41 +1314,6 @@ Gate-level results
        datapath, and every y row and the record match the model at
        cycle 400.
 
-Earlier netlists of the same bench failed, and each unknown value was
-traced by waveform and netlist to one of the sources below. Each is fixed
-in the RTL as given, and the microarchitecture guide's Reset section lists
-the registers concerned.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Source
-     - Kind
-     - Fix
-   * - An idle lane's unwritten structure window, summed by the mapped row
-       sums of ``mw_decode_entry``
-     - Pessimism: the RTL masks the window with a popped count of 0
-     - The decoder records zero for every window slot past the lane's pop
-   * - The burst length of the empty descriptor FIFO of ``mw_ybuf_wb``,
-       added into ``released_reg`` and the y buffer's idle
-     - Pessimism: the RTL masks it with the AW handshake
-     - The FIFO reads zero while it is empty (``KNOWN_EMPTY``)
-   * - The output word of an idle port's x beat stage, decoded into the x
-       buffer's ready
-     - A register without a reset
-     - The stage resets its output word
-   * - The client and address of the read manager's empty burst tracker
-     - A register FIFO entry never written
-     - The tracker reads zero while it is empty
-   * - ``walk_yaddr_reg`` of ``mw_seq_walk``, whose old value the mapped
-       load mux reads although ``start`` selects the job's address
-     - Pessimism on a register without a reset
-     - The register is reset
-   * - The burst counters of ``mw_wr_mgr``, whose reset the mapped logic
-       passed through the counters' own bits
-     - Pessimism on a reset register
-     - The count steps by one sum of +1, -1 or 0
-
 Throughput
 ----------
 
@@ -1378,6 +1348,10 @@ the same number of cycles in three runs with ``+seed`` 1, 2 and 3 at
 Measured throughput
 ~~~~~~~~~~~~~~~~~~~
 
+Every row comes from ``make throughput`` on caf3bb2, which carries the
+transfer watchdog. The whole target, with both harness builds, took
+7 minutes 7 seconds at ``TB_JOBS=2``.
+
 .. list-table::
    :header-rows: 1
 
@@ -1386,36 +1360,31 @@ Measured throughput
      - Large, block
      - Small, row
      - Small, block
-   * - Cycles, doorbell to interrupt (caf3bb2)
+   * - Cycles, doorbell to interrupt
      - 14,131
      - 15,380
      - 51,818
      - 58,826
-   * - Share of peak, with the target (caf3bb2)
+   * - Share of peak, with the target
      - 88.45% (85%)
      - 81.27% (80%)
      - 96.49% (85%)
      - 84.99% (80%)
-   * - Last nonzero to interrupt (caf3bb2)
+   * - Last nonzero to interrupt
      - 494
      - 876
      - 491
      - 905
-   * - Write beats left at the last nonzero (caf3bb2)
+   * - Write beats left at the last nonzero
      - 19 of 1,781
      - 311 of 1,337
      - 10 of 1,789
      - 246 of 1,335
-   * - Decoder halted on the combiner order (caf3bb2)
+   * - Decoder halted on the combiner order
      - 0
      - 2,277
      - 0
      - 0
-
-All rows come from ``make throughput`` on caf3bb2, which carries the
-transfer watchdog. Every figure is the same as on a51a3d7, and the cycles
-are those of 6c4f655. The whole target, with both harness builds, took
-7 minutes 7 seconds at ``TB_JOBS=2``.
 
 Cycle account
 ~~~~~~~~~~~~~
@@ -1553,14 +1522,14 @@ cycle in which the expander passed the tile end, the range of open rows in
 them and how many came while the oldest unsent row had a segment in every
 lane (the tile's long row).
 
-The halts of the large block run (2,277 on a51a3d7 and caf3bb2) come from
-the contexts. They are counted as no free context, or as an entry placed
-while the queue was full in the cycles in which the expander resumes after a
-shortage. A context stays in use until its row is sent, and finished rows
-wait behind the oldest unfinished one, so that wait limits the large build.
-``make test-comb`` paces its segment sums by the top level's delays but has
-no lane stalls and no output backpressure, so it overstates the large
-build's share of cycles free of halts.
+The halts of the large block run come from the contexts. They are counted
+as no free context, or as an entry placed while the queue was full in the
+cycles in which the expander resumes after a shortage. A context stays in
+use until its row is sent, and finished rows wait behind the oldest
+unfinished one, so that wait limits the large build. ``make test-comb``
+paces its segment sums by the top level's delays but has no lane stalls and
+no output backpressure, so it overstates the large build's share of cycles
+free of halts.
 
 Limits
 ------
@@ -1568,33 +1537,20 @@ Limits
 The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout.
 
-The small build and every unit are timed on the RTL with the transfer
-watchdog. The whole small build, ``mw_cmd``, ``mw_fetch`` and ``mw_wr_mgr``
-ran on caf3bb2, whose ``rtl/`` is that of 360e838. The other units' files
-are those of the release RTL, and ``mw_xbuf`` and ``mw_comb`` ran on 02b2e02
-and the rest on 3f31e02. The whole large build ran on 02b2e02 and was not
-run again on caf3bb2, so in the large build the stop net from ``mw_cmd`` to
-the fetch and the write manager is timed only at the ports of the unit runs.
-The top level with black boxes ran on ed34d55, which lacks the read burst
-framing of ``mw_rd_mgr``, the write counters of ``mw_wr_mgr`` stepped as one
-sum and the watchdog. The large build's layouts of ``mw_cmd`` and ``mw_wr_mgr``
-are of the release RTL (afcf5e3), and only the small build's were run with
-the watchdog (ca97306).
+The whole large build ran on 02b2e02 and was not run again on caf3bb2, so
+in the large build the stop net from ``mw_cmd`` to the fetch and the write
+manager is timed only at the ports of the unit runs. The top level with
+black boxes ran on ed34d55, which lacks the read burst framing of
+``mw_rd_mgr``, the write counters of ``mw_wr_mgr`` stepped as one sum and
+the watchdog.
 
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
-unit on a machine of 24 GB shared with other work. Only the adder, the
-multiplier, the y buffer bank and the x buffer bank of both builds, the large
-build's write manager, ``mw_cmd`` and ``mw_racc``, ``mw_rd_mgr`` of both
-builds and the small build's ``mw_cmd`` are laid out, and the x buffer
-bank holds the SECDED words without their encoder and decoder. The large
-build's ``mw_cmd`` and write manager were laid out on the release RTL,
-before the transfer watchdog. ``mw_seq`` routes but fails hold at the fast
-corner (see Layout results). ``mw_decode``, ``mw_comb``, ``mw_xbuf``,
+unit on a machine of 24 GB shared with other work. Layout results lists the
+units laid out and their status. ``mw_decode``, ``mw_comb``, ``mw_xbuf``,
 ``mw_ybuf``, ``mw_fetch`` and both top levels of the large build do not fit
 the machine. ``mw_lane``, ``mw_pwr`` alone, the x buffer replica and lane,
 the SECDED units alone and the small build's ``mw_seq``, ``mw_decode``,
-``mw_racc`` and ``mw_comb`` were not run to the end, and the small build's
-write manager fails hold repair.
+``mw_racc`` and ``mw_comb`` were not run to the end.
 
 The large build is not simulated at gate level.
 
