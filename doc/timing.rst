@@ -602,7 +602,7 @@ units have no flop, so their only paths run from an input to an output.
      - 338.7 and 345.2
      - 3f31e02
 
-The watchdog adds ``mw_cmd_wdog`` to ``mw_cmd`` and a stop input to
+The transfer watchdog adds ``mw_cmd_wdog`` to ``mw_cmd`` and a stop input to
 ``mw_fetch`` and ``mw_wr_mgr``, so these three units were synthesized again
 on caf3bb2. The other units' own files are those of 3f31e02. Of the shared
 header ``mw_defs.vh`` only the ``ID`` value and the fatal status fields
