@@ -454,8 +454,8 @@ Results
 -------
 
 Every figure below names the make target that measured it and the commit.
-Synthesis figures are at the slow corner at 2,500 ps. A WNS of 0 means that
-no path has negative slack. The commits of the unit runs and of the whole
+Synthesis figures are at the slow corner at 2,500 ps, with ideal clocks and
+no wire parasitics. A WNS of 0 means that no path has negative slack. The commits of the unit runs and of the whole
 builds hold the RTL below.
 
 .. list-table::
