@@ -1061,17 +1061,17 @@ the same held transfers with the further keys of the job's ``watch`` below.
        ``after`` cycles into the hold. The hold must still be in place when
        the write completes.
    * - ``after_stop``
-     - After the stop the testbench clears ``CTRL.ENABLE``, sets it again
-       with ``CTRL.RESUME``, and writes a doorbell, an
-       x injection into ``ECC_INJECT``, ``TIMEOUT`` 64 and ones to
-       ``IRQ_STATUS``, and keeps the transfer held for 256 cycles more, four
-       times the new ``TIMEOUT``, before it is released. Besides the
-       usual checks, ``CTRL`` must read ``ENABLE`` alone and ``DRING_PROD``,
-       ``ECC_INJECT`` and ``TIMEOUT`` the written values. A final
-       ``CTRL.CNT_CLEAR`` must read every counter as 0, leave the other held
-       registers alone, and the counters must still read 0 500 cycles later.
+     - After the stop the testbench clears ``CTRL.ENABLE`` and sets it again
+       with ``CTRL.RESUME``. It then writes a doorbell, an x injection into
+       ``ECC_INJECT``, ``TIMEOUT`` 64 and ones to ``IRQ_STATUS``, and keeps
+       the transfer held for 256 more cycles, four times the new
+       ``TIMEOUT``, before it is released. Besides the usual checks,
+       ``CTRL`` must read ``ENABLE`` alone, and ``DRING_PROD``,
+       ``ECC_INJECT`` and ``TIMEOUT`` must read the written values. After a
+       final ``CTRL.CNT_CLEAR`` every counter must read 0, at once and 500
+       cycles later, and the other held registers must not change.
    * - ``reset``
-     - After the stop checks the engine and the memory model are reset for
+     - After the stop checks, the engine and the memory model are reset for
        5 cycles. The first access and the reset values are checked as after
        any reset, and every job of the case runs again with nothing held,
        each expecting its modelled status.
