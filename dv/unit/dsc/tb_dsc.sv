@@ -24,6 +24,7 @@ module tb_dsc;
   logic                      idle;
   logic                      hold_valid;
   logic                      hold_take = 1'b0;
+  logic                      hold_drop = 1'b0;
   logic [  `MW_STATUS_W-1:0] hold_status;
   logic [  `MW_DETAIL_W-1:0] hold_detail;
   logic [              31:0] hold_tag;
@@ -52,7 +53,7 @@ module tb_dsc;
       .idle           (idle),
       .hold_valid     (hold_valid),
       .hold_take      (hold_take),
-      .hold_drop      (1'b0),
+      .hold_drop      (hold_drop),
       .hold_status    (hold_status),
       .hold_detail    (hold_detail),
       .hold_tag       (hold_tag),
@@ -104,27 +105,57 @@ module tb_dsc;
     return beat;
   endfunction
 
-  // Fetch one descriptor: beats returned, beat with an error (-1 for none)
-  task automatic fetch(input int beats, input int err_beat, input logic [31:0] tag,
-                       input logic [31:0] rows, input logic [7:0] opcode);
-    @(negedge clk);
-    fetch_allowed = 1'b1;
-    @(negedge clk);
-    fetch_allowed = 1'b0;
+  // Hold off the request for some cycles, then accept it
+  // The request must stay up with its address while it waits, and no beat
+  // may be taken before it is accepted.
+  task automatic accept_request(input int wait_cycles);
+    logic [47:0] address;
+    int cycles;
+    req_ready = (wait_cycles == 0);
+    cycles = 0;
+    while (!req_valid) begin
+      @(negedge clk);
+      if (++cycles > 100) begin
+        $display("FAIL: no request for entry %0d", dring_cons);
+        errors++;
+        return;
+      end
+    end
+    address = req_addr;
+    for (int cycle = 0; cycle < wait_cycles; cycle++) begin
+      @(negedge clk);
+      if (!req_valid || req_addr != address || rsp_ready || idle) begin
+        $display("FAIL: request held off for %0d cycles: valid %b, address %h (was %h), rsp_ready %b",
+                 cycle + 1, req_valid, req_addr, address, rsp_ready);
+        errors++;
+      end
+    end
     req_ready = 1'b1;
-    while (!req_valid) @(negedge clk);
-    if (req_addr != RING_BASE + 48'(dring_cons) * 128) begin
-      $display("FAIL: request address %h for entry %0d", req_addr, dring_cons);
+    if (address != RING_BASE + 48'(dring_cons) * 128) begin
+      $display("FAIL: request address %h for entry %0d", address, dring_cons);
       errors++;
     end
     @(negedge clk);
     req_ready = 1'b0;
+  endtask
+
+  // Return the beats of one descriptor: beats returned, beat with an error (-1 for none),
+  // idle cycles before every later beat
+  // With drop set, hold_drop is raised with the last beat, so that the check state sees it.
+  task automatic respond(input int beats, input int err_beat, input logic [31:0] tag,
+                         input logic [31:0] rows, input logic [7:0] opcode, input int gap,
+                         input bit drop);
     for (int index = 0; index < beats; index++) begin
+      if (index > 0) begin
+        rsp_valid = 1'b0;
+        repeat (gap) @(negedge clk);
+      end
       rsp_valid = 1'b1;
       rsp_data  = beat_of(index, tag, rows, opcode);
       rsp_err   = (index == err_beat);
       rsp_last  = (index == beats - 1);
       if (rsp_err) rsp_data = '0;
+      if (drop && rsp_last) hold_drop = 1'b1;
       @(posedge clk);
       while (!rsp_ready) @(posedge clk);
       @(negedge clk);
@@ -132,7 +163,48 @@ module tb_dsc;
     rsp_valid = 1'b0;
     rsp_last  = 1'b0;
     rsp_err   = 1'b0;
+  endtask
+
+  // Fetch one descriptor up to its hold
+  task automatic fetch(input int beats, input int err_beat, input logic [31:0] tag,
+                       input logic [31:0] rows, input logic [7:0] opcode, input int wait_cycles = 0,
+                       input int gap = 0);
+    @(negedge clk);
+    fetch_allowed = 1'b1;
+    @(negedge clk);
+    fetch_allowed = 1'b0;
+    accept_request(wait_cycles);
+    respond(beats, err_beat, tag, rows, opcode, gap, 1'b0);
     while (!hold_valid) @(negedge clk);
+  endtask
+
+  // Fetch one descriptor while the command logic stops, so that it is dropped unheld
+  task automatic fetch_dropped(input string name, input logic [31:0] tag);
+    int cycles;
+    @(negedge clk);
+    fetch_allowed = 1'b1;
+    @(negedge clk);
+    fetch_allowed = 1'b0;
+    accept_request(0);
+    respond(4, -1, tag, 32'd100, `MW_OPCODE_SPMV, 0, 1'b1);
+    cycles = 0;
+    while (!idle && cycles < 8) begin
+      if (hold_valid) break;
+      @(negedge clk);
+      cycles++;
+    end
+    if (hold_valid || !idle) begin
+      $display("FAIL: %s: hold_valid %b, idle %b after the drop", name, hold_valid, idle);
+      errors++;
+    end else begin
+      $display("%s: no hold, idle %0d cycles after the last beat", name, cycles);
+    end
+    repeat (2) @(negedge clk);
+    if (hold_valid || !idle || req_valid) begin
+      $display("FAIL: %s: did not stay idle after the drop", name);
+      errors++;
+    end
+    hold_drop = 1'b0;
   endtask
 
   // Compare the held descriptor and take it
@@ -159,6 +231,24 @@ module tb_dsc;
     dring_cons = dring_cons + 16'd1;
   endtask
 
+  // Drop the held descriptor instead of taking it
+  task automatic drop_hold(input string name);
+    repeat (2) @(negedge clk);
+    if (!hold_valid) begin
+      $display("FAIL: %s: hold_valid fell before the drop", name);
+      errors++;
+    end
+    hold_drop = 1'b1;
+    @(negedge clk);
+    hold_drop = 1'b0;
+    if (hold_valid || !idle) begin
+      $display("FAIL: %s: hold_valid %b, idle %b after the drop", name, hold_valid, idle);
+      errors++;
+    end else begin
+      $display("%s: held for three cycles, idle after the drop", name);
+    end
+  endtask
+
   initial begin
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -180,6 +270,19 @@ module tb_dsc;
     expect_hold("error on the third beat", `MW_ST_READ_ERROR, 32'hA006);
     fetch(4, -1, 32'hA007, 32'd0, `MW_OPCODE_SPMV);
     expect_hold("full read with no rows", `MW_ST_DESC_INVALID, 32'hA007);
+
+    // Hold off the request, then drop a descriptor in its check state
+    fetch(4, -1, 32'hA008, 32'd100, `MW_OPCODE_SPMV, 3, 1);
+    expect_hold("request held off for three cycles, gaps between beats", `MW_ST_OK, 32'hA008);
+    fetch(4, 1, 32'hA009, 32'd100, `MW_OPCODE_SPMV, 1);
+    expect_hold("error after a held-off request", `MW_ST_READ_ERROR, 32'hA009);
+    fetch_dropped("drop in the check state", 32'hA00A);
+    fetch(4, -1, 32'hA00B, 32'd100, `MW_OPCODE_SPMV, 2);
+    expect_hold("same entry fetched again after the drop", `MW_ST_OK, 32'hA00B);
+    fetch(4, -1, 32'hA00C, 32'd100, `MW_OPCODE_SPMV);
+    drop_hold("drop while held");
+    fetch(4, -1, 32'hA00D, 32'd100, `MW_OPCODE_SPMV);
+    expect_hold("same entry fetched again after the held drop", `MW_ST_OK, 32'hA00D);
 
     if (errors == 0) $display("PASS: tb_dsc");
     else $display("FAIL: tb_dsc with %0d errors", errors);
