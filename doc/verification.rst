@@ -357,6 +357,11 @@ no later tile reads a shifted stream.
    * - ``continuation_row_format``, ``continuation_first``
      - A continuation in a row-format job, or as the first entry of a tile
      - ``LENGTH_MISMATCH``
+   * - ``continuation_zero``
+     - A continuation of LENGTH 0 right after a row start of fewer than
+       eight nonzeros, in a block-format job, so that only its LENGTH breaks
+       the continuation rule
+     - ``LENGTH_MISMATCH``
    * - ``continuation_pair``
      - Two row starts shorter than a block, each after an entry that is not
        a full block, made continuations with their LENGTHs kept, so the
@@ -2697,6 +2702,8 @@ cases leave empty. They run in the CI suites like any other case.
    * - ``small_cov_prior_write_error_slow_block``
      - The block-format form of ``small_cov_prior_write_error_slow``, with
        job k+1 one row of five nonzeros, one block on lane 0
+   * - ``small_cov_continuation_zero_block``
+     - A ``continuation_zero`` plant between two good block-format jobs
 
 Coverage results
 ~~~~~~~~~~~~~~~~

@@ -80,6 +80,7 @@ PLANT_STATUS = {
     "continuation_row_format": ST_LENGTH_MISMATCH,
     "continuation_first": ST_LENGTH_MISMATCH,
     "continuation_pair": ST_LENGTH_MISMATCH,
+    "continuation_zero": ST_LENGTH_MISMATCH,
     "desc": ST_DESC_INVALID,
 }
 
@@ -248,7 +249,8 @@ def double_step_events(entries, lanes, events):
 
 # Planted structure errors
 
-NONZERO_PLANTS = ("column_range", "length_over_width", "continuation_row_format", "continuation_first")
+NONZERO_PLANTS = ("column_range", "length_over_width", "continuation_row_format", "continuation_first",
+                  "continuation_zero")
 
 
 def plant_entries(entries, plant, tile, width, tile_width, fmt, value_dtype):
@@ -291,6 +293,18 @@ def plant_entries(entries, plant, tile, width, tile_width, fmt, value_dtype):
     elif kind == "continuation_first":
         word, indices, values = entries[with_values[0]]
         entries.insert(0, (SE_CONT | 1, indices[:1].copy(), values[:1].copy()))
+    elif kind == "continuation_zero":
+        # Follow a row start shorter than a block, so that only the LENGTH breaks the continuation rule
+        if fmt != "block":
+            raise ValueError("plant continuation_zero needs a block-format job")
+        starts = [position for position in with_values
+                  if not entries[position][0] & SE_CONT and len(entries[position][1]) < BLOCK]
+        if not starts:
+            raise ValueError(f"plant continuation_zero needs a row start of fewer than {BLOCK} nonzeros "
+                             f"in tile {tile}")
+        position = starts[len(starts) // 2]
+        word, indices, values = entries[position]
+        entries.insert(position + 1, (SE_CONT, indices[:0].copy(), values[:0].copy()))
     return entries
 
 
