@@ -143,6 +143,13 @@ have bit 16 set exactly for an uncorrectable injection. ``ECC_INJECT``
 must read 0 in bits 3:0 after an injected job, and ``ECC_STATUS`` is then
 cleared by writing ones.
 
+A case with ``ecc_saturate`` needs ``ecc`` in every job and never clears
+``ECC_STATUS``. After each record the testbench takes the job's corrected
+reads from the change of ``CNT_ECC_CORR``, which must lie within the job's
+``corrected`` bounds, and ``ECC_STATUS[15:0]`` must equal the corrected reads
+of the case so far, limited to 0xFFFF. The case fails when its last job
+leaves that sum at 0xFFFF or below, because the count then never saturated.
+
 The matrix file holds, for job ``i``, the arrays ``j<i>_data``,
 ``j<i>_indices``, ``j<i>_indptr`` and ``j<i>_shape`` of the CSR matrix and
 ``j<i>_x``, ``j<i>_y0``, ``j<i>_alpha`` and ``j<i>_beta``, all in the job's
@@ -196,7 +203,10 @@ ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
 ``reset`` or ``reset_idle`` run waits for before it asserts ``rst_n``, 4 by
 default) and a
 list of ``jobs``. The seed of job ``i`` is
-``(seed, i)``, so editing one job leaves the others unchanged.
+``(seed, i)``, so editing one job leaves the others unchanged. A job with
+``repeat`` set to k stands for k copies of itself, each with its own seed.
+A case with ``ecc_saturate`` keeps ``ECC_STATUS`` over all of its jobs, as
+described with the SECDED checks.
 
 Every case uses one stream format. The block-interleaved jobs of a scenario
 are placed in a case of their own, named ``<name>_block`` and tagged
@@ -2704,6 +2714,12 @@ cases leave empty. They run in the CI suites like any other case.
        job k+1 one row of five nonzeros, one block on lane 0
    * - ``small_cov_continuation_zero_block``
      - A ``continuation_zero`` plant between two good block-format jobs
+   * - ``small_cov_ecc_count_saturation``
+     - 64 jobs under ``ecc_saturate``, each of 4,096 rows with one nonzero
+       in the only column and a single-bit flip of that x entry, so that
+       ``ECC_STATUS[15:0]`` saturates. Four lanes that share a read count
+       it once, so even if every read were shared the 262,144 reads would
+       count 65,536 times, one more than 0xFFFF.
 
 Coverage results
 ~~~~~~~~~~~~~~~~

@@ -1,10 +1,23 @@
 #!/usr/bin/env python3
 # Mweru-SpMV test case lists
 
+import copy
 import json
 from pathlib import Path
 
 CASE_DIR = Path(__file__).resolve().parents[2] / "dv" / "tests" / "cases"
+
+
+# Write out a job with repeat as that many copies, each with its own seed
+def expand_jobs(jobs):
+    expanded = []
+    for job in jobs:
+        copies = job.get("repeat", 1)
+        if not isinstance(copies, int) or copies < 1:
+            raise SystemExit(f"repeat must be a positive count, not {copies!r}")
+        plain = {key: value for key, value in job.items() if key != "repeat"}
+        expanded.extend(copy.deepcopy(plain) for _ in range(copies))
+    return expanded
 
 
 def load_cases():
@@ -15,6 +28,7 @@ def load_cases():
         for name, definition in group["cases"].items():
             if name in cases:
                 raise SystemExit(f"case {name} defined twice")
+            definition["jobs"] = expand_jobs(definition["jobs"])
             cases[name] = definition
     return cases
 

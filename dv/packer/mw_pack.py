@@ -865,6 +865,10 @@ def pack_case(name, definition, out_dir):
     setup = {"build": build, "dring_base": dring_base, "dring_size": dring_size,
              "cring_base": cring_base, "cring_size": cring_size,
              "jobs": setup_jobs, "npz": f"{name}.npz"}
+    if definition.get("ecc_saturate"):
+        if not all("ecc" in job for job in jobs):
+            raise SystemExit(f"{name}: ecc_saturate needs an ecc injection in every job")
+        setup["ecc_saturate"] = True
     with open(out_dir / f"{name}.json", "w") as handle:
         json.dump(setup, handle, indent=1)
     total = sum(job["nnz"] for job in setup_jobs)

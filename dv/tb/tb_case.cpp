@@ -80,6 +80,7 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
   setup.dring_size = static_cast<uint32_t>(root.at("dring_size").as_int());
   setup.cring_base = root.at("cring_base").as_int();
   setup.cring_size = static_cast<uint32_t>(root.at("cring_size").as_int());
+  setup.ecc_saturate = root.at("ecc_saturate").kind == JsonValue::kBool && root.at("ecc_saturate").boolean;
 
   // Jobs and their injected responses
   const JsonValue &jobs = root.at("jobs");

@@ -104,6 +104,7 @@ struct CaseSetup {
   std::vector<JobInfo> jobs;
   SparseMemory image;
   WatchHold watch;
+  bool ecc_saturate = false;
 
   bool any_ecc() const {
     for (const auto &job : jobs) {

@@ -135,6 +135,7 @@ class CaseRun {
     }
     sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | ctrl_bits_);
     jobs_counted_ = sim_.read(MW_REG_CNT_JOBS);
+    ecc_counted_ = sim_.read(MW_REG_CNT_ECC_CORR);
     if (sim_.read(MW_REG_DRING_SIZE) != setup_.dring_size || sim_.read(MW_REG_CRING_SIZE) != setup_.cring_size)
       sim_.fail("ring size registers do not hold the programmed values");
   }
@@ -469,6 +470,10 @@ class CaseRun {
 
   // Corrected count and uncorrectable flag of one job, then clear them
   void check_ecc_status(size_t index, const std::string &name) {
+    if (setup_.ecc_saturate) {
+      check_ecc_saturation(index, name);
+      return;
+    }
     const EccInjection &ecc = setup_.jobs[index].ecc;
     uint32_t value = sim_.read(MW_REG_ECC_STATUS);
     uint32_t corrected = MW_ECC_STAT_COUNT(value);
@@ -488,6 +493,35 @@ class CaseRun {
     }
     sim_.write(MW_REG_ECC_STATUS, MW_ECC_STAT_COUNT_MASK | MW_ECC_STAT_FAIL);
     if (sim_.read(MW_REG_ECC_STATUS) != 0) sim_.fail(name + ": ECC_STATUS not cleared by writing ones");
+  }
+
+  // Keep ECC_STATUS over the case and compare it with CNT_ECC_CORR, which counts the same
+  // words without saturating. The count must pass 0xFFFF by the last job.
+  void check_ecc_saturation(size_t index, const std::string &name) {
+    const EccInjection &ecc = setup_.jobs[index].ecc;
+    uint32_t counted = sim_.read(MW_REG_CNT_ECC_CORR);
+    uint32_t corrected = counted - ecc_counted_;
+    ecc_counted_ = counted;
+    ecc_total_ += corrected;
+    uint32_t low = ecc.present ? ecc.corrected_min : 0;
+    uint32_t high = ecc.present ? ecc.corrected_max : 0;
+    if (corrected < low || corrected > high)
+      sim_.fail(name + ": CNT_ECC_CORR counts " + std::to_string(corrected) + " corrected reads, expected " +
+                std::to_string(low) + " to " + std::to_string(high));
+
+    uint32_t value = sim_.read(MW_REG_ECC_STATUS);
+    uint64_t expected = std::min<uint64_t>(ecc_total_, MW_ECC_STAT_COUNT_MASK);
+    sim_.note(name + ": ECC_STATUS " + hex(value) + ", " + std::to_string(ecc_total_) + " corrected reads in the case");
+    if (MW_ECC_STAT_COUNT(value) != expected)
+      sim_.fail(name + ": ECC_STATUS counts " + std::to_string(MW_ECC_STAT_COUNT(value)) + ", expected " +
+                std::to_string(expected) + " from CNT_ECC_CORR");
+    if (value & MW_ECC_STAT_FAIL) sim_.fail(name + ": ECC_STATUS[16] set without an uncorrectable error");
+    uint32_t inject = sim_.read(MW_REG_ECC_INJECT);
+    if (ecc.present && (inject & kEccInjectKinds))
+      sim_.fail(name + ": ECC_INJECT still reads " + hex(inject) + " after the job");
+    if (index + 1 == setup_.jobs.size() && ecc_total_ <= MW_ECC_STAT_COUNT_MASK)
+      sim_.fail(name + ": the case counts " + std::to_string(ecc_total_) + " corrected reads, too few to saturate " +
+                "ECC_STATUS");
   }
 
   // Detail of the record: a given value, or the address of the first failing y burst
@@ -740,6 +774,8 @@ class CaseRun {
   uint64_t sample_interval_ = 0;
   uint32_t ctrl_bits_ = 0;
   bool one_at_a_time_ = false;
+  uint32_t ecc_counted_ = 0;
+  uint64_t ecc_total_ = 0;
   static const int kNoRequest = 1000;
   int resume_request_ = kNoRequest;
 };
