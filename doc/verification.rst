@@ -1530,8 +1530,10 @@ a bench are listed in ``dv/tests/cases/``.
        ``hold`` input
      - Both builds' parameters
    * - ``test-dsc``
-     - ``mw_cmd_dsc``, with full reads, reads whose last beat comes early and
-       an error response
+     - ``mw_cmd_dsc``, with full reads, reads whose last beat comes early, an
+       error response, a request held off for one to three cycles, gaps
+       between beats, and a descriptor dropped in its check state and
+       another while held, each fetched again after the drop
      - The small build's parameters
    * - ``test-report``
      - The verdict of ``dv/tb/throughput_report.py``
