@@ -215,6 +215,31 @@ module cnt_harness #(
     repeat (4) @(negedge clk);
   endtask
 
+  // Drive random events for a number of cycles and let them settle
+  task automatic run_events(input int cycles);
+    events_on = 1'b1;
+    repeat (cycles) @(negedge clk);
+    settle();
+  endtask
+
+  // Pulse CNT_CLEAR for one cycle
+  task automatic pulse_clear();
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+  endtask
+
+  // Read the high half of a pair whose low half was read earlier
+  // The high half must still hold the latch that the low read loaded, whatever the counter did since.
+  task automatic expect_latched(input logic [11:0] high, input logic [31:0] value_low, input longint unsigned want,
+                                input string name);
+    logic [31:0] value_high;
+    read_reg(high, value_high);
+    if ({value_high, value_low} !== want)
+      fail($sformatf("%s pair %08h_%08h with the high half read later, expected %016h", name, value_high,
+                     value_low, want));
+  endtask
+
   task automatic check_all(input string when);
     $display("cnt %0d lanes: checking every counter %s", LANES, when);
     expect_reg(`MW_SW_REG_CNT_JOBS, ref_jobs, "CNT_JOBS");
@@ -290,7 +315,6 @@ module cnt_harness #(
   // their low halves carry
   task automatic wrap_round(input longint unsigned wide_start, input string what);
     logic [31:0] low_busy, low_rd, low_wr;
-    logic [31:0] high_busy, high_rd, high_wr;
     longint unsigned busy_at_read, rd_at_read, wr_at_read;
     longint unsigned beat_wrap, rd_start, wr_start;
     preload(wide_start, what);
@@ -302,21 +326,10 @@ module cnt_harness #(
     rd_at_read = 32 * ref_rd;
     read_reg(`MW_SW_REG_CNT_WR_BYTES_LO, low_wr);
     wr_at_read = 32 * ref_wr;
-    events_on = 1'b1;
-    repeat (1000) @(negedge clk);
-    settle();
-    read_reg(`MW_SW_REG_CNT_BUSY_HI, high_busy);
-    read_reg(`MW_SW_REG_CNT_RD_BYTES_HI, high_rd);
-    read_reg(`MW_SW_REG_CNT_WR_BYTES_HI, high_wr);
-    if ({high_busy, low_busy} !== busy_at_read)
-      fail($sformatf("CNT_BUSY pair %08h_%08h across the carry, expected %016h", high_busy, low_busy,
-                     busy_at_read));
-    if ({high_rd, low_rd} !== rd_at_read)
-      fail($sformatf("CNT_RD_BYTES pair %08h_%08h across the carry, expected %016h", high_rd, low_rd,
-                     rd_at_read));
-    if ({high_wr, low_wr} !== wr_at_read)
-      fail($sformatf("CNT_WR_BYTES pair %08h_%08h across the carry, expected %016h", high_wr, low_wr,
-                     wr_at_read));
+    run_events(1000);
+    expect_latched(`MW_SW_REG_CNT_BUSY_HI, low_busy, busy_at_read, "CNT_BUSY");
+    expect_latched(`MW_SW_REG_CNT_RD_BYTES_HI, low_rd, rd_at_read, "CNT_RD_BYTES");
+    expect_latched(`MW_SW_REG_CNT_WR_BYTES_HI, low_wr, wr_at_read, "CNT_WR_BYTES");
     if (ref_busy[63:32] == busy_at_read[63:32]) fail("CNT_BUSY did not carry into its high half");
 
     // A byte count passes 2^32 bytes at 2^27 beats and wraps at 2^64 bytes, 2^59 beats
@@ -355,38 +368,29 @@ module cnt_harness #(
     #1;
     force_registered = 1'b0;
     quiet_lanes = 1'b0;
-    repeat (300) @(negedge clk);
-    settle();
+    run_events(300);
     check_all("held, after 300 cycles of events");
 
     $display("cnt %0d lanes: more events while held", LANES);
-    events_on = 1'b1;
-    repeat (300) @(negedge clk);
-    settle();
+    run_events(300);
     check_all("held, after 600 cycles of events");
 
     $display("cnt %0d lanes: CNT_CLEAR while held, with events running", LANES);
     events_on = 1'b1;
     repeat (20) @(negedge clk);
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    repeat (300) @(negedge clk);
-    settle();
+    pulse_clear();
+    run_events(300);
     check_all("held, after the clear");
 
     $display("cnt %0d lanes: hold dropped", LANES);
     hold = 1'b0;
     repeat (4) @(negedge clk);
-    events_on = 1'b1;
-    repeat (500) @(negedge clk);
-    settle();
+    run_events(500);
     check_all("after the hold fell");
   endtask
 
   initial begin
     logic [31:0] low_nnz;
-    logic [31:0] high_nnz;
     longint unsigned nnz_at_read;
     void'($urandom(SEED));
     errors = 0;
@@ -400,28 +404,20 @@ module cnt_harness #(
 
     for (int round = 0; round < ROUNDS; round++) begin
       $display("cnt %0d lanes: round %0d of random events", LANES, round);
-      events_on = 1'b1;
-      repeat (200 + $urandom % 800) @(negedge clk);
-      settle();
+      run_events(200 + $urandom % 800);
       check_all($sformatf("after round %0d", round));
 
       // Keep the high half latched by the low read while the counter moves
       read_reg(`MW_SW_REG_CNT_NNZ_LO, low_nnz);
       nnz_at_read = ref_nnz;
-      events_on = 1'b1;
-      repeat (100) @(negedge clk);
-      settle();
-      read_reg(`MW_SW_REG_CNT_NNZ_HI, high_nnz);
-      if ({high_nnz, low_nnz} !== nnz_at_read)
-        fail($sformatf("CNT_NNZ pair %08h_%08h, expected %016h", high_nnz, low_nnz, nnz_at_read));
+      run_events(100);
+      expect_latched(`MW_SW_REG_CNT_NNZ_HI, low_nnz, nnz_at_read, "CNT_NNZ");
 
       // Clear on some rounds
       if (round % 2 == 1) begin
         $display("cnt %0d lanes: CNT_CLEAR", LANES);
         @(negedge clk);
-        clear = 1'b1;
-        @(negedge clk);
-        clear = 1'b0;
+        pulse_clear();
         check_all("after the clear");
       end
     end
@@ -470,24 +466,21 @@ module tb_cnt;
 
   // Deposit the lane counters of each harness from its reference
   // The deposits are made from here because Verilator fails on a write into a generate scope of the
-  // counter block from the harness, which is built twice with different parameters.
-  for (genvar l = 0; l < 4; l++) begin : g_load_small
-    always @(u_small.load_lanes) begin
-      u_small.dut.g_lane[l].nnz_count_reg = 32'(u_small.ref_lane[l][`MW_LCYC_NNZ]);
-      u_small.dut.g_lane[l].x_count_reg = 32'(u_small.ref_lane[l][`MW_LCYC_X]);
-      u_small.dut.g_lane[l].stream_count_reg = 32'(u_small.ref_lane[l][`MW_LCYC_STREAM]);
-      u_small.dut.g_lane[l].y_count_reg = 32'(u_small.ref_lane[l][`MW_LCYC_Y]);
-    end
+  // counter block from the harness, which is built twice with different parameters. A macro stands
+  // in for a loop over the two harnesses, which a hierarchical name cannot index.
+`define CNT_LOAD_LANES(harness, lanes) \
+  for (genvar l = 0; l < lanes; l++) begin : g_load_``harness \
+    always @(harness.load_lanes) begin \
+      harness.dut.g_lane[l].nnz_count_reg = 32'(harness.ref_lane[l][`MW_LCYC_NNZ]); \
+      harness.dut.g_lane[l].x_count_reg = 32'(harness.ref_lane[l][`MW_LCYC_X]); \
+      harness.dut.g_lane[l].stream_count_reg = 32'(harness.ref_lane[l][`MW_LCYC_STREAM]); \
+      harness.dut.g_lane[l].y_count_reg = 32'(harness.ref_lane[l][`MW_LCYC_Y]); \
+    end \
   end
 
-  for (genvar l = 0; l < 16; l++) begin : g_load_large
-    always @(u_large.load_lanes) begin
-      u_large.dut.g_lane[l].nnz_count_reg = 32'(u_large.ref_lane[l][`MW_LCYC_NNZ]);
-      u_large.dut.g_lane[l].x_count_reg = 32'(u_large.ref_lane[l][`MW_LCYC_X]);
-      u_large.dut.g_lane[l].stream_count_reg = 32'(u_large.ref_lane[l][`MW_LCYC_STREAM]);
-      u_large.dut.g_lane[l].y_count_reg = 32'(u_large.ref_lane[l][`MW_LCYC_Y]);
-    end
-  end
+  `CNT_LOAD_LANES(u_small, 4)
+  `CNT_LOAD_LANES(u_large, 16)
+`undef CNT_LOAD_LANES
 
   initial begin
     #20 start = 1'b1;
