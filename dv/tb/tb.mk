@@ -89,33 +89,24 @@ TB_CASES_LARGE := $(MW_CASES_LARGE)
 TB_CASES_SMALL := $(MW_CASES_SMALL)
 
 # Directed and random top-level suite
-test-top-large: tb-large $(TB_CASES_LARGE:%=$(MW_CASE_OUT)/%.img)
-	$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/top-large \
+test-top-large test-top-small: test-top-%: tb-%
+	$(TB_RUN) --build $* --bin $(BUILD)/tb-$*/Vmw_spmv_top --out $(BUILD)/top-$* \
 		-j $(TB_JOBS) --suite ci
 
-test-top-small: tb-small $(TB_CASES_SMALL:%=$(MW_CASE_OUT)/%.img)
-	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/top-small \
-		-j $(TB_JOBS) --suite ci
+test-top-large: $(TB_CASES_LARGE:%=$(MW_CASE_OUT)/%.img)
+test-top-small: $(TB_CASES_SMALL:%=$(MW_CASE_OUT)/%.img)
 
 # Watchdog cases only, also part of the suites above, for the mutant rows
 # The runner packs the few cases it needs itself.
-test-watch-large: tb-large
-	$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/watch-large \
-		-j $(TB_JOBS) --suite watch
-
-test-watch-small: tb-small
-	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/watch-small \
+test-watch-large test-watch-small: test-watch-%: tb-%
+	$(TB_RUN) --build $* --bin $(BUILD)/tb-$*/Vmw_spmv_top --out $(BUILD)/watch-$* \
 		-j $(TB_JOBS) --suite watch
 
 # Known issues only, reported without failing
 test-known: test-known-large test-known-small
 
-test-known-large: tb-large
-	$(TB_RUN) --build large --bin $(BUILD)/tb-large/Vmw_spmv_top --out $(BUILD)/known-large \
-		-j $(TB_JOBS) --suite known
-
-test-known-small: tb-small
-	$(TB_RUN) --build small --bin $(BUILD)/tb-small/Vmw_spmv_top --out $(BUILD)/known-small \
+test-known-large test-known-small: test-known-%: tb-%
+	$(TB_RUN) --build $* --bin $(BUILD)/tb-$*/Vmw_spmv_top --out $(BUILD)/known-$* \
 		-j $(TB_JOBS) --suite known
 
 # Throughput against the targets: 85% row-interleaved, 80% block-interleaved
