@@ -33,6 +33,27 @@ def throughput_logs(definitions, build, folder):
     return expected, logs
 
 
+# Yield the label, format, case and log of every throughput case of each BUILD=FOLDER item
+# A build with no throughput cases, or a case without exactly one log, is reported as failed and
+# yielded with no log, so that the caller fails the report.
+def throughput_runs(definitions, runs, report_name):
+    for item in runs:
+        build, _, folder = item.partition("=")
+        expected, logs = throughput_logs(definitions, build, folder)
+        if not expected:
+            print(f"{report_name} {build}: FAIL no throughput cases for this build")
+            yield build, None, None, None
+            continue
+
+        for fmt, name in sorted(expected.items()):
+            label = f"{build} {fmt}"
+            if len(logs[name]) != 1:
+                print(f"{report_name} {label}: FAIL {len(logs[name])} logs of {name} in {folder}, expected one")
+                yield label, fmt, name, None
+                continue
+            yield label, fmt, name, logs[name][0]
+
+
 # Read the probe lines of one log, or the reasons it cannot be used
 def read_log(path):
     lines = path.read_text().splitlines()
@@ -125,23 +146,13 @@ def main():
 
     definitions = load_cases()
     passed = True
-    for item in args.runs:
-        build, _, folder = item.partition("=")
-        expected, logs = throughput_logs(definitions, build, folder)
-        if not expected:
-            print(f"power {build}: FAIL no throughput cases for this build")
+    for label, _, _, path in throughput_runs(definitions, args.runs, "power"):
+        if path is None:
             passed = False
             continue
-
-        for fmt, name in sorted(expected.items()):
-            label = f"{build} {fmt}"
-            if len(logs[name]) != 1:
-                print(f"power {label}: FAIL {len(logs[name])} logs of {name} in {folder}, expected one")
-                passed = False
-                continue
-            print(f"power {label}: reading {logs[name][0]}", flush=True)
-            probes, problems = read_log(logs[name][0])
-            passed = report(label, probes, problems) and passed
+        print(f"power {label}: reading {path}", flush=True)
+        probes, problems = read_log(path)
+        passed = report(label, probes, problems) and passed
 
     print("power: PASS" if passed else "power: FAIL")
     return 0 if passed else 1

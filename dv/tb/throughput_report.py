@@ -11,7 +11,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "packer"))
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 from mw_pack import load_cases  # noqa: E402
-from power_report import throughput_logs  # noqa: E402
+from power_report import throughput_runs  # noqa: E402
 from run_top import KNOWN_ISSUES, TARGETS, load_known  # noqa: E402
 
 FIGURE = re.compile(r"throughput (\S+): (\d+) nonzeros in (\d+) cycles on (\d+) lanes, ([\d.]+)% of peak")
@@ -45,6 +45,17 @@ COMB_TILE = re.compile(r"THRU_PROBE comb tile=(\d+) "
                        + " ".join(f"{field}=(-?\\d+)" for field in COMB_TILE_FIELDS) + "$")
 
 
+# Store the fields of a line that a log must hold once
+def store_once(record, key, pattern, text, number, problems):
+    match = pattern.match(text)
+    if not match:
+        problems.append(f"line {number} does not parse: {text}")
+    elif key in record:
+        problems.append(f"line {number} repeats the {key} line")
+    else:
+        record[key] = match.groups()
+
+
 # Read the combiner lines of one log into the record
 def read_comb_line(record, text, number, problems):
     if not text.startswith("THRU_PROBE comb "):
@@ -52,13 +63,7 @@ def read_comb_line(record, text, number, problems):
     comb = record.setdefault("comb", {"lanes": {}, "tiles": {}})
     for key, pattern in COMB_LINES.items():
         if text.startswith(f"THRU_PROBE {key} "):
-            match = pattern.match(text)
-            if not match:
-                problems.append(f"line {number} does not parse: {text}")
-            elif key in comb:
-                problems.append(f"line {number} repeats the {key} line")
-            else:
-                comb[key] = match.groups()
+            store_once(comb, key, pattern, text, number, problems)
             return
     for pattern, table in ((COMB_LANE, "lanes"), (COMB_TILE, "tiles")):
         match = pattern.match(text)
@@ -139,15 +144,8 @@ def read_log(path):
         for key, prefix, pattern in (("figure", "throughput ", FIGURE), ("cycles", "THRU_CYCLES ", CYCLES),
                                      ("lanes", "THRU_LANES ", LANES), ("job", "THRU_PROBE job ", JOB),
                                      ("decoder", "THRU_PROBE decoder ", DECODER)):
-            if not text.startswith(prefix) or (key == "figure" and "of peak" not in text):
-                continue
-            match = pattern.match(text)
-            if not match:
-                problems.append(f"line {number} does not parse: {text}")
-            elif key in record:
-                problems.append(f"line {number} repeats the {key} line")
-            else:
-                record[key] = match.groups()
+            if text.startswith(prefix) and (key != "figure" or "of peak" in text):
+                store_once(record, key, pattern, text, number, problems)
         read_comb_line(record, text, number, problems)
         if text.startswith("THRU_PROBE tile="):
             match = TILE.match(text)
@@ -438,33 +436,23 @@ def main():
     definitions = load_cases()
     known = load_known(KNOWN_ISSUES)
     passed = True
-    for item in args.runs:
-        build, _, folder = item.partition("=")
-        expected, logs = throughput_logs(definitions, build, folder)
-        if not expected:
-            print(f"throughput {build}: FAIL no throughput cases for this build")
+    for label, fmt, name, path in throughput_runs(definitions, args.runs, "throughput"):
+        if path is None:
             passed = False
             continue
-
-        for fmt, name in sorted(expected.items()):
-            label = f"{build} {fmt}"
-            target = definitions[name].get("target", TARGETS[fmt])
-            if len(logs[name]) != 1:
-                print(f"throughput {label}: FAIL {len(logs[name])} logs of {name} in {folder}, expected one")
-                passed = False
-                continue
-            print(f"throughput {label}: reading {logs[name][0]}", flush=True)
-            record, problems = read_log(logs[name][0])
-            record["path"] = logs[name][0]
-            xload, xload_problems = read_xload(logs[name][0])
-            problems += xload_problems
-            for problem in problems:
-                print(f"throughput {label}: FAIL {problem}")
-            if problems:
-                passed = False
-                continue
-            passed = report(label, f"throughput {name}", target, record, known) and passed
-            report_xload(label, xload, int(record["cycles"][0]))
+        target = definitions[name].get("target", TARGETS[fmt])
+        print(f"throughput {label}: reading {path}", flush=True)
+        record, problems = read_log(path)
+        record["path"] = path
+        xload, xload_problems = read_xload(path)
+        problems += xload_problems
+        for problem in problems:
+            print(f"throughput {label}: FAIL {problem}")
+        if problems:
+            passed = False
+            continue
+        passed = report(label, f"throughput {name}", target, record, known) and passed
+        report_xload(label, xload, int(record["cycles"][0]))
 
     print("throughput: PASS" if passed else "throughput: FAIL")
     return 0 if passed else 1
