@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "../host_fp.h"
 #include "Vmw_comb.h"
 #include "verilated.h"
 
@@ -28,8 +29,6 @@ constexpr int kLanes = TB_LANES;
 constexpr int kUpdRate = kLanes > 4 ? 2 : 1;
 constexpr int kRowW = 15;
 constexpr int kBlock = 8;
-constexpr uint64_t kNan64 = 0x7FF8000000000000ULL;
-constexpr uint64_t kNan32 = 0x7FC00000ULL;
 constexpr uint64_t kLatency = 30;
 
 // Top-level timing of the paced profile, from the cycle account of make throughput
@@ -86,34 +85,6 @@ uint64_t get(const VlWide<N> &sig, int lo, int width) {
     value |= static_cast<uint64_t>((sig[pos / 32] >> (pos % 32)) & 1) << bit;
   }
   return value;
-}
-
-// Reference addition in the job precision, rounded by the host
-uint64_t add_bits(bool b32, uint64_t a, uint64_t b) {
-  if (b32) {
-    const uint32_t x = static_cast<uint32_t>(a);
-    const uint32_t y = static_cast<uint32_t>(b);
-    float fx;
-    float fy;
-    std::memcpy(&fx, &x, 4);
-    std::memcpy(&fy, &y, 4);
-    volatile float sum = fx + fy;
-    const float result = sum;
-    if (std::isnan(result)) return kNan32;
-    uint32_t bits;
-    std::memcpy(&bits, &result, 4);
-    return bits;
-  }
-  double fx;
-  double fy;
-  std::memcpy(&fx, &a, 8);
-  std::memcpy(&fy, &b, 8);
-  volatile double sum = fx + fy;
-  const double result = sum;
-  if (std::isnan(result)) return kNan64;
-  uint64_t bits;
-  std::memcpy(&bits, &result, 8);
-  return bits;
 }
 
 struct Order {

@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../host_fp.h"
 #include "Vmw_racc.h"
 #include "verilated.h"
 
@@ -17,9 +18,6 @@
 #define abort_port __SYM__abort
 
 namespace {
-
-const uint64_t kNan64 = 0x7FF8000000000000ULL;
-const uint64_t kNan32 = 0x7FC00000ULL;
 
 struct Token {
   uint64_t data;
@@ -34,34 +32,6 @@ struct Update {
   unsigned row;
   bool tile_end;
 };
-
-// Reference arithmetic in the job precision, rounded by the host FPU
-uint64_t add_bits(bool b32, uint64_t a, uint64_t b) {
-  if (b32) {
-    uint32_t x = static_cast<uint32_t>(a);
-    uint32_t y = static_cast<uint32_t>(b);
-    float fx;
-    float fy;
-    std::memcpy(&fx, &x, 4);
-    std::memcpy(&fy, &y, 4);
-    volatile float r = fx + fy;
-    if (std::isnan(r)) return kNan32;
-    uint32_t bits;
-    float rr = r;
-    std::memcpy(&bits, &rr, 4);
-    return bits;
-  }
-  double fx;
-  double fy;
-  std::memcpy(&fx, &a, 8);
-  std::memcpy(&fy, &b, 8);
-  volatile double r = fx + fy;
-  if (std::isnan(r)) return kNan64;
-  uint64_t bits;
-  double rr = r;
-  std::memcpy(&bits, &rr, 8);
-  return bits;
-}
 
 // Fixed summation order of one segment
 uint64_t segment_sum(bool b32, const std::vector<uint64_t> &products) {
