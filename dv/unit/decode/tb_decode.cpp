@@ -1322,6 +1322,18 @@ enum class Fault {
   kContInRow,
 };
 
+// Wait up to 100 cycles for the raised abort to leave the decoder idle, then release it
+void release_abort_at_idle(Bench& bench) {
+  int wait = 0;
+  while (!bench.idle() && wait < 100) {
+    bench.step();
+    ++wait;
+  }
+  bench.step();
+  bench.set_abort(false);
+  if (!bench.idle()) bench.fail("not idle after abort");
+}
+
 // Length errors are reported before the bad entry's job
 bool run_fault(uint64_t seed, Fault fault) {
   bool fmt = (fault == Fault::kBlockLength || fault == Fault::kContAfterShort ||
@@ -1435,14 +1447,7 @@ bool run_fault(uint64_t seed, Fault fault) {
   // Give queued jobs time to appear, then abort
   for (int i = 0; i < 60; ++i) bench.step();
   bench.set_abort(true);
-  int wait = 0;
-  while (!bench.idle() && wait < 100) {
-    bench.step();
-    ++wait;
-  }
-  bench.step();
-  bench.set_abort(false);
-  if (!bench.idle()) bench.fail("not idle after abort");
+  release_abort_at_idle(bench);
   bench.clear_model();
   bench.bad_index_ = -1;
   // The decoder must run again after the abort
@@ -1454,14 +1459,7 @@ bool run_fault(uint64_t seed, Fault fault) {
 void abort_to_idle(Bench& bench) {
   bench.set_abort(true);
   bench.clear_model();
-  int wait = 0;
-  while (!bench.idle() && wait < 100) {
-    bench.step();
-    ++wait;
-  }
-  bench.step();
-  bench.set_abort(false);
-  if (!bench.idle()) bench.fail("not idle after abort");
+  release_abort_at_idle(bench);
   bench.clear_model();
 }
 
