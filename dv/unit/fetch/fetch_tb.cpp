@@ -730,6 +730,16 @@ struct Bench {
     top->rst_n = 1;
   }
 
+  // Drop what the model expects of a job's table, y_old and x load traffic
+  void clear_job_expect() {
+    tbl_expect.clear();
+    tbl_last.clear();
+    tbl_err.clear();
+    tbl_zero.clear();
+    yold_expect.clear();
+    xloads.clear();
+  }
+
   // Build a job: lanes with tiles of random counts
   void make_job(bool b32, uint64_t nnz_per_lane, int tiles, bool decoder_rows) {
     narrow = b32;
@@ -910,12 +920,7 @@ void abort_and_drain(Bench& bench) {
   bench.checking = false;
   bench.top->abort_port = 1;
   uint64_t abort_start = g_cycle;
-  bench.tbl_expect.clear();
-  bench.tbl_last.clear();
-  bench.tbl_err.clear();
-  bench.tbl_zero.clear();
-  bench.yold_expect.clear();
-  bench.xloads.clear();
+  bench.clear_job_expect();
   for (int i = 0; i < 50; i++) bench.step();
   bench.side_traffic = false;
   while (!(bench.top->idle && bench.outstanding == 0) && g_cycle - abort_start < 5000) bench.step();
@@ -1044,12 +1049,7 @@ bool test_reset() {
   // New job programmed from the first cycle after reset
   bench.dsc_expect.clear();
   bench.dsc_last.clear();
-  bench.tbl_expect.clear();
-  bench.tbl_last.clear();
-  bench.tbl_err.clear();
-  bench.tbl_zero.clear();
-  bench.yold_expect.clear();
-  bench.xloads.clear();
+  bench.clear_job_expect();
   bench.side_requests = 20;
   bench.make_job(false, 2000, 3, false);
   bench.step();
