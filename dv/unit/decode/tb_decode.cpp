@@ -405,6 +405,18 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
     }
   }
 
+  // Visit the block entries dealt at one time that open a segment
+  // The cursor and the lanes' job positions move past every entry of that time.
+  auto segment_starts = [&](std::size_t& i, std::vector<std::size_t>& job_pos, uint64_t time,
+                            const auto& visit) {
+    for (; i < dealt.size() && dealt[i].time == time; ++i) {
+      const Dealt& d = dealt[i];
+      if (!d.e.block) continue;
+      const Job& job = tile.jobs[d.lane][job_pos[d.lane]++];
+      if (job.seg_first) visit(d);
+    }
+  };
+
   // Steps of the combiner order, empty ones included, then the tile end
   tile.steps_order.clear();
   if (tile.fmt == kFmtBlock) {
@@ -414,15 +426,11 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
       Step step;
       step.time = times[t];
       step.pair_next = eligible[t];
-      for (; i < dealt.size() && dealt[i].time == times[t]; ++i) {
-        const Dealt& d = dealt[i];
-        if (!d.e.block) continue;
-        const Job& job = tile.jobs[d.lane][job_pos[d.lane]++];
-        if (!job.seg_first) continue;
+      segment_starts(i, job_pos, times[t], [&](const Dealt& d) {
         step.mask |= 1u << d.lane;
         if (!(d.e.word & MW_SE_CONT)) step.start |= 1u << d.lane;
         step.row[d.lane] = d.row;
-      }
+      });
       tile.steps_order.push_back(step);
     }
     Step end;
@@ -443,17 +451,13 @@ void deal(Tile& tile, const std::vector<uint16_t>& entries) {
       std::vector<int> dealt_lanes;
       for (; t < times.size() && step_end_rec[t] == entry.rec; ++t) {
         bool late = t > 0 && step_end_rec[t - 1] == entry.rec;
-        for (; i < dealt.size() && dealt[i].time == times[t]; ++i) {
-          const Dealt& d = dealt[i];
-          if (!d.e.block) continue;
-          const Job& job = tile.jobs[d.lane][job_pos[d.lane]++];
-          if (!job.seg_first) continue;
+        segment_starts(i, job_pos, times[t], [&](const Dealt& d) {
           entry.mask |= 1u << d.lane;
           if (late) entry.phase |= 1u << d.lane;
           if (!(d.e.word & MW_SE_CONT)) entry.start |= 1u << d.lane;
           entry.row[d.lane] = d.row;
           dealt_lanes.push_back(d.lane);
-        }
+        });
       }
       --t;
       // The entry's reading order, phase 0 lanes rising then phase 1 lanes rising, must be the
