@@ -456,6 +456,18 @@ bool wait_for(Sim &sim, const std::function<bool()> &condition, uint64_t limit) 
   return condition();
 }
 
+// Request quiescence during a job, expect a denial and withdraw the request
+void deny_in_job(Sim &sim) {
+  sim.set_qreq_n(false);
+  if (!wait_for(sim, [&]() { return !sim.qaccept_n() || sim.qdeny(); }, 64))
+    sim.fail("no Q-channel answer within 64 cycles during a job");
+  if (!sim.qaccept_n()) sim.fail("request accepted during a job");
+  sim.note("denied in mid-job");
+  sim.steps(50);
+  sim.set_qreq_n(true);
+  if (!wait_for(sim, [&]() { return !sim.qdeny(); }, 64)) sim.fail("qdeny stays high");
+}
+
 // Q-channel: accept when idle, deny in a job, doorbell in the deciding cycle
 void test_qchannel(const Options &options, const CaseSetup &setup) {
   {
@@ -485,13 +497,7 @@ void test_qchannel(const Options &options, const CaseSetup &setup) {
     if (!wait_for(*sim, [&]() { return sim->axi.read_bursts() >= 1 && sim->axi.outstanding() > 0; },
                   200000))
       sim->fail("job made no reads");
-    sim->set_qreq_n(false);
-    if (!wait_for(*sim, [&]() { return !sim->qaccept_n() || sim->qdeny(); }, 64))
-      sim->fail("no Q-channel answer within 64 cycles during a job");
-    if (!sim->qaccept_n()) sim->fail("request accepted during a job");
-    sim->steps(50);
-    sim->set_qreq_n(true);
-    if (!wait_for(*sim, [&]() { return !sim->qdeny(); }, 64)) sim->fail("qdeny stays high");
+    deny_in_job(*sim);
     run.finish();
   }
 
@@ -847,14 +853,7 @@ void test_qchannel_idle(const Options &options, const CaseSetup &setup) {
     if (!wait_for(*sim, [&]() { return sim->axi.read_bursts() >= reads_before + 8 && sim->axi.outstanding() > 0; },
                   200000))
       sim->fail("job made no stream reads");
-    sim->set_qreq_n(false);
-    if (!wait_for(*sim, [&]() { return !sim->qaccept_n() || sim->qdeny(); }, 64))
-      sim->fail("no Q-channel answer within 64 cycles during a job");
-    if (!sim->qaccept_n()) sim->fail("request accepted during a job");
-    sim->note("denied in mid-job");
-    sim->steps(50);
-    sim->set_qreq_n(true);
-    if (!wait_for(*sim, [&]() { return !sim->qdeny(); }, 64)) sim->fail("qdeny stays high");
+    deny_in_job(*sim);
     run.finish();
   }
   accept_when_idle(*sim, kGatedIdleCycles);
