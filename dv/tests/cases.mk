@@ -34,6 +34,9 @@ $(MW_MODEL): $(MW_MODEL_SRC)
 	mkdir -p $(@D)
 	$(CXX) $(MW_MODEL_FLAGS) -o $@ dv/model/mw_ref_model.cpp dv/model/mw_ref_main.cpp
 
+# Succeed in the shell when the known issues list a run of the case
+known_issue = grep -Eq '^[a-z]+ '"$(1)"'( |$$)' dv/tests/known_issues.txt
+
 # Run the model on every case and check its y in one call
 # Each call pays about a CPU-second to load NumPy and SciPy, which is more than most
 # checks take. The checker stamps each case that passes, and a case without a stamp
@@ -47,10 +50,10 @@ $(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok) &: $(MW_CASES:%=$(MW_CASE_OUT)/%.img) $(
 	status=0; \
 	for case in $(MW_CASES); do \
 	  if [ -e $(MW_CASE_OUT)/$$case.model.ok ]; then \
-	    if grep -Eq '^[a-z]+ '"$$case"'( |$$)' dv/tests/known_issues.txt; then \
+	    if $(call known_issue,$$case); then \
 	      echo "[check] $$case: passes, but a run of it is listed in dv/tests/known_issues.txt"; \
 	    fi; \
-	  elif grep -Eq '^[a-z]+ '"$$case"'( |$$)' dv/tests/known_issues.txt; then \
+	  elif $(call known_issue,$$case); then \
 	    echo "[check] $$case: KNOWN, listed in dv/tests/known_issues.txt"; \
 	  else \
 	    echo "[check] $$case: FAIL"; status=1; \
@@ -63,11 +66,11 @@ $(MW_CASES:%=$(MW_CASE_OUT)/%.model.ok) &: $(MW_CASES:%=$(MW_CASE_OUT)/%.img) $(
 # stamp, so it runs again next time and reports when it passes.
 $(MW_CASE_OUT)/%.model.ok: $(MW_CASE_OUT)/%.img $(MW_MODEL) dv/check/mw_check.py dv/tests/known_issues.txt
 	@if $(PYTHON) dv/check/mw_check.py $(MW_CASE_OUT)/$*.json --run-model $(MW_MODEL); then \
-	  if grep -Eq '^[a-z]+ $*( |$$)' dv/tests/known_issues.txt; then \
+	  if $(call known_issue,$*); then \
 	    echo "[check] $*: passes, but a run of it is listed in dv/tests/known_issues.txt"; \
 	  fi; \
 	  touch $@; \
-	elif grep -Eq '^[a-z]+ $*( |$$)' dv/tests/known_issues.txt; then \
+	elif $(call known_issue,$*); then \
 	  echo "[check] $*: KNOWN, listed in dv/tests/known_issues.txt"; \
 	else \
 	  exit 1; \
