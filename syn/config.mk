@@ -100,15 +100,12 @@ endif
 # Repair hold to 5 ps above zero in the write manager. Its 1,926 short paths
 # end on the flops of the AXI write channel and the track FIFO, and at 10 ps
 # the repair after clock tree synthesis stopped at the flow's limit of
-# buffers with every one of them 4.5 ps or more above zero.
+# buffers with every one of them 4.5 ps or more above zero. Let that repair
+# insert buffers up to 30% of the instances (see syn/pnr_buffer_limit.tcl).
+# With the stop input, at the flow's 20% it stopped after 2,359 buffers in
+# both builds, with every endpoint 1.1 ps or more above zero.
 ifeq ($(DESIGN_NAME),mw_wr_mgr)
 export HOLD_SLACK_MARGIN    = 5
-endif
-# Let the hold repair after clock tree synthesis in the small build's write
-# manager insert buffers up to 30% of the instances (see
-# syn/pnr_buffer_limit.tcl). At the flow's 20%, 2,359 buffers, it stopped
-# with every endpoint 1.1 ps or more above zero, short of the 5 ps margin.
-ifeq ($(DESIGN_NAME)-$(BUILD_KIND),mw_wr_mgr-small)
 export PRE_CTS_TCL          = $(MW_ROOT)/syn/pnr_buffer_limit.tcl
 export MW_MAX_BUFFER_PERCENT = 30
 endif
