@@ -777,6 +777,11 @@ ahead of the descriptor's, so their handshakes count as the descriptor's
 progress. A count restarts when its watch starts and on each of its events,
 and otherwise adds one in every cycle. A watch starts no later than the
 cycle in which the ``arvalid`` or ``awvalid`` of its transfer first rises.
+A watch reaches ``TIMEOUT`` in the first cycle in which its count is equal
+to or above ``TIMEOUT`` as the register stands in that cycle, so a write
+that lowers ``TIMEOUT`` to a running count or below takes effect in the
+cycle after the write. An event in the cycle in which the count reaches
+``TIMEOUT`` comes too late to restart it.
 
 When the job watch reaches ``TIMEOUT``, the job fails with ``TIMEOUT`` and is
 aborted. The count then restarts and runs on every cycle of the drain,
@@ -784,8 +789,9 @@ whatever moves, and if the drain does not finish within ``TIMEOUT`` cycles,
 for example because a read response never arrives, the engine takes a fatal
 stop. When the descriptor read watch or the write port watch reaches
 ``TIMEOUT``, the engine takes a fatal stop at once. ``STATUS.FATAL`` then
-reads 1 from the ``TIMEOUT`` + 2nd cycle after the count's last restart, and
-``irq`` rises one cycle later when ``IRQ_ENABLE.FATAL`` is set. With
+reads 1 from the next cycle, which is the ``TIMEOUT`` + 2nd cycle after the
+count's last restart when ``TIMEOUT`` did not change, and ``irq`` rises one
+cycle later when ``IRQ_ENABLE.FATAL`` is set. With
 ``TIMEOUT`` at 0 no watch runs, so the drain has no limit and a transfer that
 memory never answers holds the engine until reset.
 
@@ -795,6 +801,8 @@ Fatal stop
 A fatal stop ends all work until reset. It sets ``STATUS.FATAL``,
 ``FATAL_TAG``, ``FATAL_STATUS`` and ``IRQ_STATUS.FATAL`` once, for the first
 cause. Causes that meet in one cycle are taken in the order of this table.
+An error response to a record write is a cause in the cycle of its B
+handshake, and it sets neither ``IRQ_STATUS.DONE`` nor ``IRQ_STATUS.ERROR``.
 
 .. list-table::
    :header-rows: 1
@@ -839,9 +847,11 @@ After the stop the engine behaves as follows:
   whose address was issued sends all of its beats.
 * ``rready`` and ``bready`` stay high, so late beats and responses are taken
   and dropped. They write nothing and change no register.
-* No register changes except by an APB write: ``STATUS`` (``BUSY`` reads 1),
-  the ring indices, ``ECC_STATUS``, ``ECC_INJECT`` and the counters hold,
-  and ``IRQ_STATUS`` only clears.
+* No register changes except by an APB write: ``STATUS`` (``BUSY`` reads 1,
+  and ``HALTED`` keeps its value from before the stop), the ring indices,
+  ``ECC_STATUS``, ``ECC_INJECT`` and the counters hold, and ``IRQ_STATUS``
+  only clears. A ring size written with ``CTRL.ENABLE`` clear still sets
+  that ring's indices to 0.
 * Every quiescence request is denied and ``qactive`` stays high.
 
 SECDED

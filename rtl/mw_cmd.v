@@ -242,7 +242,7 @@ module mw_cmd #(
   // so that software sees the halt while the drain is still waiting
   wire halt_event = !fatal_reg && ((end_fire && s_end_status != `MW_ST_OK) || invalid_push ||
       any_write_error || (head_ready && head_status != `MW_ST_OK) || s_abort);
-  wire resume_apply = resume_pend_reg && !busy && run_allowed && !halt_event;
+  wire resume_apply = resume_pend_reg && !busy && run_allowed && !halt_event && !fatal_reg;
   wire fatal_from_seq = s_fatal && !fatal_reg;
   wire fatal_set = fatal_from_seq || rec_b_err || (!fatal_reg && (write_expired || desc_expired));
 
