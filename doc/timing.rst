@@ -211,8 +211,9 @@ You lay out one unit with the stock OpenROAD flow, from the same
 The target runs synthesis, floorplan, placement, clock tree synthesis,
 global and detailed routing and the finishing step in
 ``$(BUILD)/pnr-<build>-<unit>`` at 2,500 ps, and times the design at the
-slow (``WC``) and the fast (``BC``) corner. The flow runs as it ships, and
-no flow procedure is replaced. The LEF and Liberty views of the fakeram7 and
+slow (``WC``) and the fast (``BC``) corner. The flow runs as it ships,
+except for the two hold repair hooks of two units described under Hold
+margins. The LEF and Liberty views of the fakeram7 and
 fakeregfile macros are read as additional views, and their GDS may be empty.
 Every macro has a halo of 2 um, and the platform's power grid connects its
 supply pins on M4 to the M5 stripes that cross it.
@@ -309,6 +310,28 @@ much clear of the check.
        track FIFO start up to 24.4 ps short. At 10 ps the repair stopped at
        the flow's limit of buffers with every endpoint 4.5 ps or more above
        zero.
+
+Two units need more than a margin, each through a hook of the flow that
+``syn/config.mk`` names for that unit alone:
+
+* The small build's write manager repairs hold after clock tree synthesis
+  with a budget of 30% of the instances (``MW_MAX_BUFFER_PERCENT``).
+  ``syn/pnr_buffer_limit.tcl`` (``PRE_CTS_TCL``) wraps the flow's
+  ``repair_timing`` to pass ``-max_buffer_percent``, for which the flow has
+  no setting. At 20% the repair stopped after 2,359 buffers with every
+  endpoint 1.1 ps or more above zero, short of the 5 ps margin.
+* ``mw_seq`` repairs hold after global routing with 90 ps of hold
+  uncertainty at the clock pins of its six macros
+  (``MW_MACRO_HOLD_UNCERTAINTY``), 40 ps above the clock's.
+  ``syn/pnr_macro_hold.tcl`` runs before global routing
+  (``PRE_GLOBAL_ROUTE_TCL``) to set it and again after the repair
+  (``POST_GLOBAL_ROUTE_TCL``) to remove it, before the step writes its
+  constraints, so detailed routing and every report see the SDC unchanged.
+  The table store's write data reach the macros from the unit's ports
+  through buffers alone, and after a repair to 10 ps detailed routing took
+  25 ps from them. A margin of 35 ps for the whole unit instead found 8,510
+  endpoints short after global routing and would have passed the flow's
+  limit of buffers.
 
 The default budget is enough for most units of logic, because the minimum
 port delays are taken from the unit's own clock tree (see Constraints), so
