@@ -830,7 +830,8 @@ interface specification alone.
        holds the counters, the SECDED status and the injection bits, so no
        register changes after the stop except by an APB write.
      - Every watchdog case releases its held transfer after the stop and
-       reads the registers again, and ``a_fatal_frozen`` and ``a_hold_all``
+       reads the registers again, and ``a_fatal_frozen``,
+       ``a_fatal_dring_frozen``, ``a_fatal_cring_frozen`` and ``a_hold_all``
        in the command processor's checkers
    * - W6
      - A record of job k and a y burst of job k+1 outstanding together when

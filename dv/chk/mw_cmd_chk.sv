@@ -160,9 +160,19 @@ module mw_cmd_chk (
   assert property (m_stop == fatal_reg)
   else $error("mw_cmd_chk %m: stop differs from the fatal stop");
   a_fatal_frozen :
-  assert property (fatal_reg |=> $stable(halted_reg) && $stable(dring_cons) && $stable(cring_wr) &&
-      $stable(fatal_tag_reg) && $stable(fatal_status_reg))
+  assert property (fatal_reg |=> $stable(halted_reg) && $stable(fatal_tag_reg) && $stable(fatal_status_reg))
   else $error("mw_cmd_chk %m: register changed after a fatal stop");
+
+  // Allow a ring size write to restart that ring's indices after the stop
+  wire apb_write = s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready;
+  wire dring_size_write = apb_write && s_apb_paddr[11:2] == `MW_REG_DRING_SIZE >> 2;
+  wire cring_size_write = apb_write && s_apb_paddr[11:2] == `MW_REG_CRING_SIZE >> 2;
+  a_fatal_dring_frozen :
+  assert property (fatal_reg && !dring_size_write |=> $stable(dring_cons))
+  else $error("mw_cmd_chk %m: DRING_CONS changed after a fatal stop without a DRING_SIZE write");
+  a_fatal_cring_frozen :
+  assert property (fatal_reg && !cring_size_write |=> $stable(cring_wr))
+  else $error("mw_cmd_chk %m: CRING_WR changed after a fatal stop without a CRING_SIZE write");
   a_fatal_no_job :
   assert property (fatal_reg |-> !m_job_valid && !m_rec_valid && !fetch_allowed)
   else $error("mw_cmd_chk %m: work offered after a fatal stop");
