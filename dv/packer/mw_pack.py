@@ -807,16 +807,22 @@ def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring
     timeout = int(spec.get("timeout", 0))
     release = int(spec.get("release", 0))
     edge = bool(spec.get("edge", False))
+    late = bool(spec.get("late_event", False))
+    # A record error stops the engine whether or not its response is held
     watch = {"transfer": transfer, "addr": address, "skip": skip, "timeout": timeout, "release": release,
-             "fatal": release == 0 and not edge}
+             "fatal": transfer == "record_error" or (release == 0 and not edge)}
     if release == 0 and timeout == 0 and transfer != "record_error":
         raise ValueError("a transfer held until the fatal stop needs a TIMEOUT")
     if edge and (release != 0 or not transfer.startswith(("descriptor_data", "record_response"))):
         raise ValueError("a release at the TIMEOUT edge takes no release time and needs a held data beat or response")
+    if late and (release != 0 or transfer not in ("descriptor_data", "y_response")):
+        raise ValueError("a release as the watch reaches TIMEOUT takes no release time and needs a held descriptor "
+                         "beat or y response")
     for key in ("records", "consumed"):
         if key in spec:
             watch[key] = int(spec[key])
-    for key in ("edge", "after_stop", "reset", "post_after_y"):
+    for key in ("edge", "after_stop", "reset", "post_after_y", "late_event", "resume_halted", "ring_sizes",
+                "record_error_exact", "error_cycle", "resume_qreq"):
         if spec.get(key):
             watch[key] = True
     if "qreq" in spec:
@@ -826,8 +832,12 @@ def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring
     if "meet_at" in spec:
         watch["meet_at"] = int(spec["meet_at"])
     if "timeout_write" in spec:
-        watch["timeout_write"] = {"after": int(spec["timeout_write"]["after"]),
-                                  "value": int(spec["timeout_write"]["value"])}
+        write = spec["timeout_write"]
+        watch["timeout_write"] = {"after": int(write["after"]), "value": int(write.get("value", 0))}
+        if "below_count" in write:
+            watch["timeout_write"]["below_count"] = int(write["below_count"])
+        elif "value" not in write:
+            raise ValueError("a TIMEOUT write needs a value or a distance below the running count")
     return watch
 
 

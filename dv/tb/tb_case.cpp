@@ -68,6 +68,21 @@ static bool load_watch(const JsonValue &item, size_t index, WatchHold &watch, st
   if (item.has("timeout_write")) {
     watch.timeout_after = item.at("timeout_write").at("after").as_int();
     watch.timeout_value = static_cast<uint32_t>(item.at("timeout_write").at("value").as_int());
+    if (item.at("timeout_write").has("below_count"))
+      watch.below_count = item.at("timeout_write").at("below_count").as_int();
+  }
+  watch.late_event = item.at("late_event").kind == JsonValue::kBool && item.at("late_event").boolean;
+  watch.resume_halted = item.at("resume_halted").kind == JsonValue::kBool && item.at("resume_halted").boolean;
+  watch.resume_qreq = item.at("resume_qreq").kind == JsonValue::kBool && item.at("resume_qreq").boolean;
+  if (watch.resume_qreq && !watch.resume_halted) {
+    error = "a resume held by a quiescence request needs resume_halted";
+    return false;
+  }
+  watch.ring_sizes = item.at("ring_sizes").kind == JsonValue::kBool && item.at("ring_sizes").boolean;
+  watch.error_cycle = item.at("error_cycle").kind == JsonValue::kBool && item.at("error_cycle").boolean;
+  if (watch.error_cycle && (!watch.error || watch.release == 0)) {
+    error = "a record error checked to the cycle needs its response held with release";
+    return false;
   }
   watch.after_stop = item.at("after_stop").kind == JsonValue::kBool && item.at("after_stop").boolean;
   watch.reset = item.at("reset").kind == JsonValue::kBool && item.at("reset").boolean;
@@ -79,6 +94,11 @@ static bool load_watch(const JsonValue &item, size_t index, WatchHold &watch, st
   if (item.has("record_error_at")) {
     watch.race = true;
     watch.race_offset = item.at("record_error_at").as_int();
+  }
+  watch.race_exact = item.at("record_error_exact").kind == JsonValue::kBool && item.at("record_error_exact").boolean;
+  if (watch.race_exact && !watch.race) {
+    error = "a record error judged to the cycle needs record_error_at";
+    return false;
   }
   if (item.has("meet_at")) {
     watch.meet = true;
@@ -96,8 +116,16 @@ static bool load_watch(const JsonValue &item, size_t index, WatchHold &watch, st
     error = "a held transfer released at the TIMEOUT edge needs a TIMEOUT and no fatal stop";
     return false;
   }
-  if ((watch.after_stop || watch.reset || watch.qreq) && !watch.fatal) {
+  if ((watch.after_stop || watch.reset || watch.qreq || watch.resume_halted || watch.ring_sizes) && !watch.fatal) {
     error = "writes after the stop, a reset or a request around it need a fatal stop";
+    return false;
+  }
+  if (watch.late_event && (!watch.fatal || watch.error || watch.timeout == 0 || watch.timeout_after >= 0)) {
+    error = "a held transfer released as its watch reaches TIMEOUT needs a TIMEOUT and a fatal stop";
+    return false;
+  }
+  if (watch.below_count >= 0 && (!watch.fatal || watch.error)) {
+    error = "a TIMEOUT written at the running count needs a watch that stops the engine";
     return false;
   }
   return true;

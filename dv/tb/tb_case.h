@@ -40,9 +40,26 @@ struct WatchHold {
   // Release so that the held transfer completes one cycle before its watch reaches TIMEOUT
   bool edge = false;
 
-  // TIMEOUT written while the transfer is held, this many cycles after it was taken
+  // TIMEOUT written while the transfer is held, this many cycles after it was taken, either a set value or
+  // the watch's count in the cycle after the write less a distance
   int64_t timeout_after = -1;
   uint32_t timeout_value = 0;
+  int64_t below_count = -1;
+
+  // Release so that the held transfer completes in the cycle in which its watch reaches TIMEOUT
+  bool late_event = false;
+
+  // Write RESUME while the ring is halted and the held job runs, then watch every register through the drain
+  bool resume_halted = false;
+
+  // Write that RESUME instead once the ring is halted and idle, while a denied quiescence request holds it
+  bool resume_qreq = false;
+
+  // Rewrite both ring sizes with ENABLE clear after the stop
+  bool ring_sizes = false;
+
+  // Check STATUS.FATAL and irq to the cycle around a record error response held to a set cycle
+  bool error_cycle = false;
 
   // Register writes after the stop, a reset and a fresh run, and a quiescence request around the stop
   bool after_stop = false;
@@ -55,6 +72,9 @@ struct WatchHold {
   bool post_after_y = false;
   bool race = false;
   int64_t race_offset = 0;
+
+  // Judge the raced cause to the cycle: the record error wins up to the cycle in which the watch reaches TIMEOUT
+  bool race_exact = false;
 
   // Freeze port 0 and the write port, then let one write handshake through and one descriptor beat this
   // many cycles after it, so that the two watches' last events lie this far apart

@@ -280,6 +280,8 @@ class CaseRun {
   // Keep the final CNT_JOBS check valid after CTRL.CNT_CLEAR
   void counters_cleared() { jobs_counted_ = 0U - static_cast<uint32_t>(records_read_); }
   void set_before_resume(const std::function<void()> &action) { before_resume_ = action; }
+  // Leave the ring halted after an error record, for a test that writes RESUME itself
+  void set_auto_resume(bool value) { auto_resume_ = value; }
   void expect_fatal() { fatal_expected_ = true; }
   bool fatal_seen() const { return fatal_seen_; }
   bool fatal_irq_pin() const { return fatal_irq_pin_; }
@@ -459,7 +461,7 @@ class CaseRun {
     }
 
     if (error) halted_ = true;
-    if (halted_ && records_read_ < setup_.jobs.size()) resume_after_halt();
+    if (halted_ && auto_resume_ && records_read_ < setup_.jobs.size()) resume_after_halt();
     post();
   }
 
@@ -778,6 +780,7 @@ class CaseRun {
   uint64_t sample_interval_ = 0;
   uint32_t ctrl_bits_ = 0;
   bool one_at_a_time_ = false;
+  bool auto_resume_ = true;
   size_t post_limit_ = SIZE_MAX;
   uint32_t ecc_counted_ = 0;
   uint64_t ecc_total_ = 0;

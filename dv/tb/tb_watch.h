@@ -14,7 +14,7 @@
 struct StopRegisters {
   std::vector<std::pair<std::string, uint32_t>> values;
 
-  void read(Sim &sim) {
+  void read(Sim &sim, bool every = false) {
     static const std::pair<const char *, uint32_t> kHeld[] = {
         {"STATUS", MW_REG_STATUS},
         {"FATAL_TAG", MW_REG_FATAL_TAG},
@@ -48,6 +48,30 @@ struct StopRegisters {
       for (const auto &reg : kLane)
         values.emplace_back(std::string(reg.first) + " lane " + std::to_string(lane), sim.read(reg.second));
     }
+    if (!every) return;
+
+    // Add the registers that software writes, and the read-only identity
+    static const std::pair<const char *, uint32_t> kOthers[] = {
+        {"ID", MW_REG_ID},
+        {"BUILD", MW_REG_BUILD},
+        {"CTRL", MW_REG_CTRL},
+        {"IRQ_STATUS", MW_REG_IRQ_STATUS},
+        {"IRQ_ENABLE", MW_REG_IRQ_ENABLE},
+        {"DRING_BASE_LO", MW_REG_DRING_BASE_LO},
+        {"DRING_BASE_HI", MW_REG_DRING_BASE_HI},
+        {"DRING_SIZE", MW_REG_DRING_SIZE},
+        {"DRING_PROD", MW_REG_DRING_PROD},
+        {"CRING_BASE_LO", MW_REG_CRING_BASE_LO},
+        {"CRING_BASE_HI", MW_REG_CRING_BASE_HI},
+        {"CRING_SIZE", MW_REG_CRING_SIZE},
+        {"CRING_RD", MW_REG_CRING_RD},
+        {"AXI_ATTR", MW_REG_AXI_ATTR},
+        {"TIMEOUT", MW_REG_TIMEOUT},
+        {"ECC_INJECT", MW_REG_ECC_INJECT},
+        {"ECC_ENTRY", MW_REG_ECC_ENTRY},
+        {"CNT_LANE_SEL", MW_REG_CNT_LANE_SEL},
+    };
+    for (const auto &reg : kOthers) values.emplace_back(reg.first, sim.read(reg.second));
   }
 
   uint32_t at(const std::string &name) const {
@@ -78,17 +102,26 @@ class WatchRun {
       sim.axi.set_injections(injections);
       sim.note("answering the record write of job " + std::to_string(watch_.job) + " at " + hex(watch_.addr) +
                " with SLVERR");
+
+      // Keep the response back to a set cycle, so that the cycle of its handshake is known
+      if (watch_.release != 0) {
+        sim.axi.set_hold(HoldKind::kWriteResponse, watch_.addr, watch_.skip);
+        sim.axi.hold_promptly();
+        sim.note("keeping that response back for " + std::to_string(watch_.release) + " cycles after its address");
+      }
       return;
     }
     sim.axi.set_hold(watch_.kind, watch_.addr, watch_.skip);
-    if (watch_.edge) sim.axi.hold_promptly();
-    std::string until = watch_.fatal ? " until the fatal stop"
-                        : watch_.edge ? " until one cycle before its watch reaches TIMEOUT"
-                                      : " for " + std::to_string(watch_.release) + " cycles";
+    if (watch_.edge || watch_.late_event) sim.axi.hold_promptly();
+    std::string until = watch_.late_event ? " until the cycle in which its watch reaches TIMEOUT"
+                        : watch_.fatal    ? " until the fatal stop"
+                        : watch_.edge     ? " until one cycle before its watch reaches TIMEOUT"
+                                          : " for " + std::to_string(watch_.release) + " cycles";
     sim.note("holding the " + watch_.transfer + " transfer at " + hex(watch_.addr) + " of job " +
              std::to_string(watch_.job) + until + ", TIMEOUT " + std::to_string(watch_.timeout));
     sim.write(MW_REG_TIMEOUT, watch_.timeout);
     if (watch_.post_after_y) run.set_post_limit(watch_.job);
+    if (watch_.resume_halted) run.set_auto_resume(false);
     if (watch_.race) arm_race();
   }
 
@@ -96,7 +129,7 @@ class WatchRun {
   void finish() {
     if (!watch_.present) return;
     const TransferHold &hold = sim_.axi.hold();
-    if (!hold.taken && !watch_.error)
+    if (!hold.taken && (!watch_.error || watch_.release != 0))
       sim_.fail("the " + watch_.transfer + " transfer to hold at " + hex(watch_.addr) + " was never issued");
     if (!watch_.fatal) {
       if (!hold.released || !hold.done)
@@ -112,10 +145,15 @@ class WatchRun {
     if (watch_.error) {
       if (run_.irq_rise_cycle() != rise_cycle_ || rise_cycle_ == 0) sim_.fail("no irq rise seen for the fatal stop");
       sim_.note("irq of the fatal stop at cycle " + std::to_string(rise_cycle_));
+      if (watch_.release != 0) check_error_cycle();
     } else if (watch_.race) {
       check_race();
     } else if (watch_.meet) {
       check_meet();
+    } else if (watch_.late_event) {
+      check_late();
+    } else if (watch_.timeout_after >= 0) {
+      check_lowered();
     } else {
       check_window();
     }
@@ -129,8 +167,29 @@ class WatchRun {
     uint64_t write = 0;
   };
 
+  // One register read queued from the cycle hook
+  struct Reading {
+    bool done = false;
+    uint64_t cycle = 0;
+    uint32_t value = 0;
+  };
+
   // TIMEOUT written after the stop, short enough to expire again on the held transfer
   static const uint32_t kStopTimeout = 64;
+
+  // Cycles between the STATUS reads that wait for the halt
+  static const uint64_t kHaltPoll = 16;
+
+  // Cycles that STATUS is watched after the drain
+  static const uint64_t kDrainWatch = 2000;
+
+  void queue_read(uint32_t offset, Reading &reading) {
+    sim_.apb_queue(false, offset, 0, [&reading](const ApbTransfer &read) {
+      reading.done = true;
+      reading.cycle = read.end_cycle;
+      reading.value = read.rdata;
+    });
+  }
 
   // Cycles from the freeze of a meeting case to its write handshake
   static const uint64_t kMeetDelay = 50;
@@ -237,10 +296,69 @@ class WatchRun {
     if (watch_.timeout_after >= 0 && hold.taken && !timeout_queued_ &&
         now.cycle >= hold.taken_cycle + static_cast<uint64_t>(watch_.timeout_after)) {
       timeout_queued_ = true;
-      sim_.note("writing TIMEOUT " + std::to_string(watch_.timeout_value) + " with the " + watch_.transfer +
+      timeout_value_ = watch_.timeout_value;
+
+      // Take the count of the cycle after the write, which completes two cycles on when the bus is free
+      if (watch_.below_count >= 0) {
+        lower_planned_ = now.cycle + 2;
+        lower_event_ = watch_event(now);
+        uint64_t count = lower_planned_ - lower_event_;
+        if (count <= static_cast<uint64_t>(watch_.below_count))
+          sim_.fail("the watch counts " + std::to_string(count) + " at the TIMEOUT write, not more than " +
+                    std::to_string(watch_.below_count));
+        timeout_value_ = static_cast<uint32_t>(count - static_cast<uint64_t>(watch_.below_count));
+        sim_.note("the watch's last event at cycle " + std::to_string(lower_event_) + ", so it counts " +
+                  std::to_string(count) + " in cycle " + std::to_string(lower_planned_ + 1));
+      }
+      sim_.note("writing TIMEOUT " + std::to_string(timeout_value_) + " with the " + watch_.transfer +
                 " transfer held since cycle " + std::to_string(hold.taken_cycle));
-      sim_.apb_queue(true, MW_REG_TIMEOUT, watch_.timeout_value,
-                     [this](const ApbTransfer &write) { timeout_written_ = write.end_cycle; });
+      sim_.apb_queue(true, MW_REG_TIMEOUT, timeout_value_, [this](const ApbTransfer &write) {
+        timeout_written_ = write.end_cycle;
+        if (watch_.fatal) queue_read(MW_REG_STATUS, lowered_status_);
+      });
+    }
+
+    // Let the record's error response go at its set cycle, with STATUS read just before and after its handshake
+    if (watch_.error && watch_.release != 0 && hold.taken && !hold.released) {
+      uint64_t due = hold.taken_cycle + watch_.release;
+      if (now.cycle + 2 == due) queue_read(MW_REG_STATUS, before_error_);
+      if (now.cycle >= due) {
+        sim_.note("releasing the SLVERR response of job " + std::to_string(watch_.job) + "'s record");
+        sim_.axi.release_hold(now.cycle);
+        queue_read(MW_REG_STATUS, after_error_);
+        queue_read(MW_REG_IRQ_STATUS, irq_after_error_);
+        queue_read(MW_REG_IRQ_STATUS, irq_later_);
+      }
+    }
+
+    // Release so that the transfer completes in the cycle in which its watch reaches TIMEOUT
+    if (watch_.late_event && hold.taken && !hold.released && now.cycle >= watch_event(now) + watch_.timeout) {
+      late_event_ = watch_event(now);
+      sim_.note("releasing the held " + watch_.transfer + " transfer to complete at cycle " +
+                std::to_string(late_event_ + watch_.timeout + 1) + ", the cycle in which its watch reaches TIMEOUT, "
+                "the watch's last event at cycle " + std::to_string(late_event_));
+      sim_.axi.release_hold(now.cycle);
+    }
+
+    // Wait for the halt with the held job running, then write RESUME once
+    if (watch_.resume_halted && hold.taken && !resume_queued_ && !halt_missed_ && !halt_poll_pending_ &&
+        now.cycle >= next_halt_poll_) {
+      halt_poll_pending_ = true;
+      next_halt_poll_ = now.cycle + kHaltPoll;
+      sim_.apb_queue(false, MW_REG_STATUS, 0, [this](const ApbTransfer &read) {
+        halt_poll_pending_ = false;
+        poll_halt(read);
+      });
+    }
+
+    // Write RESUME once the quiescence request is denied, and keep the request up through the stop
+    if (resume_request_ && !resume_queued_) {
+      if (!sim_.qaccept_n()) sim_.fail("quiescence request accepted at cycle " + std::to_string(now.cycle) +
+                                       " with the " + watch_.transfer + " transfer held");
+      if (sim_.qdeny()) {
+        sim_.note("quiescence request denied at cycle " + std::to_string(now.cycle) + ", writing RESUME");
+        write_resume();
+      }
     }
 
     // Request quiescence at a set distance from the expected stop and watch the answer
@@ -258,6 +376,156 @@ class WatchRun {
                   watch_.transfer + " transfer held");
       if (sim_.qdeny() && deny_cycle_ == 0) deny_cycle_ = now.cycle;
     }
+  }
+
+  // Write RESUME once STATUS shows the ring halted with a job still busy, or halted and idle under a request
+  void poll_halt(const ApbTransfer &read) {
+    uint32_t status = read.rdata;
+    if (status & MW_STATUS_FATAL) {
+      halt_missed_ = true;
+      return;
+    }
+    bool busy = (status & MW_STATUS_BUSY) != 0;
+    if (!(status & MW_STATUS_HALTED) || busy == watch_.resume_qreq || resume_request_) return;
+    if (watch_.resume_qreq) {
+      sim_.note("STATUS reads " + hex(status) + " at cycle " + std::to_string(read.end_cycle) +
+                ", requesting quiescence");
+      resume_request_ = true;
+      sim_.set_qreq_n(false);
+      return;
+    }
+    sim_.note("STATUS reads " + hex(status) + " at cycle " + std::to_string(read.end_cycle) + ", writing RESUME");
+    write_resume();
+  }
+
+  // Write RESUME and read STATUS right after it
+  void write_resume() {
+    resume_queued_ = true;
+    sim_.apb_queue(true, MW_REG_CTRL, MW_CTRL_ENABLE | MW_CTRL_RESUME | run_.ctrl_bits(),
+                   [this](const ApbTransfer &write) {
+                     resume_written_ = write.end_cycle;
+                     queue_read(MW_REG_STATUS, after_resume_);
+                   });
+  }
+
+  // The record's error response sets neither DONE nor ERROR. It is a cause in the cycle of its B handshake, so
+  // STATUS.FATAL reads 1 from the next cycle and irq rises one cycle after IRQ_STATUS.FATAL.
+  void check_error_cycle() {
+    const TransferHold &hold = sim_.axi.hold();
+    uint64_t response = hold.done_cycle;
+    uint64_t rise = run_.irq_rise_cycle();
+    const JobInfo &job = setup_.jobs[watch_.job];
+    if (!hold.done || response != hold.release_cycle + 1)
+      sim_.fail("the record's error response was taken at cycle " + std::to_string(response) +
+                ", not in the cycle after its release at cycle " + std::to_string(hold.release_cycle) +
+                ", so the case did not set its cycle");
+    if (!job.irq) sim_.fail("job " + std::to_string(watch_.job) + " has no IRQ flag, so DONE is not tested");
+    if (before_error_.cycle + 1 != response || after_error_.cycle != response + 1 ||
+        irq_after_error_.cycle != response + 3 || irq_later_.cycle != response + 5)
+      sim_.fail("STATUS was read at cycles " + std::to_string(before_error_.cycle) + " and " +
+                std::to_string(after_error_.cycle) + " and IRQ_STATUS at cycles " +
+                std::to_string(irq_after_error_.cycle) + " and " + std::to_string(irq_later_.cycle) +
+                ", not two, four and six cycles after cycle " + std::to_string(response - 3) +
+                " around the error response at cycle " + std::to_string(response));
+    sim_.note("error response to the record at cycle " + std::to_string(response) + ", STATUS " +
+              hex(before_error_.value) + " at cycle " + std::to_string(before_error_.cycle) + " and " +
+              hex(after_error_.value) + " at cycle " + std::to_string(after_error_.cycle) + ", IRQ_STATUS " +
+              hex(irq_after_error_.value) + " and " + hex(irq_later_.value) + ", irq at cycle " +
+              std::to_string(rise));
+    for (const Reading *reading : {&irq_after_error_, &irq_later_}) {
+      if (reading->value != MW_IRQ_FATAL)
+        sim_.fail("IRQ_STATUS reads " + hex(reading->value) + " at cycle " + std::to_string(reading->cycle) +
+                  " after the error response to job " + std::to_string(watch_.job) + "'s record, expected FATAL "
+                  "alone, because that response sets neither DONE nor ERROR");
+    }
+    if (!watch_.error_cycle) return;
+
+    // Check the cycles
+    if (before_error_.value & MW_STATUS_FATAL)
+      sim_.fail("STATUS reads " + hex(before_error_.value) + " at cycle " + std::to_string(before_error_.cycle) +
+                ", before the record's error response, expected FATAL clear");
+    if (!(after_error_.value & MW_STATUS_FATAL))
+      sim_.fail("STATUS reads " + hex(after_error_.value) + " at cycle " + std::to_string(after_error_.cycle) +
+                ", expected FATAL set from the cycle after the record's error response at cycle " +
+                std::to_string(response));
+    if (rise != rise_cycle_ || rise != response + 2)
+      sim_.fail("irq of the fatal stop rose at cycle " + std::to_string(rise) + ", expected cycle " +
+                std::to_string(response + 2) + ", one cycle after IRQ_STATUS.FATAL");
+  }
+
+  // An event in the cycle in which the count reaches TIMEOUT does not restart it. The watch reaches TIMEOUT
+  // in the cycle before STATUS.FATAL reads 1, TIMEOUT + 1 cycles after its last event.
+  void check_late() {
+    const TransferHold &hold = sim_.axi.hold();
+    uint64_t reach = late_event_ + watch_.timeout + 1;
+    uint64_t rise = run_.irq_rise_cycle();
+    if (late_event_ == 0 || !hold.done || hold.done_cycle != reach)
+      sim_.fail("the held " + watch_.transfer + " transfer completed at cycle " + std::to_string(hold.done_cycle) +
+                ", not at cycle " + std::to_string(reach) + " in which its watch reached TIMEOUT, so the case did "
+                "not test a late event");
+    sim_.note("the " + watch_.transfer + " transfer completed at cycle " + std::to_string(hold.done_cycle) +
+              ", irq of the fatal stop at cycle " + std::to_string(rise) + ", expected " + std::to_string(reach + 2));
+    if (rise != rise_cycle_ || rise != reach + 2)
+      sim_.fail("irq of the fatal stop rose at cycle " + std::to_string(rise) + ", expected cycle " +
+                std::to_string(reach + 2) + " (TIMEOUT + 3 after the watch's last event at cycle " +
+                std::to_string(late_event_) + "), because the event in cycle " + std::to_string(reach) +
+                " came as the count reached TIMEOUT");
+  }
+
+  // A lowered TIMEOUT takes effect in the cycle after its write, STATUS.FATAL reads 1 one cycle later and
+  // irq follows one cycle after that
+  void check_lowered() {
+    uint64_t written = timeout_written_;
+    uint64_t rise = run_.irq_rise_cycle();
+    if (written == 0) sim_.fail("TIMEOUT was never written with the " + watch_.transfer + " transfer held");
+    if (watch_.below_count >= 0 && written != lower_planned_)
+      sim_.fail("the TIMEOUT write completed at cycle " + std::to_string(written) + ", not at cycle " +
+                std::to_string(lower_planned_) + " for which its value was taken, so the case did not test the "
+                "count it names");
+    uint64_t last = watch_.descriptor() ? rise_events_.read : rise_events_.write;
+    if (watch_.below_count >= 0 && (!rise_events_valid_ || last != lower_event_))
+      sim_.fail("the watch's last event moved from cycle " + std::to_string(lower_event_) + " to cycle " +
+                std::to_string(last) + " after the TIMEOUT write was planned");
+    sim_.note("TIMEOUT " + std::to_string(timeout_value_) + " written at cycle " + std::to_string(written) +
+              ", STATUS " + hex(lowered_status_.value) + " at cycle " + std::to_string(lowered_status_.cycle) +
+              ", irq of the fatal stop at cycle " + std::to_string(rise));
+    if (!lowered_status_.done || lowered_status_.cycle != written + 2)
+      sim_.fail("STATUS was read at cycle " + std::to_string(lowered_status_.cycle) + ", not at cycle " +
+                std::to_string(written + 2) + " two cycles after the TIMEOUT write");
+    if (!(lowered_status_.value & MW_STATUS_FATAL))
+      sim_.fail("STATUS reads " + hex(lowered_status_.value) + " at cycle " + std::to_string(lowered_status_.cycle) +
+                ", expected FATAL set, because TIMEOUT written at cycle " + std::to_string(written) +
+                " takes effect in the cycle after the write");
+    if (rise != rise_cycle_ || rise != written + 3)
+      sim_.fail("irq of the fatal stop rose at cycle " + std::to_string(rise) + ", expected cycle " +
+                std::to_string(written + 3) + " after TIMEOUT " + std::to_string(timeout_value_) +
+                " was written at cycle " + std::to_string(written));
+  }
+
+  // Rewrite both ring sizes with ENABLE clear, which restarts the indices and fetches nothing
+  void rewrite_ring_sizes(StopRegisters &first) {
+    uint32_t consumer = first.at("DRING_CONS");
+    uint32_t write_index = first.at("CRING_WR");
+    if (consumer == 0 || write_index == 0)
+      sim_.fail("DRING_CONS " + std::to_string(consumer) + " and CRING_WR " + std::to_string(write_index) +
+                " at the fatal stop, so the case does not show their restart");
+    sim_.note("clearing ENABLE and writing both ring sizes after the fatal stop, DRING_CONS " +
+              std::to_string(consumer) + ", CRING_WR " + std::to_string(write_index));
+    sim_.write(MW_REG_CTRL, run_.ctrl_bits());
+    sim_.write(MW_REG_DRING_SIZE, setup_.dring_size);
+    sim_.write(MW_REG_CRING_SIZE, setup_.cring_size);
+    expect_read(MW_REG_DRING_CONS, "DRING_CONS", 0, "after DRING_SIZE was written at the fatal stop");
+    expect_read(MW_REG_DRING_PROD, "DRING_PROD", 0, "after DRING_SIZE was written at the fatal stop");
+    expect_read(MW_REG_CRING_WR, "CRING_WR", 0, "after CRING_SIZE was written at the fatal stop");
+    expect_read(MW_REG_CRING_RD, "CRING_RD", 0, "after CRING_SIZE was written at the fatal stop");
+
+    // Enable again and ring a doorbell, which must start no fetch
+    sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | run_.ctrl_bits());
+    sim_.write(MW_REG_DRING_PROD, 2);
+    expect_read(MW_REG_DRING_PROD, "DRING_PROD", 2, "after a doorbell at the fatal stop");
+    sim_.steps(std::max<uint64_t>(1000, watch_.timeout));
+    first.read(sim_);
+    sim_.note("ring indices restarted by the size writes, and no fetch followed the doorbell");
   }
 
   // Decide which cause the stop took. A record error answered three cycles or more before the watch reaches
@@ -280,6 +548,18 @@ class WatchRun {
                 std::to_string(watch_.race_offset) + ", so the case did not test its distance");
     bool write_first = response + 3 <= expiry;
     bool watch_first = response >= expiry + 3;
+
+    // The watch reaches TIMEOUT in cycle expiry + 1, and the record error is a cause in its B handshake's
+    // cycle, so in a meeting the table order names the record error
+    if (watch_.race_exact) {
+      write_first = response <= expiry + 1;
+      watch_first = !write_first;
+    }
+    if (watch_.race_exact && write_first && source != MW_FATAL_SOURCE_WRITE)
+      sim_.fail("FATAL_STATUS reads " + hex(fatal_status) + " with the record error response at cycle " +
+                std::to_string(response) + " and the descriptor watch reaching TIMEOUT at cycle " +
+                std::to_string(expiry + 1) + ", expected the record error (SOURCE 2), which is a cause in the "
+                "cycle of its B handshake and comes first in the table order");
     if (write_first && source != MW_FATAL_SOURCE_WRITE)
       sim_.fail("FATAL_STATUS reads " + hex(fatal_status) + " with the record error response " + offset +
                 " cycles from the descriptor watch's TIMEOUT, expected the record error (SOURCE 2)");
@@ -294,6 +574,9 @@ class WatchRun {
       return;
     }
     uint64_t rise = run_.irq_rise_cycle();
+    if (watch_.race_exact && (rise != rise_cycle_ || rise != response + 2))
+      sim_.fail("irq of the record error's fatal stop rose at cycle " + std::to_string(rise) + ", expected cycle " +
+                std::to_string(response + 2) + ", two cycles after its B handshake");
     if (rise != rise_cycle_ || rise < response || rise > response + RecordIrq::kRiseCycles)
       sim_.fail("irq of the record error's fatal stop rose at cycle " + std::to_string(rise) + ", outside cycles " +
                 std::to_string(response) + " to " + std::to_string(response + RecordIrq::kRiseCycles));
@@ -441,6 +724,38 @@ class WatchRun {
     if (seen != value) sim_.fail(name + " reads " + hex(seen) + " after the fatal stop, expected " + hex(value));
   }
 
+  // Step, or with a pending resume read STATUS and fail on the first reading that differs from the stop's
+  void settle(uint32_t status, const std::string &when) {
+    if (!watch_.resume_halted) {
+      sim_.step();
+      return;
+    }
+    uint32_t seen = sim_.read(MW_REG_STATUS);
+    if (seen != status)
+      sim_.fail("STATUS changed from " + hex(status) + " to " + hex(seen) + " at cycle " +
+                std::to_string(sim_.apb_last().end_cycle) + " " + when + " after the fatal stop, with RESUME written "
+                "at cycle " + std::to_string(resume_written_) + " while the ring was halted");
+  }
+
+  // RESUME was written while halted with records pending or a request up, so it waited, and HALTED holds from
+  // before the stop
+  void check_resume(uint32_t status) {
+    std::string wait = watch_.resume_qreq ? "a denied quiescence request" : "records pending";
+    if (halt_missed_ || resume_written_ == 0 || !after_resume_.done)
+      sim_.fail("the ring did not read halted " + std::string(watch_.resume_qreq ? "and idle" : "and busy") +
+                " before the fatal stop, so no RESUME was written with " + wait);
+    uint32_t pending = after_resume_.value;
+    uint32_t expected = MW_STATUS_HALTED | (watch_.resume_qreq ? 0 : MW_STATUS_BUSY);
+    sim_.note("RESUME written at cycle " + std::to_string(resume_written_) + ", STATUS " + hex(pending) +
+              " at cycle " + std::to_string(after_resume_.cycle) + " and " + hex(status) + " after the fatal stop");
+    if ((pending & (MW_STATUS_HALTED | MW_STATUS_BUSY | MW_STATUS_FATAL)) != expected)
+      sim_.fail("STATUS reads " + hex(pending) + " at cycle " + std::to_string(after_resume_.cycle) +
+                " after RESUME was written with " + wait + ", expected " + hex(expected) +
+                " in its BUSY, HALTED and FATAL bits");
+    if (!(status & MW_STATUS_HALTED))
+      sim_.fail("STATUS reads " + hex(status) + " after the fatal stop, expected HALTED kept from before the stop");
+  }
+
   // Registers at the stop, a refused quiescence request, and nothing changed by the held transfer's release
   void check_stop() {
     const JobInfo &job = setup_.jobs[watch_.job];
@@ -454,6 +769,7 @@ class WatchRun {
     uint32_t status = first.at("STATUS");
     if (!(status & MW_STATUS_BUSY) || !(status & MW_STATUS_FATAL))
       sim_.fail("STATUS reads " + hex(status) + " after the fatal stop, expected BUSY and FATAL set");
+    if (watch_.resume_halted) check_resume(status);
     uint32_t index = static_cast<uint32_t>(watch_.job % setup_.dring_size);
     if (race_write_) {
       expect(first, "FATAL_STATUS", (MW_FATAL_SOURCE_WRITE << 8) | MW_ST_WRITE_ERROR);
@@ -522,7 +838,14 @@ class WatchRun {
     sim_.set_qreq_n(true);
     for (int i = 0; i < 64 && sim_.qdeny(); i++) sim_.step();
     if (sim_.qdeny()) sim_.fail("qdeny still high after the request was withdrawn");
+    if (watch_.resume_halted) {
+      sim_.steps(16);
+      settle(status, "after the quiescence request was withdrawn");
+    }
     if (watch_.after_stop) write_after_stop();
+    if (watch_.ring_sizes) rewrite_ring_sizes(first);
+    StopRegisters every;
+    if (watch_.resume_halted) every.read(sim_, true);
 
     // Let the held transfer go and wait for it and everything outstanding
     sim_.axi.set_freeze(false);
@@ -535,9 +858,15 @@ class WatchRun {
       if (sim_.cycle() > limit)
         sim_.fail("the held " + watch_.transfer + " transfer " + (sim_.axi.hold().done ? "completed" : "was not taken") +
                   " and " + std::to_string(sim_.axi.outstanding()) + " bursts are outstanding 20000 cycles after its release");
-      sim_.step();
+      settle(status, "during the drain");
     }
+    uint64_t drained = sim_.cycle();
     if (!watch_.error) sim_.note("held transfer completed at cycle " + std::to_string(sim_.axi.hold().done_cycle));
+    if (watch_.resume_halted) {
+      sim_.note("drain over at cycle " + std::to_string(drained) + ", reading STATUS for " +
+                std::to_string(kDrainWatch) + " more cycles");
+      while (sim_.cycle() < drained + kDrainWatch) settle(status, "after the drain");
+    }
     sim_.steps(std::max<uint64_t>(2000, watch_.timeout));
 
     // Nothing new: no valid rise, no record, no register change
@@ -555,6 +884,18 @@ class WatchRun {
       if (first.values[i].second != second.values[i].second)
         sim_.fail(first.values[i].first + " changed from " + hex(first.values[i].second) + " to " +
                   hex(second.values[i].second) + " after the fatal stop");
+    }
+    if (watch_.resume_halted) {
+      StopRegisters every_later;
+      every_later.read(sim_, true);
+      for (size_t i = 0; i < every.values.size(); i++) {
+        if (every.values[i].second != every_later.values[i].second)
+          sim_.fail(every.values[i].first + " changed from " + hex(every.values[i].second) + " to " +
+                    hex(every_later.values[i].second) + " between the held transfer's release and cycle " +
+                    std::to_string(sim_.cycle()));
+      }
+      sim_.note(std::to_string(every.values.size()) + " registers held from the release to cycle " +
+                std::to_string(sim_.cycle()));
     }
     irq_status = sim_.read(MW_REG_IRQ_STATUS);
     if (irq_status != 0) sim_.fail("IRQ_STATUS reads " + hex(irq_status) + " after the held transfer's release");
@@ -591,6 +932,22 @@ class WatchRun {
   bool meet_read_seen_ = false;
   uint32_t meet_source_ = 0;
   uint32_t stop_inject_ = 0;
+  uint32_t timeout_value_ = 0;
+  uint64_t lower_planned_ = 0;
+  uint64_t lower_event_ = 0;
+  Reading lowered_status_;
+  Reading before_error_;
+  Reading after_error_;
+  Reading irq_after_error_;
+  Reading irq_later_;
+  uint64_t late_event_ = 0;
+  bool halt_poll_pending_ = false;
+  bool halt_missed_ = false;
+  bool resume_queued_ = false;
+  uint64_t next_halt_poll_ = 0;
+  uint64_t resume_written_ = 0;
+  bool resume_request_ = false;
+  Reading after_resume_;
 };
 
 #endif
