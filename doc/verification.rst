@@ -1163,8 +1163,124 @@ error must change no register. In between, either cause is accepted, but
 ``FATAL_STATUS`` and ``FATAL_TAG`` must both belong to it and must not change
 afterwards. In every outcome ``CRING_WR`` stays 0.
 
-``make test-watch-large`` and ``make test-watch-small`` run only these cases
-of one build, for the mutant rows. The cases also run in the CI suite.
+The cases in ``dv/tests/cases/fatal_rules.json`` (tag ``watch`` as well)
+check the rules of the Fatal stop and Watchdog sections of the interface
+specification to the cycle. A watch reaches ``TIMEOUT`` in the cycle before
+``STATUS.FATAL`` reads 1, which is ``TIMEOUT`` + 1 cycles after its last event,
+and ``irq`` rises one cycle after ``STATUS.FATAL``. The cases use the keys
+below besides those of the fatal stop cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Effect
+   * - ``timeout_write`` with no ``release``
+     - The value written lies at or below the watch's count, so the watch
+       reaches ``TIMEOUT`` in the cycle after the write completes. ``STATUS``
+       is read right after the write, in its second cycle, and must show
+       ``FATAL``, and ``irq`` must rise three cycles after the write. With
+       ``below_count`` in place of ``value``, the value is the watch's count in
+       the cycle after the write less ``below_count``. The case fails when the
+       write or the read completes on another cycle than planned, or when the
+       watch's last event moves.
+   * - ``late_event``
+     - The held descriptor beat or y response is released so that its
+       handshake falls in the cycle in which the watch reaches ``TIMEOUT``,
+       and it is presented without a backpressure gap. The stop must still
+       come, with ``irq`` ``TIMEOUT`` + 3 cycles after the watch's last event
+       before that handshake.
+   * - ``release`` with ``record_error``
+     - The SLVERR response to the record is kept back for ``release`` cycles
+       after its address handshake and presented in the next cycle.
+       ``IRQ_STATUS`` is read three and five cycles after the B handshake and
+       must read ``FATAL`` alone.
+   * - ``error_cycle``
+     - With the response above, ``STATUS`` is also read one cycle before and
+       one cycle after the B handshake. ``FATAL`` must read 0 and then 1, and
+       ``irq`` must rise two cycles after the handshake.
+   * - ``record_error_exact``
+     - The raced cause of ``record_error_at`` is judged to the cycle. A record
+       error response in or before the cycle in which the descriptor watch
+       reaches ``TIMEOUT`` (``record_error_at`` 1 or less) must be the cause,
+       with ``irq`` two cycles after its handshake, and a later one must leave
+       the stop to the watch.
+   * - ``resume_halted``
+     - Once ``STATUS`` reads ``HALTED`` and ``BUSY`` with the transfer held,
+       ``RESUME`` is written, and ``STATUS`` read right after must still show
+       both. At the stop ``STATUS`` must show ``HALTED``. Every register is
+       read before the release, ``STATUS`` is read back to back through the
+       drain and for 2,000 cycles after the last outstanding burst, and every
+       register must then read as before the release. The testbench's own
+       resume after an error record is left out.
+   * - ``resume_qreq``
+     - With ``resume_halted``, the testbench waits for ``HALTED`` with
+       ``BUSY`` clear instead, then drops ``qreq_n`` and writes ``RESUME`` once
+       the request is denied, so that the resume waits for the request. The
+       request stays up until the stop checks withdraw it, and ``STATUS`` is
+       read 16 cycles after the withdrawal.
+   * - ``ring_sizes``
+     - After the stop, ``ENABLE`` is cleared and both ring sizes are written
+       with their values. ``DRING_CONS``, ``DRING_PROD``, ``CRING_WR`` and
+       ``CRING_RD`` must then read 0. ``ENABLE`` is set again and
+       ``DRING_PROD`` written with 2, and no ``arvalid`` may rise. The held
+       registers are read again as the reference for the release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``fatal_resume_halted``
+     - A planted ``COLUMN_RANGE`` halts the ring while the job's first y
+       response is held, ``RESUME`` waits for the job's record, and the write
+       port watch stops the engine (``FATAL_STATUS`` 0x207)
+   * - ``fatal_resume_ahead``
+     - The last y write of job 0 is answered with SLVERR 1,500 cycles late
+       (``+bresp_hold=1500``), so job 1 is aborted with
+       ``PRIOR_WRITE_ERROR`` while it runs and job 0's record is answered.
+       ``RESUME`` waits for job 1, and the descriptor watch on job 2's
+       descriptor, fetched during job 1, stops the engine (``FATAL_STATUS``
+       0x107, ``FATAL_TAG`` 2, ``CRING_WR`` 1)
+   * - ``fatal_resume_qreq``
+     - The last y write of job 0 is answered with SLVERR and job 1 is posted
+       at job 0's first y burst, with its descriptor held. With the ring
+       halted and idle, a denied quiescence request holds ``RESUME``, the
+       descriptor watch stops the engine (``FATAL_STATUS`` 0x107,
+       ``FATAL_TAG`` 1), and the withdrawal of the request must not apply the
+       resume
+   * - ``fatal_lower_desc_equal``, ``fatal_lower_record_below``
+     - ``TIMEOUT`` lowered 1,000 cycles into the hold to the watch's count
+       (first descriptor beat), or to 500 below it (record response)
+   * - ``fatal_late_desc``, ``fatal_late_y``
+     - The fourth descriptor beat of the first job, and the last y response
+       of the only job, in the cycle in which their watch reaches
+       ``TIMEOUT``
+   * - ``fatal_record_error_halted``
+     - The record of a job with a planted ``COLUMN_RANGE`` and its ``IRQ``
+       flag answered with SLVERR 600 cycles after its address, which must set
+       neither ``DONE`` nor ``ERROR``
+   * - ``fatal_record_error_cycle``
+     - The same on a job that completes with ``OK``, with ``error_cycle``
+   * - ``fatal_ring_sizes``
+     - A write port watch stop on the record of the second of three jobs
+       (``DRING_CONS`` 3, ``CRING_WR`` 1), with ``ring_sizes``
+   * - ``fatal_race_reach``, ``fatal_race_after_reach``
+     - A record error response in the cycle in which the second descriptor's
+       watch reaches ``TIMEOUT`` (4,000 cycles), which the table order gives
+       to the record error (``FATAL_STATUS`` 0x203), and one cycle later,
+       which leaves the stop to the watch (``FATAL_STATUS`` 0x107)
+
+On the RTL of commit 031aa44, before the fatal stop masked a pending resume,
+``fatal_resume_halted`` and ``fatal_resume_ahead`` pass. The aborted job keeps
+its record entry after the stop (``jobs_open_reg`` and ``rq_count_reg`` of the
+command processor stay at 1 after the drain), so the engine stays busy and a
+resume that waits on a busy ring never takes effect. ``fatal_resume_qreq``
+fails there, because the withdrawal of the request applies the pending resume
+and ``HALTED`` clears after the stop.
+
+``make test-watch-large`` and ``make test-watch-small`` run only the cases
+tagged ``watch`` of one build, for the mutant rows. The cases also run in the CI suite.
 
 Power and counters
 ~~~~~~~~~~~~~~~~~~
@@ -2008,6 +2124,12 @@ the next free number.
        responses (M97), the expiry compare (M98) and the record response's
        mask after a fatal stop (M99). Each runs against
        ``make test-watch-small``.
+   * - M100
+     - Not drawn. One operator removal chosen by hand on the pending resume
+       of the command processor: ``resume_apply`` loses its ``!fatal_reg``
+       term, so that a resume pending at a fatal stop takes effect once the
+       engine may run again. It runs against ``make test-watch-small``, where
+       ``small_fatal_resume_qreq`` catches it.
 
 The fifth argument of ``draw.sh`` keeps only the lines that ``git blame``
 gives to the named commits. The draw of M70 to M89 was::
