@@ -1280,7 +1280,8 @@ fails there, because the withdrawal of the request applies the pending resume
 and ``HALTED`` clears after the stop.
 
 ``make test-watch-large`` and ``make test-watch-small`` run only the cases
-tagged ``watch`` of one build, for the mutant rows. The cases also run in the CI suite.
+tagged ``watch`` of one build, for the mutant rows. The cases also run in the
+CI suite.
 
 Power and counters
 ~~~~~~~~~~~~~~~~~~
