@@ -31,6 +31,9 @@ Rows W1 to W6 come from working the transfers that the job watchdog did not
 cover through concrete cases, before the descriptor read and write port
 watches were written, and their covering cases were written from the
 interface specification alone.
+Row W7 comes from reading the command processor against the Fatal stop
+rules after those watches were in place, and its covering cases were written
+from the interface specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -842,3 +845,16 @@ interface specification alone.
        reloaded while a burst of the slot is outstanding, because a slot is
        reused only after its record.
      - ``*_watch_record_response_next`` and ``*_watch_y_response_next``
+   * - W7
+     - The engine has halted on an error, software writes ``CTRL.RESUME``
+       while a quiescence request holds the ring (so the resume waits), and
+       a held descriptor read then takes a fatal stop. When the request is
+       withdrawn after the stop, the waiting resume clears ``HALTED``, a
+       register change after the stop. A resume waiting on a running job
+       does not show it, because the aborted job stays open.
+     - Low
+     - ``fatal_reg`` masks the pending resume as it masks every halt event.
+       The checker's hold assertion on ``halted_reg`` after the stop covers
+       it in every run.
+     - ``*_fatal_resume_qreq``, ``*_fatal_resume_halted`` and
+       ``*_fatal_resume_ahead``; mutant M100
