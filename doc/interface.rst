@@ -801,8 +801,9 @@ Fatal stop
 A fatal stop ends all work until reset. It sets ``STATUS.FATAL``,
 ``FATAL_TAG``, ``FATAL_STATUS`` and ``IRQ_STATUS.FATAL`` once, for the first
 cause. Causes that meet in one cycle are taken in the order of this table.
-An error response to a record write is a cause in the cycle of its B
-handshake, and it sets neither ``IRQ_STATUS.DONE`` nor ``IRQ_STATUS.ERROR``.
+An error response to a record write is a cause in the cycle after its B
+handshake, so ``STATUS.FATAL`` reads 1 from the second cycle after it, and it
+sets neither ``IRQ_STATUS.DONE`` nor ``IRQ_STATUS.ERROR``.
 
 .. list-table::
    :header-rows: 1

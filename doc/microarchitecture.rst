@@ -198,8 +198,8 @@ read manager with it, and ``mw_wr_mgr`` takes no new write with it, so no
 address is loaded in the cycle after the stop, while an address or beat
 already presented is held until it is accepted. The same flop raises the
 abort request of a job in the datapath, masks the record response, every
-halt event and a pending resume (so ``HALTED`` holds while the aborted job
-drains), holds the counters (``hold`` of ``mw_cmd_cnt``), the SECDED
+halt event and a pending resume (so ``HALTED`` holds after the stop),
+holds the counters (``hold`` of ``mw_cmd_cnt``), the SECDED
 status and the injection bits, keeps ``STATUS.BUSY`` set, takes the engine
 out of ``quiet`` for the Q-channel and keeps ``work_pending`` high. Both
 ports are combinational, because the fetch and the write manager are clock

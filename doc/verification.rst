@@ -1197,14 +1197,14 @@ below besides those of the fatal stop cases.
        must read ``FATAL`` alone.
    * - ``error_cycle``
      - With the response above, ``STATUS`` is also read one cycle before and
-       one cycle after the B handshake. ``FATAL`` must read 0 and then 1, and
-       ``irq`` must rise two cycles after the handshake.
+       one cycle after the B handshake. ``FATAL`` must read 0 in both, and
+       ``irq`` must rise three cycles after the handshake.
    * - ``record_error_exact``
      - The raced cause of ``record_error_at`` is judged to the cycle. A record
-       error response in or before the cycle in which the descriptor watch
-       reaches ``TIMEOUT`` (``record_error_at`` 1 or less) must be the cause,
-       with ``irq`` two cycles after its handshake, and a later one must leave
-       the stop to the watch.
+       error response before the cycle in which the descriptor watch reaches
+       ``TIMEOUT`` (``record_error_at`` 0 or less) must be the cause, with
+       ``irq`` three cycles after its handshake, and one in that cycle or
+       later must leave the stop to the watch.
    * - ``resume_halted``
      - Once ``STATUS`` reads ``HALTED`` and ``BUSY`` with the transfer held,
        ``RESUME`` is written, and ``STATUS`` read right after must still show
@@ -1265,11 +1265,12 @@ below besides those of the fatal stop cases.
    * - ``fatal_ring_sizes``
      - A write port watch stop on the record of the second of three jobs
        (``DRING_CONS`` 3, ``CRING_WR`` 1), with ``ring_sizes``
-   * - ``fatal_race_reach``, ``fatal_race_after_reach``
-     - A record error response in the cycle in which the second descriptor's
-       watch reaches ``TIMEOUT`` (4,000 cycles), which the table order gives
-       to the record error (``FATAL_STATUS`` 0x203), and one cycle later,
-       which leaves the stop to the watch (``FATAL_STATUS`` 0x107)
+   * - ``fatal_race_meet``, ``fatal_race_reach``, ``fatal_race_after_reach``
+     - A record error response one cycle before the cycle in which the second
+       descriptor's watch reaches ``TIMEOUT`` (4,000 cycles), so that both
+       causes meet and the table order gives the stop to the record error
+       (``FATAL_STATUS`` 0x203), and in that cycle and one cycle later, which
+       leave the stop to the watch (``FATAL_STATUS`` 0x107)
 
 On the RTL of commit 031aa44, before the fatal stop masked a pending resume,
 ``fatal_resume_halted`` and ``fatal_resume_ahead`` pass. The aborted job keeps

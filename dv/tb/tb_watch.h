@@ -408,8 +408,8 @@ class WatchRun {
                    });
   }
 
-  // The record's error response sets neither DONE nor ERROR. It is a cause in the cycle of its B handshake, so
-  // STATUS.FATAL reads 1 from the next cycle and irq rises one cycle after IRQ_STATUS.FATAL.
+  // The record's error response sets neither DONE nor ERROR. It is a cause in the cycle after its B handshake,
+  // so STATUS.FATAL reads 1 from the second cycle after it and irq rises one cycle after IRQ_STATUS.FATAL.
   void check_error_cycle() {
     const TransferHold &hold = sim_.axi.hold();
     uint64_t response = hold.done_cycle;
@@ -444,13 +444,13 @@ class WatchRun {
     if (before_error_.value & MW_STATUS_FATAL)
       sim_.fail("STATUS reads " + hex(before_error_.value) + " at cycle " + std::to_string(before_error_.cycle) +
                 ", before the record's error response, expected FATAL clear");
-    if (!(after_error_.value & MW_STATUS_FATAL))
+    if (after_error_.value & MW_STATUS_FATAL)
       sim_.fail("STATUS reads " + hex(after_error_.value) + " at cycle " + std::to_string(after_error_.cycle) +
-                ", expected FATAL set from the cycle after the record's error response at cycle " +
+                ", expected FATAL clear until the second cycle after the record's error response at cycle " +
                 std::to_string(response));
-    if (rise != rise_cycle_ || rise != response + 2)
+    if (rise != rise_cycle_ || rise != response + 3)
       sim_.fail("irq of the fatal stop rose at cycle " + std::to_string(rise) + ", expected cycle " +
-                std::to_string(response + 2) + ", one cycle after IRQ_STATUS.FATAL");
+                std::to_string(response + 3) + ", one cycle after IRQ_STATUS.FATAL");
   }
 
   // An event in the cycle in which the count reaches TIMEOUT does not restart it. The watch reaches TIMEOUT
@@ -549,17 +549,17 @@ class WatchRun {
     bool write_first = response + 3 <= expiry;
     bool watch_first = response >= expiry + 3;
 
-    // The watch reaches TIMEOUT in cycle expiry + 1, and the record error is a cause in its B handshake's
-    // cycle, so in a meeting the table order names the record error
+    // The watch reaches TIMEOUT in cycle expiry + 1, and the record error is a cause in the cycle after its B
+    // handshake, so in a meeting the table order names the record error
     if (watch_.race_exact) {
-      write_first = response <= expiry + 1;
+      write_first = response <= expiry;
       watch_first = !write_first;
     }
     if (watch_.race_exact && write_first && source != MW_FATAL_SOURCE_WRITE)
       sim_.fail("FATAL_STATUS reads " + hex(fatal_status) + " with the record error response at cycle " +
                 std::to_string(response) + " and the descriptor watch reaching TIMEOUT at cycle " +
                 std::to_string(expiry + 1) + ", expected the record error (SOURCE 2), which is a cause in the "
-                "cycle of its B handshake and comes first in the table order");
+                "cycle after its B handshake and comes first in the table order");
     if (write_first && source != MW_FATAL_SOURCE_WRITE)
       sim_.fail("FATAL_STATUS reads " + hex(fatal_status) + " with the record error response " + offset +
                 " cycles from the descriptor watch's TIMEOUT, expected the record error (SOURCE 2)");
@@ -574,9 +574,9 @@ class WatchRun {
       return;
     }
     uint64_t rise = run_.irq_rise_cycle();
-    if (watch_.race_exact && (rise != rise_cycle_ || rise != response + 2))
+    if (watch_.race_exact && (rise != rise_cycle_ || rise != response + 3))
       sim_.fail("irq of the record error's fatal stop rose at cycle " + std::to_string(rise) + ", expected cycle " +
-                std::to_string(response + 2) + ", two cycles after its B handshake");
+                std::to_string(response + 3) + ", three cycles after its B handshake");
     if (rise != rise_cycle_ || rise < response || rise > response + RecordIrq::kRiseCycles)
       sim_.fail("irq of the record error's fatal stop rose at cycle " + std::to_string(rise) + ", outside cycles " +
                 std::to_string(response) + " to " + std::to_string(response + RecordIrq::kRiseCycles));
