@@ -513,12 +513,12 @@ units have no flop, so their only paths run from an input to an output.
      - Port slack (ps)
      - Commit
    * - ``mw_cmd``
-     - 32,378
+     - 32,238
      - 0
      - 0
-     - 1,257.0
-     - 496.4
-     - caf3bb2
+     - 1,242.0
+     - 460.0
+     - f33e452
    * - ``mw_pwr``
      - 467
      - 0
@@ -632,12 +632,13 @@ header ``mw_defs.vh`` only the ``ID`` value and the fatal status fields
 changed, and only ``mw_cmd`` reads them. Each unit run on caf3bb2 reported
 only the expected unconstrained endpoints of Constraints.
 
-In ``mw_cmd`` the watchdog (``u_wdog``) takes 544 cells, and the worst
-register path runs from ``rec_wait_reg`` through 22 cells into the job
-counter (``u_regs/u_cnt/jobs_reg[31]``). The worst port path of ``mw_cmd``
-runs from ``s_apb_paddr[9]`` to ``s_apb_prdata[23]`` through 11 cells, and
-that of ``mw_wr_mgr`` from ``m_axi_wr_wready`` to ``s_rec_ready`` through 6
-cells.
+``mw_cmd`` was synthesized once more on f33e452, which adds the mask of a
+pending resume after a fatal stop. There the watchdog (``u_wdog``) takes 544
+cells, the worst register path runs from ``u_regs/u_cnt/rd_beats_reg[7]``
+through 20 cells into ``rd_count_reg[58]``, and the worst port path runs
+from ``s_apb_paddr[9]`` to ``s_apb_prdata[28]`` through 10 cells. The worst
+port path of ``mw_wr_mgr`` runs from ``m_axi_wr_wready`` to ``s_rec_ready``
+through 6 cells.
 
 The small build's ``mw_cmd`` is synthesized alone with ``make synth
 UNIT=mw_cmd BUILD_KIND=small``.

@@ -170,7 +170,7 @@ slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
 
 | Unit | Cells | Macros | WNS (ps) | Register slack (ps) | Commit |
 |---|---|---|---|---|---|
-| `mw_cmd` | 32,378 | 0 | 0 | 1,257.0 | caf3bb2 |
+| `mw_cmd` | 32,238 | 0 | 0 | 1,242.0 | f33e452 |
 | `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 3f31e02 |
 | `mw_seq` | 38,004 | 6 | 0 | 1,330.2 | 3f31e02 |
 | `mw_fetch` | 391,122 | 349 | 0 | 1,143.9 | caf3bb2 |
