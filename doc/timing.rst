@@ -1024,7 +1024,8 @@ or hold slack at either corner and every instance on the ``VDD`` and
 ``VSS`` grids, with ``make pnr UNIT=<unit>`` (and ``BUILD_KIND=small`` for
 the small build). Slack and power are given as slow corner (WC) and fast
 corner (BC). Cells are counted by the flow after finishing, hold buffers
-and tap cells included.
+and tap cells included. In every met run the TNS of both corners is 0 ps
+and detailed routing left no DRC violation.
 
 .. list-table::
    :header-rows: 1
@@ -1098,47 +1099,37 @@ and tap cells included.
      - 91.1, 7.7
      - 10,879, 21.4%
      - 7.41, 7.51
-     - afcf5e3
-   * - ``mw_wr_mgr``
-     - Large
-     - Met
-     - 14,142
-     - 0
-     - 624.7, 808.7
-     - 39.4, 0.6
-     - 3,661, 47.7%
-     - 2.29, 3.65
-     - afcf5e3
+     - c24d1ca
    * - ``mw_cmd``
      - Large
      - Met
-     - 35,998
+     - 37,254
      - 0
-     - 144.5, 564.7
-     - 49.7, 5.5
-     - 11,105, 44.0%
-     - 4.29, 6.77
-     - afcf5e3
+     - 156.9, 588.5
+     - 57.8, 7.3
+     - 11,440, 44.0%
+     - 4.42, 6.97
+     - f33e452
+   * - ``mw_cmd``
+     - Small
+     - Met on minor revision 1's RTL, before the pending resume mask
+     - 26,562
+     - 0
+     - 168.3, 585.7
+     - 54.4, 8.4
+     - 7,819, 45.1%
+     - 3.06, 4.83
+     - ca97306
    * - ``mw_seq``
      - Large
-     - Failed, hold at BC
-     - 52,234
-     - 6
-     - 520.3, 737.3
-     - 48.1, -15.1
-     - 15,520, 47.4%
-     - 24.3, 30.5
-     - 599acde
-   * - ``mw_racc``
-     - Large
      - Met
-     - 59,542
-     - 0
-     - 440.8, 780.7
-     - 42.9, 3.4
-     - 17,733, 41.6%
-     - 5.8, 9.2
-     - afcf5e3
+     - 53,104
+     - 6
+     - 519.5, 739.3
+     - 54.2, 4.4
+     - 15,520, 47.8%
+     - 24.3, 30.6
+     - cc888e7
    * - ``mw_rd_mgr``
      - Both
      - Met
@@ -1149,59 +1140,65 @@ and tap cells included.
      - 3,766, 47.7%
      - 1.73, 2.73
      - ca97306
-   * - ``mw_cmd``
+   * - ``mw_wr_mgr``
+     - Both
+     - Met
+     - 14,406
+     - 0
+     - 662.6, 813.6
+     - 44.1, 4.3
+     - 3,661, 48.2%
+     - 2.21, 3.51
+     - 3d4318c (small), a6c4c05 (large)
+   * - ``mw_decode``
      - Small
      - Met
-     - 26,562
+     - 35,786
      - 0
-     - 168.3, 585.7
-     - 54.4, 8.4
-     - 7,819, 45.1%
-     - 3.06, 4.83
-     - ca97306
-   * - ``mw_wr_mgr``
-     - Small
-     - Failed in hold repair (``RSZ-0060``)
-     -
+     - 33.3, 539.6
+     - 63.5, 6.2
+     - 10,430, 44.5%
+     - 3.97, 6.27
+     - 3d4318c
+   * - ``mw_lane``
+     - Large
+     - Met
+     - 51,206
      - 0
-     -
-     -
-     -
-     -
-     - ca97306
+     - 387.6, 687.2
+     - 54.2, 5.6
+     - 15,059, 42.8%
+     - 4.02, 6.28
+     - a6c4c05
+   * - ``mw_racc``
+     - Large
+     - Met
+     - 59,542
+     - 0
+     - 440.8, 780.7
+     - 42.9, 3.4
+     - 17,733, 41.6%
+     - 5.84, 9.19
+     - c24d1ca
 
-afcf5e3 is the release tree 02b2e02 with the two changes to
-``syn/config.mk`` described above, the small x buffer bank's 20% utilization
-and the write manager's 5 ps hold margin, so its ``rtl/`` is the release's.
-Each run on it was started with ``make pnr UNIT=<unit>`` and
-``BUILD_KIND=large`` or ``BUILD_KIND=small``, and the TNS of both corners is
-0 ps in each met run. ``mw_cmd`` is laid out with ``mw_pwr`` and the
-Q-channel synchronizer and no clock gate. Its worst setup path runs from
-``s_apb_paddr[5]`` to ``s_apb_prdata[23]`` and passes both port budgets.
+The commits hold the following trees. c24d1ca is the release tree 02b2e02
+with two settings of ``syn/config.mk`` added, the small x buffer bank's 20%
+utilization and the write manager's 5 ps hold margin, so its ``rtl/`` is the
+release's. ca97306 holds the transfer watchdog of ``mw_cmd`` and the stop
+input of ``mw_wr_mgr`` (360e838). cc888e7, 3d4318c and a6c4c05 have the same
+``rtl/`` and add the hold settings of ``mw_seq`` and ``mw_wr_mgr`` described
+under Hold margins. f33e452 adds the mask of a pending resume after a fatal
+stop in ``mw_cmd`` (9b383a8), and ``mw_cmd`` is the only unit laid out on
+it. The write manager and the read manager declare no build parameter, so
+both builds' runs of each gave the same netlist and the same figures.
 
-ca97306 holds the transfer watchdog of ``mw_cmd`` and the stop input of
-``mw_wr_mgr`` (360e838), with ``mw_rd_mgr`` as in the release. Its runs were
-started one at a time, each with ``NUM_CORES=4`` and with no setting added
-for them, as ``make pnr UNIT=mw_rd_mgr`` with and without
-``BUILD_KIND=small``, ``make pnr UNIT=mw_cmd BUILD_KIND=small`` and
-``make pnr UNIT=mw_wr_mgr BUILD_KIND=small``. In the met runs the TNS of
-both corners is 0 ps and detailed routing left no DRC violation. The small
-build's ``mw_cmd`` holds ``mw_pwr``, and its worst setup path runs from
-``s_apb_paddr[2]`` to ``s_apb_prdata[11]``. Both builds' runs of
-``mw_rd_mgr`` gave the same figures, because no build parameter reaches it.
-
-The small build's write manager keeps the 5 ps hold margin of the large one
-and fails hold repair after clock tree synthesis at the flow's limit of
-buffers (``RSZ-0060``). The repair found 1,909 endpoints short, the worst
-by 34.3 ps, and when it stopped after 2,359 buffers every endpoint was 1.1 ps
-or more above zero, short of the margin. The run stopped there after 3 min
-and 0.6 GB and was not run a second time.
-
-The small build's ``mw_racc`` was started on ca97306 with
-``make pnr UNIT=mw_racc BUILD_KIND=small`` and stopped in global placement,
-because the time left was too short. Its floorplan holds 57,645 instances,
-as many as the large build's, so its run would take about as long as the
-large one and about 17.5 GB.
+The runs of this table that record their time and memory are below, with
+the hold buffers that the repair after clock tree synthesis and the repair
+after global routing inserted. Each run had ``NUM_CORES=4``. Several ran two
+or three at a time on the machine's eight cores and 24 GB, with a swap file
+taking the excess in detailed routing, so their times are longer than those
+of a run alone. Peak memory is the largest resident size of the run, and
+each peak above 4 GB was reached in detailed routing.
 
 .. list-table::
    :header-rows: 1
@@ -1216,92 +1213,90 @@ large one and about 17.5 GB.
      - 12
      - 2.7
      - 640, 65
-   * - ``mw_wr_mgr``
-     - Large
-     - 35
-     - 4.6
-     - 2,343, 24
-   * - ``mw_cmd``
-     - Large
-     - 68
-     - 10.6
-     - 2,543, 8
-   * - ``mw_seq``
-     - Large
-     - 68, alone with four threads
-     - 15.2
-     - 8,424, 742
    * - ``mw_racc``
      - Large
-     - 73, alone with four threads
+     - 73, alone
      - 17.5
      - not recorded
    * - ``mw_rd_mgr``
      - Both
-     - 15, alone with four threads
+     - 15, alone
      - 4.9
      - 2,377, none
+   * - ``mw_seq``
+     - Large
+     - 66, beside ``mw_decode`` and ``mw_wr_mgr``
+     - 14.5
+     - 8,424, 1,325
+   * - ``mw_wr_mgr``
+     - Small, large
+     - 17 and 15
+     - 4.7 and 4.8
+     - 2,617, none
+   * - ``mw_decode``
+     - Small
+     - 43, beside ``mw_seq``
+     - 10.1
+     - 4,513, 48
+   * - ``mw_lane``
+     - Large
+     - 61, beside ``mw_cmd``
+     - 14.1
+     - 4,803, 4
+   * - ``mw_cmd``
+     - Large
+     - 48, beside ``mw_lane``
+     - 10.8
+     - 2,723, 10
    * - ``mw_cmd``
      - Small
-     - 29, alone with four threads
+     - 29, alone
      - 8.5
      - 2,562, 2
-   * - ``mw_wr_mgr``
-     - Small
-     - 3, to the failure
-     - 0.6
-     - 2,359, not reached
 
-The other four runs were started together with the first run of
-``mw_racc``, two threads each (``NUM_CORES=2``) on four shared cores, so
-their run times are longer than those of a run alone. Peak memory is the largest of the flow's stage records, and each peak
-above 4 GB was reached in detailed routing.
+``mw_seq`` holds the table store's six ``fakeregfile_32x46`` macros, which
+``syn/pnr_seq_macros.tcl`` places (see Utilization and macro placement).
+Hold repair after clock tree synthesis found 6,302 endpoints short and
+inserted 8,424 buffers, about 200 under the flow's limit, and the repair
+after global routing, with the macro clock pins at 90 ps of hold uncertainty
+(see Hold margins), found 409 endpoints short of their margin and inserted
+1,325 buffers. Detailed routing left no DRC violation. The worst hold path at
+the fast corner, 4.4 ps, runs between two flops, from a table reader's
+``out_data_reg`` to ``a_nnz_reg`` of the walk, and every write data pin of the
+macros ends above it. A first run on 599acde, with the repair after global
+routing at the unit's 10 ps margin alone, ended 15.1 ps short of hold at the
+fast corner on those pins (``s_tbl_rsp_data[179]`` to ``wdata_in[41]`` of
+macro ``g_w[3]``), and runs on 02b2e02 with the flow's macro placer stopped
+in hold repair on the default core and overflowed global routing on a 30%
+core. The small build's ``mw_seq`` keeps its table in flops and has no
+macro.
 
-``mw_racc`` was first started beside the others and stopped after 17 min
-51 s of detailed routing, because its 11.6 GB beside the detailed routing of
-``mw_cmd`` left the machine no free memory. Its figures above are of a second
-run alone with ``NUM_CORES=4``, whose detailed routing peaked at 17.5 GB.
+The worst setup path of the small build's ``mw_decode`` runs from
+``s_str_data[138]`` to ``m_str_pop[9]``, an input to output path through the
+stream pop logic that takes both 750 ps port budgets, and ends 33.3 ps clear
+at the slow corner. The write manager's worst hold path at the fast corner
+is a track FIFO flop that holds its own value through its enable, 4.3 ps
+clear of its 5 ps margin's target after routing.
 
-``mw_seq`` ran on 599acde with ``make pnr UNIT=mw_seq``, on the floorplan
-of ``syn/pnr_seq_macros.tcl`` at the default 40% core and hold margin of
-10 ps. Hold repair after clock tree synthesis found 6,302 endpoints short
-and ended with every endpoint 10 ps or more above zero after 8,424 buffers,
-about 200 under the flow's limit. Global routing ended with no overflow, and
-the repair after it added 742 buffers. Detailed routing left no DRC
-violation, every instance is on both grids, and setup and the slow corner's
-hold are met, but hold fails at the fast corner. The write data pins of the
-table store macros end short, the worst by 15.1 ps from
-``s_tbl_rsp_data[179]`` to ``wdata_in[41]`` of macro ``g_w[3]``, with a hold
-TNS of -92.2 ps. These paths had been repaired to 10 ps after global
-routing, so detailed routing moved them by about 25 ps. On the worst one
-the macro's ``wclk`` is driven by a leaf buffer that carries four macro
-clock pins (102 fF) and arrives with a slew of 48.9 ps.
+``mw_cmd`` is laid out with ``mw_pwr`` and the Q-channel synchronizer and
+no clock gate. Its worst setup path runs from ``s_apb_paddr[9]`` to
+``s_apb_prdata[25]`` and passes both port budgets. ``mw_lane`` holds its
+multiplier, and its worst setup path runs from ``abort`` to
+``s_ljob_ready``.
 
-A second run kept that layout up to clock tree synthesis and raised the
-margin of the repair after global routing alone to 35 ps, through the flow's
-``PRE_GLOBAL_ROUTE_TCL`` hook. The repair found 8,510 endpoints under the
-margin and spent 1,987 buffers on its first 670 of them in about five
-minutes. At that rate it would have passed the flow's limit of buffers after
-about an hour, so the run was stopped, and the setting was not kept in
-``syn/config.mk``. A larger margin for the whole unit stops the repair after
-clock tree synthesis at the same limit, because 10 ps already takes nearly
-all of it. The flow has no margin for the macro pins alone.
+The small build's ``mw_cmd`` was laid out on ca97306, before the mask of a
+pending resume, and its run on f33e452 did not finish in the time left.
 
-Earlier runs of ``mw_seq`` on 02b2e02 placed the macros with the flow's
-macro placer. On the default 40% core hold repair after clock tree synthesis
-stopped at the flow's limit of hold buffers (``RSZ-0060``) with the write
-data pins of the table store 67.2 ps short before repair. On a 30% core the
-repair passed with a 5 ps margin, but global routing ended with 59
-overflows (``GRT-0116``) in the 2 um channels between the core edge and the
-two macros whose pin edge faced it, where the ports also enter.
+The small build's ``mw_racc`` was started on a6c4c05 and had not finished
+when these results were written.
 
-Hold repair after clock tree synthesis inserted 874 buffers in the adder,
-868 in the multiplier, 1,119 in the large y buffer bank, 998 in the small
-one and 980 in the large x buffer bank, and the repair after global routing
-at most 11 more. Before repair the worst endpoint of the x buffer bank and
-the small y buffer bank was about 110 ps short, and about 3,800 of the x
-buffer bank's cells are tap cells. The highest peak of memory recorded for
-a finished layout is 10.6 GB, for ``mw_cmd``.
+``mw_pwr`` is laid out inside ``mw_cmd`` in both builds. A run of it alone
+on f33e452 stopped in hold repair after clock tree synthesis at the flow's
+limit of 137 buffers (``RSZ-0060``), 20% of its few hundred instances, and
+was not repeated. Hold repair after clock tree synthesis inserted 874
+buffers in the adder, 868 in the multiplier, 1,119 in the large y buffer
+bank, 998 in the small one and 980 in the large x buffer bank, and the
+repair after global routing at most 11 more.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~

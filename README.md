@@ -159,7 +159,7 @@ as such where they stand.
 | Synthesis, whole small build | No negative slack at 2,500 ps | 926,893 cells, 208 macros, WNS 0, register 724.9 ps, port 500.9 ps, clock gates 772.9 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
-| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Eleven unit layouts met, `mw_seq` and the small build's `mw_wr_mgr` fail, the rest not laid out (see Layout) | `make pnr UNIT=<unit>` | Per unit |
+| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every unit laid out meets: 16 layouts of 11 units, the rest past the machine's memory or not run (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 33 minutes 55 seconds (120 CPU-minutes of recipes) in a clean clone with an empty HOME and compiler cache, on a machine shared with a coverage run, a regression and a layout | `.ci/run` | ff14bc4 |
@@ -188,7 +188,7 @@ slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
 | `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | 3f31e02 |
 
 Commit 02b2e02 carries release 1.0's RTL, and its `rtl/` and `syn/` are
-those of 3f31e02. The rows on caf3bb2 are the units that minor revision 1
+those of 3f31e02. The rows on caf3bb2 and f33e452 are the units that minor revision 1
 changed, and every other unit's files are the same in both. The tightest port paths are those of `mw_decode`
 (50.5 ps, `s_str_data` to `m_str_pop`) and `mw_ybuf` (84.8 ps, `job_beta`
 to the writeback's burst address), both against the 750 ps budgets at each
@@ -199,37 +199,48 @@ end.
 A layout takes about 18 GB for 60,000 cells on ASAP7, so the flow runs unit
 by unit from one `syn/config.mk` and `syn/constraint.sdc` at 2,500 ps. A unit
 that is met routed with no DRC violation, no negative setup or hold slack at
-the slow (WC) and fast (BC) corners, and every instance on the power grid. The
-cell counts of the units not laid out come from `make synth`, of the unit
-alone in the large build and of the whole top level in the small build, on
-the commit given with each.
+the slow (WC) and fast (BC) corners, and every instance on the power grid.
+Each run is `make pnr UNIT=<unit>`, with `BUILD_KIND=small` for the small
+build. Slack and power are given as WC, BC. Peak memory is the largest
+resident size of the run where it was recorded. The cell counts of the units
+not laid out come from `make synth`, of the unit alone or of the whole top
+level, on the commit given with each. The timing guide gives every run's
+notes and hold repair.
 
-| Unit | Build | Status | Figures | Commit |
-|---|---|---|---|---|
-| `mw_fp_add` | Both | Met | 6,766 cells, setup 1,135.6 ps (WC) and 1,567.3 ps (BC), hold 57.1 and 7.7 ps, 44.8% utilization, 1.78 and 2.86 mW | a9d1c6a |
-| `mw_fp_mul` | Both | Met | 27,555 cells, setup 546.3 ps (WC) and 1,504.1 ps (BC), hold 42.9 and 6.9 ps, 41.0% utilization, 8.0 and 13.1 mW | 182533b |
-| `mw_ybuf_bank` | Large | Met | 10,491 cells and 24 macros, setup 899.0 ps (WC) and 1,466.5 ps (BC), hold 94.1 and 14.0 ps, 31.2% utilization, 30.6 and 31.6 mW | 43647c5 |
-| `mw_ybuf_bank` | Small | Met | 6,725 cells and 12 macros, setup 943.6 ps (WC) and 1,493.3 ps (BC), hold 85.4 and 11.4 ps, 31.7% utilization, 15.6 and 16.2 mW | 34dc8db |
-| `mw_xbuf_bank` | Large | Met | 5,919 cells and 12 macros, setup 1,103.8 ps (WC) and 1,429.2 ps (BC), hold 78.8 and 14.0 ps, 31.6% utilization, 14.7 and 14.9 mW | 34dc8db |
-| `mw_xbuf_bank` | Small | Met | 3,925 cells and 6 macros, setup 1,355.2 ps (WC) and 1,539.3 ps (BC), hold 91.1 and 7.7 ps, 21.4% utilization, 7.41 and 7.51 mW | afcf5e3 |
-| `mw_cmd` | Large | Met on release 1.0's RTL, before the watchdog | 35,998 cells, with `mw_pwr` and the Q-channel synchronizer and no clock gate, setup 144.5 ps (WC) and 564.7 ps (BC), hold 49.7 and 5.5 ps, 44.0% utilization, 4.29 and 6.77 mW | afcf5e3 |
-| `mw_cmd` | Small | Met | 26,562 cells, with `mw_pwr` and the transfer watchdog, setup 168.3 ps (WC) and 585.7 ps (BC), hold 54.4 and 8.4 ps, 45.1% utilization, 3.06 and 4.83 mW | ca97306 |
-| `mw_pwr` | Large, small | Not laid out | 467 cells (37a4229), inside `u_cmd` in the small build, not run | |
-| `mw_seq` | Large | Failed, one full run and one stopped run on its macro floorplan | 52,234 cells and 6 macros, routed with no DRC violation, setup 520.3 ps (WC) and 737.3 ps (BC), hold 48.1 ps (WC) and -15.1 ps (BC) on the table store macros' write data pins, 47.4% utilization, 24.3 and 30.5 mW (known issue) | 599acde |
-| `mw_seq` | Small | Not laid out | 31,395 cells in the small build's whole run (3f31e02), not run for lack of time | |
-| `mw_rd_mgr` | Both | Met | 14,399 cells, setup 404.8 ps (WC) and 699.3 ps (BC), hold 57.2 and 12.0 ps, 47.7% utilization, 1.73 and 2.73 mW, the same in both builds' runs | ca97306 |
-| `mw_wr_mgr` | Large | Met on release 1.0's RTL, before the stop input | 14,142 cells, setup 624.7 ps (WC) and 808.7 ps (BC), hold 39.4 and 0.6 ps, 47.7% utilization, 2.29 and 3.65 mW | afcf5e3 |
-| `mw_wr_mgr` | Small | Failed in hold repair | 10,442 instances at floorplan, with the stop input. Hold repair after clock tree synthesis stopped at the flow's limit of 2,359 buffers (`RSZ-0060`) with every endpoint 1.1 ps or more above zero, short of the 5 ps margin, one run | ca97306 |
-| `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | |
-| `mw_decode` | Small | Not laid out | 30,881 cells (d8841a7), not run for lack of time | |
-| `mw_lane` | Large, small | Not laid out | 46,679 cells (35f907d) and 46,401 (d8841a7) with its multiplier, not run for lack of time | |
-| `mw_racc` | Large | Met | 59,542 cells, setup 440.8 ps (WC) and 780.7 ps (BC), hold 42.9 and 3.4 ps, 41.6% utilization, 5.84 and 9.19 mW, 17.5 GB at its peak | afcf5e3 |
-| `mw_racc` | Small | Not laid out | 57,645 instances at floorplan, as many as the large build's, stopped in global placement because its run of about 73 min and 17.5 GB did not fit the time left | ca97306 |
-| `mw_comb` | Large, small | Not laid out | 309,155 cells (f8751bf), past the memory of the machine, and 62,522 (d8841a7), above the 59,542 of `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, not run for lack of time | |
-| `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | |
-| `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | |
-| `mw_fetch` | Large, small | Not laid out | 384,599 cells (9490dca) and 108,419 (d8841a7), past the memory of the machine | |
-| `mw_spmv_top` | Large, small | Not laid out | 3,295,974 cells (a2dc226) and 929,000 (3f31e02), past the memory of the machine | |
+| Unit | Build | Status | Cells, macros | Setup slack (ps) | Hold slack (ps) | TNS, DRC | Core (um²), utilization | Power (mW) | Peak memory | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `mw_fp_add` | Both | Met | 6,766, 0 | 1,135.6, 1,567.3 | 57.1, 7.7 | 0, 0 | 1,804, 44.8% | 1.78, 2.86 | Not recorded | a9d1c6a |
+| `mw_fp_mul` | Both | Met | 27,555, 0 | 546.3, 1,504.1 | 42.9, 6.9 | 0, 0 | 8,055, 41.0% | 8.0, 13.1 | Not recorded | 182533b |
+| `mw_ybuf_bank` | Large | Met | 10,491, 24 | 899.0, 1,466.5 | 94.1, 14.0 | 0, 0 | 28,796, 31.2% | 30.6, 31.6 | Not recorded | 43647c5 |
+| `mw_ybuf_bank` | Small | Met | 6,725, 12 | 943.6, 1,493.3 | 85.4, 11.4 | 0, 0 | 14,592, 31.7% | 15.6, 16.2 | Not recorded | 34dc8db |
+| `mw_xbuf_bank` | Large | Met | 5,919, 12 | 1,103.8, 1,429.2 | 78.8, 14.0 | 0, 0 | 14,320, 31.6% | 14.7, 14.9 | Not recorded | 34dc8db |
+| `mw_xbuf_bank` | Small | Met | 3,925, 6 | 1,355.2, 1,539.3 | 91.1, 7.7 | 0, 0 | 10,879, 21.4% | 7.41, 7.51 | 2.7 GB | c24d1ca |
+| `mw_cmd` | Large | Met | 37,254, 0 | 156.9, 588.5 | 57.8, 7.3 | 0, 0 | 11,440, 44.0% | 4.42, 6.97 | 10.8 GB | f33e452 |
+| `mw_cmd` | Small | Met on minor revision 1's RTL, before the pending resume mask | 26,562, 0 | 168.3, 585.7 | 54.4, 8.4 | 0, 0 | 7,819, 45.1% | 3.06, 4.83 | 8.5 GB | ca97306 |
+| `mw_pwr` | Both | Laid out inside `mw_cmd` | 467 cells alone (37a4229). A run of it alone stopped in hold repair at the flow's limit of 137 buffers and was not repeated | | | | | | | f33e452 |
+| `mw_seq` | Large | Met | 53,104, 6 | 519.5, 739.3 | 54.2, 4.4 | 0, 0 | 15,520, 47.8% | 24.3, 30.6 | 14.5 GB | cc888e7 |
+| `mw_seq` | Small | Not laid out | 31,395 cells and no macro in the small build's whole run (3f31e02), not run for lack of time | | | | | | | |
+| `mw_rd_mgr` | Both | Met | 14,399, 0 | 404.8, 699.3 | 57.2, 12.0 | 0, 0 | 3,766, 47.7% | 1.73, 2.73 | 4.9 GB | ca97306 |
+| `mw_wr_mgr` | Both | Met | 14,406, 0 | 662.6, 813.6 | 44.1, 4.3 | 0, 0 | 3,661, 48.2% | 2.21, 3.51 | 4.8 GB | 3d4318c (small), a6c4c05 (large) |
+| `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | | | | | | | |
+| `mw_decode` | Small | Met | 35,786, 0 | 33.3, 539.6 | 63.5, 6.2 | 0, 0 | 10,430, 44.5% | 3.97, 6.27 | 10.1 GB | 3d4318c |
+| `mw_lane` | Large | Met | 51,206, 0 | 387.6, 687.2 | 54.2, 5.6 | 0, 0 | 15,059, 42.8% | 4.02, 6.28 | 14.1 GB | a6c4c05 |
+| `mw_lane` | Small | Not laid out | 46,401 cells with its multiplier (d8841a7), not run for lack of time | | | | | | | |
+| `mw_racc` | Large | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.5 GB | c24d1ca |
+| `mw_racc` | Small | Not laid out | 57,645 instances at floorplan, as many as the large build's; its run on a6c4c05 had not finished when this table was written | | | | | | | |
+| `mw_comb` | Large | Not laid out | 309,155 cells (f8751bf), past the memory of the machine | | | | | | | |
+| `mw_comb` | Small | Not laid out | 62,522 cells (d8841a7), above the 59,542 of `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, not run for lack of time | | | | | | | |
+| `mw_xbuf_replica` | Large, small | Not laid out | 288,188 and 109,619 cells alone (f33e452), past the memory of the machine | | | | | | | |
+| `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | | | | | | | |
+| `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | | | | | | | |
+| `mw_fetch` | Large, small | Not laid out | 384,599 cells (9490dca) and 108,419 (d8841a7), past the memory of the machine | | | | | | | |
+| `mw_spmv_top` | Large, small | Not laid out | 3,295,974 cells (a2dc226) and 929,000 (3f31e02), past the memory of the machine | | | | | | | |
+
+c24d1ca is the release tree with the small x buffer bank's utilization and
+the write manager's hold margin added to `syn/config.mk`. ca97306, cc888e7,
+3d4318c and a6c4c05 hold minor revision 1's RTL (360e838), and the last three
+add the hold repair settings of `mw_seq` and `mw_wr_mgr`. f33e452 adds the
+pending resume mask of `mw_cmd` (9b383a8).
 
 ## Known issues
 
@@ -241,7 +252,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Layout incomplete | The adder, the multiplier, the y and x buffer banks of both builds, `mw_rd_mgr` of both builds, the large build's `mw_wr_mgr`, `mw_cmd` and `mw_racc`, and the small build's `mw_cmd` are laid out and met. The large build's `mw_wr_mgr` and `mw_cmd` were laid out on the release RTL, before the transfer watchdog. `mw_wr_mgr` meets with a 5 ps hold repair margin and ends 0.6 ps above zero at the fast corner, and in the small build the same margin stops hold repair after clock tree synthesis at the flow's limit of buffers (`RSZ-0060`). `mw_seq`, with its table store macros placed by `syn/pnr_seq_macros.tcl`, routes with no overflow and no DRC violation but ends 15.1 ps short of hold at the fast corner on the macros' write data pins. A larger hold margin for the whole unit takes more buffers than the flow allows, and the flow has no margin for the macro pins alone. Larger units do not fit the machine's memory. `mw_lane` and the small build's `mw_seq`, `mw_decode`, `mw_racc` and `mw_comb` were not run to the end for lack of time, and the other units were not run. |
+| Layout incomplete | Every unit that fits the machine's 24 GB is laid out and met except the small build's `mw_seq`, `mw_lane`, `mw_comb` and, until its run ends, `mw_racc`, which were not run for lack of time. `mw_seq` meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` with a hold repair budget of 30% of its instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, which would bring the two-core CI to about 80 minutes. That sum was not measured, so coverage was left out of `.ci/run` for this release. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
@@ -250,6 +261,7 @@ release.
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
+| Figures before the pending resume mask | 9b383a8 added one term to `mw_cmd` (a resume written before a fatal stop no longer applies after it). The CI suites, `mw_cmd`'s synthesis and its large build's layout ran on the changed RTL. The throughput and power runs, the 200-seed regressions, `make coverage`, the whole small build's synthesis and its gate-level run, and the small build's `mw_cmd` layout until its new run ends, are of the RTL before it and were not run again. The term is reached only after a fatal stop. |
 | Whole large build not synthesized on minor revision 1 | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA and was not run again. Its figures are of release 1.0's RTL. The units that changed (`mw_cmd`, `mw_fetch`, `mw_wr_mgr`) and the whole small build are synthesized and timed on caf3bb2, so the stop from `mw_cmd` to every read manager and the write manager is timed at the units' 750 ps port budgets and in the small build, but not across the large build. |
 | Branches missed in files above 90% | Every file meets 90% in `make coverage` on 012f350, with 5 of 1,654 branch points missed. Three of them are now reached by tests added since, each shown by a coverage run of its bench or case alone: a held-off descriptor request in `mw_cmd_dsc.v` (`test-dsc`), the saturation of the ECC event count in `mw_cmd_regs.v` (`small_cov_ecc_count_saturation`) and a block-format continuation of length zero in `mw_decode_entry.v` (`small_cov_continuation_zero_block`, a planted error, since the stream format allows lengths of 1 to 8 only). `make coverage` was not run again. Two branches of `mw_seq.v` cannot be reached. A table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm of the error priority always wins over the table read error arm, and the end state never waits on `end_fire` because the command processor holds `s_end_ready` high while a job is in the datapath. |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
