@@ -314,12 +314,13 @@ much clear of the check.
 Two units need more than a margin, each through a hook of the flow that
 ``syn/config.mk`` names for that unit alone:
 
-* The small build's write manager repairs hold after clock tree synthesis
-  with a budget of 30% of the instances (``MW_MAX_BUFFER_PERCENT``).
+* The write manager repairs hold after clock tree synthesis with a budget
+  of 30% of the instances (``MW_MAX_BUFFER_PERCENT``).
   ``syn/pnr_buffer_limit.tcl`` (``PRE_CTS_TCL``) wraps the flow's
   ``repair_timing`` to pass ``-max_buffer_percent``, for which the flow has
-  no setting. At 20% the repair stopped after 2,359 buffers with every
-  endpoint 1.1 ps or more above zero, short of the 5 ps margin.
+  no setting. With the stop input, at 20% the repair stopped after 2,359
+  buffers in both builds with every endpoint 1.1 ps or more above zero,
+  short of the 5 ps margin, and at 30% it inserted 2,617.
 * ``mw_seq`` repairs hold after global routing with 90 ps of hold
   uncertainty at the clock pins of its six macros
   (``MW_MACRO_HOLD_UNCERTAINTY``), 40 ps above the clock's.
@@ -339,8 +340,8 @@ only paths shorter than a flop's hold time and the 50 ps uncertainty need
 buffers. The write manager is the exception, because its write data and
 track FIFO inputs reach their flops through little or no logic. Note that
 its 5 ps margin leaves little room. After routing its worst hold slack is
-0.6 ps at the fast corner, from ``s_rec_data[208]`` to the
-``m_axi_wr_wdata[208]`` flop.
+4.3 ps at the fast corner, on a track FIFO flop that holds its own value
+through its enable.
 
 Corner reports
 ~~~~~~~~~~~~~~
@@ -1274,9 +1275,7 @@ macro.
 The worst setup path of the small build's ``mw_decode`` runs from
 ``s_str_data[138]`` to ``m_str_pop[9]``, an input to output path through the
 stream pop logic that takes both 750 ps port budgets, and ends 33.3 ps clear
-at the slow corner. The write manager's worst hold path at the fast corner
-is a track FIFO flop that holds its own value through its enable, 4.3 ps
-clear of its 5 ps margin's target after routing.
+at the slow corner.
 
 ``mw_cmd`` is laid out with ``mw_pwr`` and the Q-channel synchronizer and
 no clock gate. Its worst setup path runs from ``s_apb_paddr[9]`` to
