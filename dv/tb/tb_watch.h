@@ -14,6 +14,15 @@
 struct StopRegisters {
   std::vector<std::pair<std::string, uint32_t>> values;
 
+  // Fail on every register that reads otherwise than in an earlier reading of the same set
+  void expect_same(Sim &sim, const StopRegisters &earlier, const std::string &when) const {
+    for (size_t i = 0; i < values.size(); i++) {
+      if (values[i].second != earlier.values[i].second)
+        sim.fail(values[i].first + " changed from " + hex(earlier.values[i].second) + " to " +
+                 hex(values[i].second) + " " + when);
+    }
+  }
+
   void read(Sim &sim, bool every = false) {
     static const std::pair<const char *, uint32_t> kHeld[] = {
         {"STATUS", MW_REG_STATUS},
@@ -687,11 +696,7 @@ class WatchRun {
     sim_.steps(500);
     StopRegisters later;
     later.read(sim_);
-    for (size_t i = 0; i < later.values.size(); i++) {
-      if (later.values[i].second != cleared.values[i].second)
-        sim_.fail(later.values[i].first + " changed from " + hex(cleared.values[i].second) + " to " +
-                  hex(later.values[i].second) + " in the 500 cycles after CTRL.CNT_CLEAR at the fatal stop");
-    }
+    later.expect_same(sim_, cleared, "in the 500 cycles after CTRL.CNT_CLEAR at the fatal stop");
     sim_.note("counters cleared by CTRL.CNT_CLEAR after the fatal stop and held at zero");
   }
 
@@ -880,20 +885,12 @@ class WatchRun {
     if (run_.monitor().y_bursts() != y_bursts && !watch_.meet) sim_.fail("y written after the fatal stop");
     StopRegisters second;
     second.read(sim_);
-    for (size_t i = 0; i < first.values.size(); i++) {
-      if (first.values[i].second != second.values[i].second)
-        sim_.fail(first.values[i].first + " changed from " + hex(first.values[i].second) + " to " +
-                  hex(second.values[i].second) + " after the fatal stop");
-    }
+    second.expect_same(sim_, first, "after the fatal stop");
     if (watch_.resume_halted) {
       StopRegisters every_later;
       every_later.read(sim_, true);
-      for (size_t i = 0; i < every.values.size(); i++) {
-        if (every.values[i].second != every_later.values[i].second)
-          sim_.fail(every.values[i].first + " changed from " + hex(every.values[i].second) + " to " +
-                    hex(every_later.values[i].second) + " between the held transfer's release and cycle " +
-                    std::to_string(sim_.cycle()));
-      }
+      every_later.expect_same(sim_, every, "between the held transfer's release and cycle " +
+                                               std::to_string(sim_.cycle()));
       sim_.note(std::to_string(every.values.size()) + " registers held from the release to cycle " +
                 std::to_string(sim_.cycle()));
     }
