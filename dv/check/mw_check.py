@@ -348,9 +348,9 @@ def check_case(setup_path, dump_path, model_run, exact_limit):
         expect = job["expect_status"]
         status = record["status"]
 
-        # The model knows nothing of injected responses, held reads or SECDED errors
+        # The model knows nothing of injected responses, held reads or SECDED errors, only of planted errors
         if model_run and expect in INJECTED:
-            expect = ST_OK
+            expect = job.get("model_status", ST_OK)
 
         # Accept the outcomes the specification allows after a write error
         discarded = job.get("or_discarded", False) and status == ST_OK

@@ -599,6 +599,9 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
                                 size, m, n, h, w, beta)}
     if expect_unit is not None:
         setup["expect_unit"] = expect_unit
+    # The model sees a planted error but no injected response or held transfer
+    if plant:
+        setup["model_status"] = PLANT_STATUS[plant["kind"]]
     if job.get("or_discarded"):
         setup["or_discarded"] = True
     if job.get("write_detail"):
