@@ -1113,14 +1113,14 @@ and detailed routing left no DRC violation.
      - f33e452
    * - ``mw_cmd``
      - Small
-     - Met on minor revision 1's RTL, before the pending resume mask
-     - 26,562
+     - Met
+     - 26,365
      - 0
-     - 168.3, 585.7
-     - 54.4, 8.4
-     - 7,819, 45.1%
-     - 3.06, 4.83
-     - ca97306
+     - 153.1, 565.4
+     - 49.8, 4.4
+     - 7,848, 44.7%
+     - 3.06, 4.82
+     - f33e452
    * - ``mw_seq``
      - Large
      - Met
@@ -1251,9 +1251,9 @@ each peak above 4 GB was reached in detailed routing.
      - 2,723, 10
    * - ``mw_cmd``
      - Small
-     - 29, alone
+     - 31, beside ``mw_racc``
      - 8.5
-     - 2,562, 2
+     - 2,351, 13
 
 ``mw_seq`` holds the table store's six ``fakeregfile_32x46`` macros, which
 ``syn/pnr_seq_macros.tcl`` places (see Utilization and macro placement).
@@ -1282,9 +1282,6 @@ no clock gate. Its worst setup path runs from ``s_apb_paddr[9]`` to
 ``s_apb_prdata[25]`` and passes both port budgets. ``mw_lane`` holds its
 multiplier, and its worst setup path runs from ``abort`` to
 ``s_ljob_ready``.
-
-The small build's ``mw_cmd`` was laid out on ca97306, before the mask of a
-pending resume, and its run on f33e452 did not finish in the time left.
 
 The small build's ``mw_racc`` was started on a6c4c05 and had not finished
 when these results were written.

@@ -146,16 +146,16 @@ as such where they stand.
 | Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | caf3bb2 |
 | Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | caf3bb2 |
 | Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | caf3bb2 |
-| y bit-identical to the reference model, large | Every test | 155 passed, 0 failed, the 19 watchdog cases included | `make test-top-large` in `.ci/run` | ff14bc4 |
-| y bit-identical to the reference model, small | Every test | 212 passed, 0 failed, the 19 watchdog cases included | `make test-top-small` in `.ci/run` | ff14bc4 |
-| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 276 of 276 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | ff14bc4 |
+| y bit-identical to the reference model, large | Every test | 188 passed, 0 failed, the 52 watchdog and fatal stop cases included | `make test-top-large` in `.ci/run` | aa60516 |
+| y bit-identical to the reference model, small | Every test | 247 passed, 0 failed, the 52 watchdog and fatal stop cases included | `make test-top-small` in `.ci/run` | aa60516 |
+| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 344 of 344 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` | 9215105 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 17.3 minutes at `TB_JOBS=3` on a shared machine, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-large SEEDS=200` | 012f350 |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.7 minutes at `TB_JOBS=2`, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-small SEEDS=200` | 012f350 |
 | Line coverage of `rtl/` | 90% in every file | 873 of 874 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
 | Branch coverage of `rtl/` | 90% in every file | 1,649 of 1,654 points (99.7%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 012f350 |
-| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | ff14bc4 |
-| Mutants | At least 30, every one killed or proved, at most two waived | 99 rows, 84 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | ff14bc4 |
+| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | aa60516 |
+| Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | aa60516 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 926,893 cells, 208 macros, WNS 0, register 724.9 ps, port 500.9 ps, clock gates 772.9 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
@@ -163,7 +163,7 @@ as such where they stand.
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 33 minutes 55 seconds (120 CPU-minutes of recipes) in a clean clone with an empty HOME and compiler cache, on a machine shared with a coverage run, a regression and a layout | `.ci/run` | ff14bc4 |
-| CI on two cores | At most 90 minutes | Passed in 51 minutes 10 seconds (102 CPU-minutes) in a clean clone pinned with `taskset` to two cores, on release 1.0's tree. Not measured again on two cores: the watchdog cases and mutant rows added about 18 CPU-minutes | `.ci/run` | 3206138 |
+| CI on two cores | At most 90 minutes | 54 minutes 6 seconds (about 99 CPU-minutes of recipes) in a clean clone pinned with `taskset` to two cores, with an empty HOME and compiler cache, beside layouts on the other six cores. Every suite, proof and mutant row passed, but `make model-check` failed on four new fatal stop cases with a planted column, which the checker judged against OK instead of the plant's status. 9215105 fixes the checker, and `make model-check` then passed 344 of 344 | `.ci/run` | aa60516 |
 
 Every unit is also synthesized alone in the large build and timed at the
 slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
@@ -216,10 +216,10 @@ notes and hold repair.
 | `mw_xbuf_bank` | Large | Met | 5,919, 12 | 1,103.8, 1,429.2 | 78.8, 14.0 | 0, 0 | 14,320, 31.6% | 14.7, 14.9 | Not recorded | 34dc8db |
 | `mw_xbuf_bank` | Small | Met | 3,925, 6 | 1,355.2, 1,539.3 | 91.1, 7.7 | 0, 0 | 10,879, 21.4% | 7.41, 7.51 | 2.7 GB | c24d1ca |
 | `mw_cmd` | Large | Met | 37,254, 0 | 156.9, 588.5 | 57.8, 7.3 | 0, 0 | 11,440, 44.0% | 4.42, 6.97 | 10.8 GB | f33e452 |
-| `mw_cmd` | Small | Met on minor revision 1's RTL, before the pending resume mask | 26,562, 0 | 168.3, 585.7 | 54.4, 8.4 | 0, 0 | 7,819, 45.1% | 3.06, 4.83 | 8.5 GB | ca97306 |
+| `mw_cmd` | Small | Met | 26,365, 0 | 153.1, 565.4 | 49.8, 4.4 | 0, 0 | 7,848, 44.7% | 3.06, 4.82 | 8.5 GB | f33e452 |
 | `mw_pwr` | Both | Laid out inside `mw_cmd` | 467 cells alone (37a4229). A run of it alone stopped in hold repair at the flow's limit of 137 buffers and was not repeated | | | | | | | f33e452 |
 | `mw_seq` | Large | Met | 53,104, 6 | 519.5, 739.3 | 54.2, 4.4 | 0, 0 | 15,520, 47.8% | 24.3, 30.6 | 14.5 GB | cc888e7 |
-| `mw_seq` | Small | Not laid out | 31,395 cells and no macro in the small build's whole run (3f31e02), not run for lack of time | | | | | | | |
+| `mw_seq` | Small | Not laid out | 31,395 cells and no macro in the small build's whole run (3f31e02). A run on f33e452 was stopped in global routing for lack of time | | | | | | | |
 | `mw_rd_mgr` | Both | Met | 14,399, 0 | 404.8, 699.3 | 57.2, 12.0 | 0, 0 | 3,766, 47.7% | 1.73, 2.73 | 4.9 GB | ca97306 |
 | `mw_wr_mgr` | Both | Met | 14,406, 0 | 662.6, 813.6 | 44.1, 4.3 | 0, 0 | 3,661, 48.2% | 2.21, 3.51 | 4.8 GB | 3d4318c (small), a6c4c05 (large) |
 | `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | | | | | | | |
@@ -261,7 +261,7 @@ release.
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
-| Figures before the pending resume mask | 9b383a8 added one term to `mw_cmd` (a resume written before a fatal stop no longer applies after it). The CI suites, `mw_cmd`'s synthesis and its large build's layout ran on the changed RTL. The throughput and power runs, the 200-seed regressions, `make coverage`, the whole small build's synthesis and its gate-level run, and the small build's `mw_cmd` layout until its new run ends, are of the RTL before it and were not run again. The term is reached only after a fatal stop. |
+| Figures before the pending resume mask | 9b383a8 added one term to `mw_cmd` (a resume written before a fatal stop no longer applies after it). The CI suites, `mw_cmd`'s synthesis and both builds' `mw_cmd` layouts ran on the changed RTL. The throughput and power runs, the 200-seed regressions, `make coverage`, the whole small build's synthesis and its gate-level run are of the RTL before it and were not run again. The term is reached only after a fatal stop. |
 | Whole large build not synthesized on minor revision 1 | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA and was not run again. Its figures are of release 1.0's RTL. The units that changed (`mw_cmd`, `mw_fetch`, `mw_wr_mgr`) and the whole small build are synthesized and timed on caf3bb2, so the stop from `mw_cmd` to every read manager and the write manager is timed at the units' 750 ps port budgets and in the small build, but not across the large build. |
 | Branches missed in files above 90% | Every file meets 90% in `make coverage` on 012f350, with 5 of 1,654 branch points missed. Three of them are now reached by tests added since, each shown by a coverage run of its bench or case alone: a held-off descriptor request in `mw_cmd_dsc.v` (`test-dsc`), the saturation of the ECC event count in `mw_cmd_regs.v` (`small_cov_ecc_count_saturation`) and a block-format continuation of length zero in `mw_decode_entry.v` (`small_cov_continuation_zero_block`, a planted error, since the stream format allows lengths of 1 to 8 only). `make coverage` was not run again. Two branches of `mw_seq.v` cannot be reached. A table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm of the error priority always wins over the table read error arm, and the end state never waits on `end_fire` because the command processor holds `s_end_ready` high while a job is in the datapath. |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
