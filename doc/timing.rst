@@ -1181,6 +1181,16 @@ and detailed routing left no DRC violation.
      - 17,733, 41.6%
      - 5.84, 9.19
      - c24d1ca
+   * - ``mw_racc``
+     - Small
+     - Met
+     - 59,542
+     - 0
+     - 440.8, 780.7
+     - 42.9, 3.4
+     - 17,733, 41.6%
+     - 5.84, 9.19
+     - a6c4c05
 
 The commits hold the following trees. c24d1ca is the release tree 02b2e02
 with two settings of ``syn/config.mk`` added, the small x buffer bank's 20%
@@ -1190,8 +1200,8 @@ input of ``mw_wr_mgr`` (360e838). cc888e7, 3d4318c and a6c4c05 have the same
 ``rtl/`` and add the hold settings of ``mw_seq`` and ``mw_wr_mgr`` described
 under Hold margins. f33e452 adds the mask of a pending resume after a fatal
 stop in ``mw_cmd`` (9b383a8), and ``mw_cmd`` is the only unit laid out on
-it. The write manager and the read manager declare no build parameter, so
-both builds' runs of each gave the same netlist and the same figures.
+it. The write manager, the read manager and the row accumulator gave the
+same figures in both builds' runs.
 
 The runs of this table that record their time and memory are below, with
 the hold buffers that the repair after clock tree synthesis and the repair
@@ -1199,7 +1209,8 @@ after global routing inserted. Each run had ``NUM_CORES=4``. Several ran two
 or three at a time on the machine's eight cores and 24 GB, with a swap file
 taking the excess in detailed routing, so their times are longer than those
 of a run alone. Peak memory is the largest resident size of the run, and
-each peak above 4 GB was reached in detailed routing.
+each peak above 4 GB was reached in detailed routing. A run that was partly
+swapped out at its peak reads lower than its full size.
 
 .. list-table::
    :header-rows: 1
@@ -1254,6 +1265,11 @@ each peak above 4 GB was reached in detailed routing.
      - 31, beside ``mw_racc``
      - 8.5
      - 2,351, 13
+   * - ``mw_racc``
+     - Small
+     - 85, beside ``mw_cmd`` and CI
+     - 17.3
+     - 3,263, 4
 
 ``mw_seq`` holds the table store's six ``fakeregfile_32x46`` macros, which
 ``syn/pnr_seq_macros.tcl`` places (see Utilization and macro placement).
@@ -1270,7 +1286,7 @@ fast corner on those pins (``s_tbl_rsp_data[179]`` to ``wdata_in[41]`` of
 macro ``g_w[3]``), and runs on 02b2e02 with the flow's macro placer stopped
 in hold repair on the default core and overflowed global routing on a 30%
 core. The small build's ``mw_seq`` keeps its table in flops and has no
-macro.
+macro. Its run on f33e452 was stopped in global routing for lack of time.
 
 The worst setup path of the small build's ``mw_decode`` runs from
 ``s_str_data[138]`` to ``m_str_pop[9]``, an input to output path through the
@@ -1282,9 +1298,6 @@ no clock gate. Its worst setup path runs from ``s_apb_paddr[9]`` to
 ``s_apb_prdata[25]`` and passes both port budgets. ``mw_lane`` holds its
 multiplier, and its worst setup path runs from ``abort`` to
 ``s_ljob_ready``.
-
-The small build's ``mw_racc`` was started on a6c4c05 and had not finished
-when these results were written.
 
 ``mw_pwr`` is laid out inside ``mw_cmd`` in both builds. A run of it alone
 on f33e452 stopped in hold repair after clock tree synthesis at the flow's

@@ -159,7 +159,7 @@ as such where they stand.
 | Synthesis, whole small build | No negative slack at 2,500 ps | 926,893 cells, 208 macros, WNS 0, register 724.9 ps, port 500.9 ps, clock gates 772.9 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
-| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every unit laid out meets: 16 layouts of 11 units, the rest past the machine's memory or not run (see Layout) | `make pnr UNIT=<unit>` | Per unit |
+| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every unit laid out meets: 17 layouts of 11 units, the rest past the machine's memory or not run (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 33 minutes 55 seconds (120 CPU-minutes of recipes) in a clean clone with an empty HOME and compiler cache, on a machine shared with a coverage run, a regression and a layout | `.ci/run` | ff14bc4 |
@@ -219,7 +219,7 @@ notes and hold repair.
 | `mw_cmd` | Small | Met | 26,365, 0 | 153.1, 565.4 | 49.8, 4.4 | 0, 0 | 7,848, 44.7% | 3.06, 4.82 | 8.5 GB | f33e452 |
 | `mw_pwr` | Both | Laid out inside `mw_cmd` | 467 cells alone (37a4229). A run of it alone stopped in hold repair at the flow's limit of 137 buffers and was not repeated | | | | | | | f33e452 |
 | `mw_seq` | Large | Met | 53,104, 6 | 519.5, 739.3 | 54.2, 4.4 | 0, 0 | 15,520, 47.8% | 24.3, 30.6 | 14.5 GB | cc888e7 |
-| `mw_seq` | Small | Not laid out | 31,395 cells and no macro in the small build's whole run (3f31e02). A run on f33e452 was stopped in global routing for lack of time | | | | | | | |
+| `mw_seq` | Small | Not laid out | 31,395 cells and no macro in the small build's whole run (3f31e02), not run for lack of time | | | | | | | |
 | `mw_rd_mgr` | Both | Met | 14,399, 0 | 404.8, 699.3 | 57.2, 12.0 | 0, 0 | 3,766, 47.7% | 1.73, 2.73 | 4.9 GB | ca97306 |
 | `mw_wr_mgr` | Both | Met | 14,406, 0 | 662.6, 813.6 | 44.1, 4.3 | 0, 0 | 3,661, 48.2% | 2.21, 3.51 | 4.8 GB | 3d4318c (small), a6c4c05 (large) |
 | `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | | | | | | | |
@@ -227,7 +227,7 @@ notes and hold repair.
 | `mw_lane` | Large | Met | 51,206, 0 | 387.6, 687.2 | 54.2, 5.6 | 0, 0 | 15,059, 42.8% | 4.02, 6.28 | 14.1 GB | a6c4c05 |
 | `mw_lane` | Small | Not laid out | 46,401 cells with its multiplier (d8841a7), not run for lack of time | | | | | | | |
 | `mw_racc` | Large | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.5 GB | c24d1ca |
-| `mw_racc` | Small | Not laid out | 57,645 instances at floorplan, as many as the large build's; its run on a6c4c05 had not finished when this table was written | | | | | | | |
+| `mw_racc` | Small | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.3 GB | a6c4c05 |
 | `mw_comb` | Large | Not laid out | 309,155 cells (f8751bf), past the memory of the machine | | | | | | | |
 | `mw_comb` | Small | Not laid out | 62,522 cells (d8841a7), above the 59,542 of `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, not run for lack of time | | | | | | | |
 | `mw_xbuf_replica` | Large, small | Not laid out | 288,188 and 109,619 cells alone (f33e452), past the memory of the machine | | | | | | | |
@@ -252,7 +252,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Layout incomplete | Every unit that fits the machine's 24 GB is laid out and met except the small build's `mw_seq`, `mw_lane`, `mw_comb` and, until its run ends, `mw_racc`, which were not run for lack of time. `mw_seq` meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` with a hold repair budget of 30% of its instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
+| Layout incomplete | Every unit that fits the machine's 24 GB is laid out and met except the small build's `mw_seq`, `mw_lane` and `mw_comb`, which were not run to the end for lack of time. `mw_seq` meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` with a hold repair budget of 30% of its instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, which would bring the two-core CI to about 80 minutes. That sum was not measured, so coverage was left out of `.ci/run` for this release. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
