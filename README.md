@@ -148,7 +148,7 @@ as such where they stand.
 | Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | caf3bb2 |
 | y bit-identical to the reference model, large | Every test | 188 passed, 0 failed, the 52 watchdog and fatal stop cases included | `make test-top-large` in `.ci/run` | aa60516 |
 | y bit-identical to the reference model, small | Every test | 247 passed, 0 failed, the 52 watchdog and fatal stop cases included | `make test-top-small` in `.ci/run` | aa60516 |
-| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 344 of 344 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` | 9215105 |
+| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 344 of 344 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 9215105 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 17.3 minutes at `TB_JOBS=3` on a shared machine, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-large SEEDS=200` | 012f350 |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.7 minutes at `TB_JOBS=2`, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-small SEEDS=200` | 012f350 |
 | Line coverage of `rtl/` | 90% in every file | 873 of 874 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
@@ -162,7 +162,7 @@ as such where they stand.
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every unit laid out meets: 17 layouts of 11 units, the rest past the machine's memory or not run (see Layout) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
-| CI on eight cores | About half an hour | Passed in 33 minutes 55 seconds (120 CPU-minutes of recipes) in a clean clone with an empty HOME and compiler cache, on a machine shared with a coverage run, a regression and a layout | `.ci/run` | ff14bc4 |
+| CI on eight cores | About half an hour | Passed in 16 minutes 45 seconds in a clean clone with the compiler cache of the two-core run below, started on four cores and given all eight when the last layout ended: small 247/0, large 188/0, model check 344/344, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the README and the timing guide | `.ci/run` | 9215105 |
 | CI on two cores | At most 90 minutes | 54 minutes 6 seconds (about 99 CPU-minutes of recipes) in a clean clone pinned with `taskset` to two cores, with an empty HOME and compiler cache, beside layouts on the other six cores. Every suite, proof and mutant row passed, but `make model-check` failed on four new fatal stop cases with a planted column, which the checker judged against OK instead of the plant's status. 9215105 fixes the checker, and `make model-check` then passed 344 of 344 | `.ci/run` | aa60516 |
 
 Every unit is also synthesized alone in the large build and timed at the
