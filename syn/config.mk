@@ -121,16 +121,14 @@ endif
 # flow's macro placer put two of them with their pins to the core edge, where
 # the ports also enter, and global routing overflowed in the 2 um channels
 # between.
+# Repair hold after global routing with 90 ps of hold uncertainty at the
+# macro clock pins, 40 ps above the clock's (see syn/pnr_macro_hold.tcl).
+# The table store's write data reach the macros from the unit's ports
+# through buffers alone, and detailed routing took 25 ps from those paths
+# after a repair to 10 ps, so that they ended 15.1 ps short at the fast
+# corner. Sign-off keeps the clock's 50 ps.
 ifeq ($(DESIGN_NAME),mw_seq)
 export MACRO_PLACEMENT_TCL  = $(MW_ROOT)/syn/pnr_seq_macros.tcl
-endif
-# Repair hold after global routing in the sequencer with 90 ps of hold
-# uncertainty at the macro clock pins, 40 ps above the clock's (see
-# syn/pnr_macro_hold.tcl). The table store's write data reach the macros
-# from the unit's ports through buffers alone, and detailed routing took
-# 25 ps from those paths after a repair to 10 ps, so that they ended 15.1 ps
-# short at the fast corner. Sign-off keeps the clock's 50 ps.
-ifeq ($(DESIGN_NAME),mw_seq)
 export PRE_GLOBAL_ROUTE_TCL = $(MW_ROOT)/syn/pnr_macro_hold.tcl
 export POST_GLOBAL_ROUTE_TCL = $(MW_ROOT)/syn/pnr_macro_hold.tcl
 export MW_MACRO_HOLD_UNCERTAINTY = 90

@@ -6,16 +6,14 @@
 # before the step writes its constraints, so that detailed routing and
 # sign-off see the design's SDC unchanged. A pin uncertainty replaces the
 # clock's own value rather than adding to it.
+source [file join [file dirname [info script]] pnr_macro_grid.tcl]
+
 if {![info exists ::mw_macro_hold_pins]} {
 
   # Collect the clock pins of every macro
-  set block [ord::get_db_block]
   set ::mw_macro_hold_pins {}
-  foreach inst [$block getInsts] {
-    if {![[$inst getMaster] isBlock]} {
-      continue
-    }
-    foreach pin [get_pins -of_objects [get_cells [$inst getName]] -filter "direction == input"] {
+  foreach entry [mw_macro_list] {
+    foreach pin [get_pins -of_objects [get_cells [lindex $entry 0]] -filter "direction == input"] {
       if {[get_property $pin is_clock]} {
         lappend ::mw_macro_hold_pins $pin
       }
