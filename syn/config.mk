@@ -127,7 +127,9 @@ endif
 # through buffers alone, and detailed routing took 25 ps from those paths
 # after a repair to 10 ps, so that they ended 15.1 ps short at the fast
 # corner. Sign-off keeps the clock's 50 ps.
-ifeq ($(DESIGN_NAME),mw_seq)
+# The small build's sequencer keeps its table in flops and holds no macro, so
+# it takes neither setting.
+ifeq ($(DESIGN_NAME)-$(BUILD_KIND),mw_seq-large)
 export MACRO_PLACEMENT_TCL  = $(MW_ROOT)/syn/pnr_seq_macros.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MW_ROOT)/syn/pnr_macro_hold.tcl
 export POST_GLOBAL_ROUTE_TCL = $(MW_ROOT)/syn/pnr_macro_hold.tcl
