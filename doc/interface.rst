@@ -126,8 +126,10 @@ flattened bus occupies bits ``[p*W +: W]`` of a bus of ``RD_PORTS*W`` bits.
 
 Every read and write burst uses ID 0, ``size`` 5 (32 bytes), INCR bursts of
 1 to 8 beats that never cross a 256-byte boundary, ``lock`` 0 and the cache,
-protection and QoS values of ``AXI_ATTR``. Read data of one port return in
-order. ``rready`` is high at all times outside reset, because a read burst is
+protection and QoS values of ``AXI_ATTR``. A burst whose valid rises in the
+cycle after the access phase of an ``AXI_ATTR`` write can still carry the old
+values, and every later burst carries the new ones. Read data of one port
+return in order. ``rready`` is high at all times outside reset, because a read burst is
 issued only when its destination has room for all of it. The one exception is
 a read burst that ends early (see Errors). ``rid`` and ``bid`` are not
 checked.
@@ -392,7 +394,8 @@ but saturates.
 one cycle after that term. A bit set by the engine in the cycle of a write
 that clears it stays set. Ring bases and
 sizes must be written while ``ENABLE`` is 0; writes to them while it is 1 are
-ignored. Writing a ring's size sets both of that ring's indices to 0.
+ignored. Any write to a ring's size register while ``ENABLE`` is 0 sets both
+of that ring's indices to 0, whatever its strobes.
 
 Operation
 ---------
@@ -586,12 +589,12 @@ Completion record
    * - 0x08
      - 8
      - Detail: the burst address of a read error, the tile number in walk
-       order of a lane or decoder error, the invalid-descriptor bits (0
-       opcode, 1 lane count, 2 M or N, 3 H or W, 4 alignment, 5 address
-       range, 6 lane table) of an invalid descriptor, the AXI address of the
-       first write burst of the job whose response was an error, the
-       buffer and entry of an uncorrectable ECC error (see below),
-       otherwise 0
+       order of a lane or decoder error, the invalid-descriptor bits of an
+       invalid descriptor, one bit for each check that fails (0 opcode,
+       1 lane count, 2 M or N, 3 H or W, 4 alignment, 5 address range,
+       6 lane table), the AXI address of the first write burst of the job
+       whose response was an error, the buffer and entry of an
+       uncorrectable ECC error (see below), otherwise 0
    * - 0x10
      - 8
      - Cycles from the job's start in the datapath to its end
