@@ -27,6 +27,7 @@ module mw_lane (
     output wire                   m_prod_first,
     output wire                   m_prod_last,
     output wire                   m_prod_tile_end,
+    output wire                   m_tile_checked,
     output wire                   m_tile_done,
     output wire                   m_fire,
     output wire                   m_err,
@@ -93,6 +94,7 @@ module mw_lane (
 
   reg err_reg;
   reg err_pulse_reg;
+  reg tile_checked_reg;
   reg tile_done_reg;
   reg fire_reg;
   reg [OUT_COUNT_W-1:0] reserved_reg;
@@ -368,16 +370,22 @@ module mw_lane (
   );
 
   // Progress pulses
+  // A tile end is reported twice. The pulse at the column check gives the
+  // sequencer the tile of a column fault, because tile ends still waiting for
+  // x in the tag FIFO have not issued yet. The pulse at issue frees x.
   always @(posedge clk) begin
     if (!rst_n || abort) begin
+      tile_checked_reg <= 1'b0;
       tile_done_reg <= 1'b0;
       fire_reg <= 1'b0;
     end else begin
+      tile_checked_reg <= pick_move && pick_end_reg;
       tile_done_reg <= issue_end;
       fire_reg <= out_pop && !m_prod_tile_end;
     end
   end
 
+  assign m_tile_checked = tile_checked_reg;
   assign m_tile_done = tile_done_reg;
   assign m_fire = fire_reg;
 

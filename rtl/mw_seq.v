@@ -83,6 +83,7 @@ module mw_seq #(
     output wire [              31:0] m_ytile_cols,
     output wire                      m_ytile_last_job,
     input  wire                      s_ytile_issued,
+    input  wire [         LANES-1:0] s_lane_tile_checked,
     input  wire [         LANES-1:0] s_lane_tile_done,
     input  wire [         LANES-1:0] s_lane_fire,
     output wire [         LANES-1:0] m_lane_busy,
@@ -230,6 +231,24 @@ module mw_seq #(
     else start_reg <= job_fire;
   end
 
+  // Count tile ends at each lane's column check
+  // A column fault is named by this count and not by the walk's count of
+  // issued tile ends, which lags by the tile ends still waiting for x.
+  reg [LANES*TW-1:0] lane_check_count_reg;
+
+  genvar check_lane;
+  generate
+    for (check_lane = 0; check_lane < LANES; check_lane = check_lane + 1) begin : g_lane_check
+      always @(posedge clk) begin
+        if (!rst_n || start) begin
+          lane_check_count_reg[check_lane*TW+:TW] <= {TW{1'b0}};
+        end else if (s_lane_tile_checked[check_lane]) begin
+          lane_check_count_reg[check_lane*TW+:TW] <= lane_check_count_reg[check_lane*TW+:TW] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
   // Find the lowest erring lane
   reg     [   3:0] lane_err_index;
   reg     [TW-1:0] lane_err_tile;
@@ -241,7 +260,7 @@ module mw_seq #(
     for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
       if (s_lane_err[lane]) begin
         lane_err_index = lane[3:0];
-        lane_err_tile  = lane_tile_count[lane*TW+:TW];
+        lane_err_tile  = lane_check_count_reg[lane*TW+:TW];
       end
     end
   end
