@@ -24,6 +24,8 @@ module mw_lane_chk (
     input logic                      m_prod_first,
     input logic                      m_prod_last,
     input logic                      m_prod_tile_end,
+    input logic                      m_tile_checked,
+    input logic                      m_tile_done,
     input logic                      m_err,
     input logic                      abort,
     input logic                      idle,
@@ -36,7 +38,10 @@ module mw_lane_chk (
     input logic                      issue_nonzero,
     input logic                      tag_valid,
     input logic                      head_end,
-    input logic                      room
+    input logic                      room,
+    input logic                      take_nonzero,
+    input logic                      take_end,
+    input logic                      pick_fault
 );
 
   localparam LAST = `MW_FP_MUL_LAT - 1;
@@ -84,6 +89,41 @@ module mw_lane_chk (
 
   a_err_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) m_err |=> !m_err);
+
+  // Carry the tile number with each nonzero as a reference for the tile counts
+  // The counts restart at an abort, which empties the pick stage.
+  logic [31:0] ends_taken;
+  logic [31:0] pick_tile;
+  logic [31:0] fault_tile;
+  logic [31:0] ends_checked;
+  logic [31:0] ends_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      ends_taken   <= 32'd0;
+      ends_checked <= 32'd0;
+      ends_done    <= 32'd0;
+    end else begin
+      if (take_end) ends_taken <= ends_taken + 1'b1;
+      if (m_tile_checked) ends_checked <= ends_checked + 1'b1;
+      if (m_tile_done) ends_done <= ends_done + 1'b1;
+    end
+    if (take_nonzero) pick_tile <= ends_taken;
+    if (pick_fault) fault_tile <= pick_tile;
+  end
+
+  // A column fault follows the check pulses of exactly the tile ends before it
+  a_fault_tile :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      m_err |-> !m_tile_checked && (ends_checked == fault_tile));
+
+  a_done_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      (ends_done + 32'(m_tile_done)) <= ends_checked);
+
+  a_check_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      (ends_checked + 32'(m_tile_checked)) <= ends_taken);
 
   a_err_stops :
   assert property (@(posedge clk) disable iff (!rst_n) error_seen |-> !m_xreq_valid);

@@ -50,7 +50,10 @@ module mw_seq_chk #(
     input logic [        47:0] m_ytile_addr,
     input logic                m_ytile_last_job,
     input logic                s_ytile_issued,
+    input logic [   LANES-1:0] s_lane_tile_checked,
     input logic [   LANES-1:0] s_lane_tile_done,
+    input logic [   LANES-1:0] s_lane_err,
+    input logic [LANES*32-1:0] lane_check_count_reg,
     input logic                start,
     input logic [        31:0] job_n,
     input logic [        31:0] job_w,
@@ -94,6 +97,8 @@ module mw_seq_chk #(
   logic [31:0] dtiles_q;
   logic [31:0] reader_end_q                                [    2];
   logic [31:0] lane_tiles_q                                [LANES];
+  logic [31:0] lane_checks_q                               [LANES];
+  logic [31:0] fault_tile_q                                [LANES];
   logic [ 1:0] half_read;
 
   always_comb begin
@@ -127,7 +132,11 @@ module mw_seq_chk #(
       dtiles_q          <= 32'd0;
       reader_end_q[0]   <= 32'd0;
       reader_end_q[1]   <= 32'd0;
-      for (int lane = 0; lane < LANES; lane++) lane_tiles_q[lane] <= 32'd0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_tiles_q[lane]  <= 32'd0;
+        lane_checks_q[lane] <= 32'd0;
+        fault_tile_q[lane]  <= 32'd0;
+      end
     end else begin
       loads_q <= loads_left + 2'(xload_fire);
       if (s_xload_done) begin
@@ -146,6 +155,8 @@ module mw_seq_chk #(
       end
       for (int lane = 0; lane < LANES; lane++) begin
         if (s_lane_tile_done[lane]) lane_tiles_q[lane] <= lane_tiles_q[lane] + 1'b1;
+        if (s_lane_tile_checked[lane]) lane_checks_q[lane] <= lane_checks_q[lane] + 1'b1;
+        if (s_lane_err[lane]) fault_tile_q[lane] <= lane_checks_q[lane];
       end
     end
   end
@@ -299,6 +310,33 @@ module mw_seq_chk #(
   assert property (m_end_valid && m_end_status == `MW_ST_ECC_ERROR |-> m_end_unit == 8'd0 &&
       m_end_detail[63:`MW_ECC_DETAIL_Y+1] == '0 && m_end_detail[`MW_ECC_DETAIL_Y-1:15] == '0)
   else $error("mw_seq_chk %m: ECC error detail %h", m_end_detail);
+
+  // Check the tile of a column fault
+  // A lane checks a tile end after the decoder has its tile and issues it
+  // after the check, and a fault lies in a tile the decoder already has.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_tiles
+    a_tile_order :
+    assert property (lane_tiles_q[lane] <= lane_checks_q[lane] && lane_checks_q[lane] <= dtiles_q)
+    else
+      $error(
+          "mw_seq_chk %m: lane %0d issued %0d, checked %0d of %0d tiles",
+          lane,
+          lane_tiles_q[lane],
+          lane_checks_q[lane],
+          dtiles_q
+      );
+    a_fault_count :
+    assert property (s_lane_err[lane] |->
+        lane_check_count_reg[lane*32+:32] == lane_checks_q[lane] && lane_checks_q[lane] < dtiles_q)
+    else $error("mw_seq_chk %m: lane %0d faulted in tile %0d of %0d", lane,
+                lane_check_count_reg[lane*32+:32], dtiles_q);
+  end
+
+  a_column_detail :
+  assert property (m_end_valid && m_end_status == `MW_ST_COLUMN_RANGE |->
+      m_end_unit < 8'(LANES) && m_end_detail == 64'(fault_tile_q[m_end_unit[3:0]]))
+  else $error("mw_seq_chk %m: column range detail %0d for lane %0d", m_end_detail, m_end_unit);
+
   a_ready_only_idle :
   assert property (s_job_ready |-> state_reg == S_IDLE)
   else $error("mw_seq_chk %m: job taken while busy");
@@ -362,7 +400,10 @@ bind mw_seq mw_seq_chk #(
     .m_ytile_addr    (m_ytile_addr),
     .m_ytile_last_job(m_ytile_last_job),
     .s_ytile_issued  (s_ytile_issued),
+    .s_lane_tile_checked(s_lane_tile_checked),
     .s_lane_tile_done(s_lane_tile_done),
+    .s_lane_err      (s_lane_err),
+    .lane_check_count_reg(lane_check_count_reg),
     .start           (start_reg),
     .job_n           (n_reg),
     .job_w           (w_reg),
