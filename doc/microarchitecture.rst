@@ -286,7 +286,8 @@ mw_seq
               m_ytile_valid, m_ytile_ready, m_ytile_rows[14:0],
               m_ytile_addr[47:0], m_ytile_cols[31:0], m_ytile_last_job
               s_ytile_issued (pulse from mw_ybuf, last burst of a row tile issued)
-   lane progress: s_lane_tile_done[LANES] (pulse per lane, all x of a tile read)
+   lane progress: s_lane_tile_checked[LANES] (pulse per lane, tile end past the column check)
+                  s_lane_tile_done[LANES] (pulse per lane, all x of a tile read)
                   s_lane_fire[LANES] (one per product retired)
                   m_lane_busy[LANES] (busy window per lane, for the counters)
    errors:    s_rd_err_valid, s_rd_err_port[3:0], s_rd_err_addr[47:0]
@@ -319,8 +320,8 @@ and once for the decoder tiles, so the credits reach the job's last tile
 however long the decoder waits; ``mw_fetch`` reads a stream's last partial
 beat only after the last credit. ``mw_fetch`` reads no stream before its
 first credit, which the lane-table check relies on. ``mw_lane`` pulses
-``m_tile_done`` for every tile, including one in which the lane has no
-entries.
+``m_tile_checked`` and ``m_tile_done`` for every tile, including one in which
+the lane has no entries.
 
 Both readers of the tile table keep their entries in ``mw_seq_store``. Each
 reader holds at most ``TILE_DEPTH`` (4) entries, counted from the burst that
@@ -332,8 +333,13 @@ cycles after its last beat arrives at the earliest, and the next one six
 cycles after it is taken. In the small build an entry is one beat, and each
 reader keeps its entries in a register FIFO.
 
-The sequencer counts tiles in walk order and reports the tile number of a
-lane or decoder error in the detail field. An uncorrectable ECC error is
+The detail field of a lane or decoder error is the tile number in walk order.
+For a decoder error it is the count of decoder tiles sent, less one. For a
+column fault it is the number of ``s_lane_tile_checked`` pulses of the
+faulting lane since the job start, which are the tile ends that passed the
+column check ahead of the faulting nonzero. The count of ``s_lane_tile_done``
+pulses lags behind by the tile ends still waiting for x in the lane, so it is
+used only for the busy windows and the release of the x buffer halves. An uncorrectable ECC error is
 reported with the entry in detail bits 14:0 and, for the y buffer, bit
 ``MW_ECC_DETAIL_Y`` set. Its unit field is 0.
 
@@ -626,9 +632,20 @@ mw_lane
    x return:  s_xrsp_valid, s_xrsp_ready, s_xrsp_data[63:0]
    product:   m_prod_valid, m_prod_ready, m_prod_data[63:0],
               m_prod_row[14:0], m_prod_first, m_prod_last, m_prod_tile_end
-   m_tile_done (pulse), m_fire (pulse per product), m_err (pulse)
+   m_tile_checked (pulse), m_tile_done (pulse), m_fire (pulse per product),
+   m_err (pulse)
    m_cycle_class[1:0] (class of the previous cycle, MW_LCYC_*)
    job_prec, abort, idle
+
+The lane checks the column index of every nonzero in its pick stage, ahead of
+the x request stage and the tag FIFO. An index at or beyond the width of the
+tile raises ``m_err`` and stops the lane's x requests until the abort. A tile
+end passes through the same stages and raises ``m_tile_checked`` as it leaves
+the pick stage. It raises ``m_tile_done`` only when it reaches the head of the
+tag FIFO and issues at the multiplier, after every x read of the tile has
+returned. All three pulses are registered, and ``m_err`` comes at least one
+cycle after the ``m_tile_checked`` of every tile end ahead of the faulting
+nonzero.
 
 mw_racc
 ~~~~~~~
@@ -1421,7 +1438,7 @@ from the top-level port of that name, and clocks the unit from the gate's
      - ``mw_lane`` and ``mw_racc`` of lane l
      - lane job, value, index, x return
      - the accumulator's ``idle``, no x request, product or update, no
-       ``m_fire``, ``m_tile_done`` or ``m_err``
+       ``m_fire``, ``m_tile_checked``, ``m_tile_done`` or ``m_err``
 
 Every unit with an ``abort`` input also wakes while ``abort`` is high. The
 top level builds ``unit_wake`` and ``unit_idle`` from the port signals in
