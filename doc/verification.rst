@@ -349,7 +349,12 @@ no later tile reads a shifted stream.
      - Change
      - Status
    * - ``column_range``
-     - One index set to ``at`` (a number, ``width`` or ``last`` for 0xFFFF)
+     - One index set to ``at`` (a number at or beyond the tile width,
+       ``width`` or ``last`` for 0xFFFF). With ``lane`` the index is that
+       lane's ``nonzero``-th nonzero of the tile in its stream order (0 by
+       default), and without it the middle nonzero of the tile's middle
+       entry with nonzeros. The packer sets ``expect_unit`` to the lane
+       that takes the index and ``expect_detail`` to the tile in walk order.
      - ``COLUMN_RANGE``
    * - ``tile_nnz``
      - Tile table nonzero count of ``lane`` changed by ``delta``, which

@@ -178,14 +178,22 @@ def tt_word(nonzeros, entries):
     return nonzeros | (entries << TT_ENTRIES_SHIFT)
 
 
-def deal(entries, lanes):
+def dealt_lanes(entries, lanes):
+    """Lane of every entry under the dealing rule, in global order."""
     finish = [0] * lanes
-    dealt = [[] for _ in range(lanes)]
     order = range(lanes)
+    chosen = []
     for entry in entries:
         lane = min(order, key=finish.__getitem__)
-        dealt[lane].append(entry)
+        chosen.append(lane)
         finish[lane] += entry_length(entry[0])
+    return chosen
+
+
+def deal(entries, lanes):
+    dealt = [[] for _ in range(lanes)]
+    for entry, lane in zip(entries, dealt_lanes(entries, lanes)):
+        dealt[lane].append(entry)
     return dealt
 
 
@@ -253,7 +261,8 @@ NONZERO_PLANTS = ("column_range", "length_over_width", "continuation_row_format"
                   "continuation_zero")
 
 
-def plant_entries(entries, plant, tile, width, tile_width, fmt, value_dtype):
+def plant_entries(entries, plant, tile, width, tile_width, fmt, value_dtype, lanes):
+    """Plant one error in a tile's entries. Returns the entries and the lane of a planted column index."""
     kind = plant["kind"]
     entries = list(entries)
     with_values = [position for position, entry in enumerate(entries) if entry[1] is not None and len(entry[1])]
@@ -262,14 +271,33 @@ def plant_entries(entries, plant, tile, width, tile_width, fmt, value_dtype):
     if kind in NONZERO_PLANTS and not with_values:
         raise ValueError(f"plant {kind} needs a nonzero in tile {tile}, which has none")
 
+    planted_lane = None
     if kind == "column_range":
-        position = with_values[len(with_values) // 2]
+        lane_of = dealt_lanes(entries, lanes)
+        if "lane" in plant:
+            # Count the lane's nonzeros in its own stream order
+            lane = plant["lane"]
+            nonzero = plant.get("nonzero", 0)
+            choices = [(position, offset) for position in with_values if lane_of[position] == lane
+                       for offset in range(len(entries[position][1]))]
+            if not 0 <= nonzero < len(choices):
+                raise ValueError(f"plant column_range needs nonzero {nonzero} of lane {lane} in tile {tile}, "
+                                 f"which has {len(choices)}")
+            position, offset = choices[nonzero]
+        else:
+            position = with_values[len(with_values) // 2]
+            offset = len(entries[position][1]) // 2
         word, indices, values = entries[position]
         indices = indices.copy()
         at = plant.get("at", "width")
         bad = {"width": width, "last": 0xFFFF}.get(at, at)
-        indices[len(indices) // 2] = bad
+        if not width <= bad <= 0xFFFF:
+            raise ValueError(f"plant column_range index {bad} is not at or beyond the tile width {width}")
+        indices[offset] = bad
         entries[position] = (word, indices, values)
+        planted_lane = lane_of[position]
+        print(f"[pack]   column index {bad} on lane {planted_lane}, tile {tile}, entry {position} of the tile",
+              flush=True)
     elif kind == "length_over_width":
         position = with_values[0]
         word, indices, values = entries[position]
@@ -305,7 +333,7 @@ def plant_entries(entries, plant, tile, width, tile_width, fmt, value_dtype):
         position = starts[len(starts) // 2]
         word, indices, values = entries[position]
         entries.insert(position + 1, (SE_CONT, indices[:0].copy(), values[:0].copy()))
-    return entries
+    return entries, planted_lane
 
 
 def plant_continuation_pair(entries, lanes):
@@ -463,6 +491,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         if plant_tile < 0:
             plant_tile += tile_count
     expect_unit = None
+    planted_lane = None
     shuffle_rng = rng if job.get("order") == "shuffled" else None
     policy = job.get("empty_runs", "max")
     lane_words = [[] for _ in range(lanes)]
@@ -483,7 +512,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
             if tile == plant_tile and plant["kind"] == "continuation_pair":
                 entries, expect_unit = plant_continuation_pair(entries, lanes)
             elif tile == plant_tile and plant["kind"] != "tile_nnz":
-                entries = plant_entries(entries, plant, tile, width, w, fmt, dtype)
+                entries, planted_lane = plant_entries(entries, plant, tile, width, w, fmt, dtype, lanes)
             dealt = deal(entries, lanes)
             double_step_events(entries, lanes, events)
             readers = {}
@@ -628,6 +657,12 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         base = stream_addr[lane]["value"]
         setup["slow_reads"] = [{"addr": base, "bytes": stream_addr[lane]["index"] - base,
                                 "extra": slow.get("extra", 4000)}]
+
+    # A column index error names its lane and its tile in walk order
+    if planted_lane is not None and setup["expect_status"] == ST_COLUMN_RANGE:
+        setup["expect_unit"] = planted_lane
+        setup["expect_detail"] = plant_tile
+
     arrays = {"data": matrix.data, "indices": matrix.indices, "indptr": matrix.indptr,
               "shape": np.array(matrix.shape), "x": np.asarray(x, dtype=dtype),
               "y0": np.asarray(y0, dtype=dtype), "alpha": np.array(alpha, dtype=dtype),
