@@ -107,7 +107,9 @@ as extra.
      - Record detail that a record with ``expect_status`` must carry
    * - ``expect_unit``
      - Record unit byte (the lane) that a record with ``expect_status``
-       must carry
+       must carry. For a job that expects ``COLUMN_RANGE`` the testbench
+       takes the unit and the detail from the reference model, and the case
+       fails to load when the packer's values differ.
    * - ``write_detail``
      - A ``WRITE_ERROR`` record must carry the address of the job's first
        y burst whose response was an error
@@ -439,10 +441,12 @@ lane table, walks the tiles, replays the dealing rule from the tile table
 counts and the structure streams, forms every product, applies the summation
 order, writes y into ``mem`` and returns an ``MwJobResult`` with the status and
 the number of products. It reports ``DESC_INVALID``, ``COLUMN_RANGE`` and
-``LENGTH_MISMATCH`` from the data. ``READ_ERROR``, ``WRITE_ERROR``,
-``ECC_ERROR`` and ``PRIOR_WRITE_ERROR`` come from injection, which only the
-testbench knows, so the model returns ``OK`` for those jobs. When a job
-fails, y is undefined and the model leaves it partly written.
+``LENGTH_MISMATCH`` from the data. For ``COLUMN_RANGE`` the result also holds
+the record's unit and detail: the lane that took the first index at or beyond
+the tile width and that tile's number in walk order. ``READ_ERROR``,
+``WRITE_ERROR``, ``ECC_ERROR`` and ``PRIOR_WRITE_ERROR`` come from injection,
+which only the testbench knows, so the model returns ``OK`` for those jobs.
+When a job fails, y is undefined and the model leaves it partly written.
 
 Arithmetic uses ``double`` and ``float`` with round to nearest even and no
 flushing. Every NaN result is replaced by the canonical quiet NaN after each
@@ -464,7 +468,8 @@ memory and writes a y dump::
 With ``--products FILE`` it also lists every product it forms as the job, the
 y row, the column of x and the raw bits of the value. ``mw_check.py
 --accounting`` compares that list with the CSR matrix of every job the model
-completes.
+completes. With ``--records FILE`` it writes one line per job with the job
+index, status, unit and detail in decimal.
 
 Register header
 ---------------
@@ -506,6 +511,18 @@ specification allows them after a write error:
 * ``PRIOR_WRITE_ERROR`` for a job whose predecessor's record carries
   ``WRITE_ERROR``
 * ``OK`` for a job marked ``or_discarded``, whose y is then checked in full
+
+With ``--run-model`` it also reads the model's records, and for every job
+that expects ``COLUMN_RANGE`` and gets it from the model, the model's lane
+and tile must equal the packer's ``expect_unit`` and ``expect_detail``. A
+record line that does not parse, or such a job without both keys, fails the
+case.
+
+The testbench checks the record of a ``COLUMN_RANGE`` job against the same
+lane and tile, exactly, along with the tag and flags of every record. Its
+cycle count must be above 0 and its nonzero count at most the sum of
+``lane_nnz``. The specification does not say how many nonzeros an aborted
+job multiplies, so only that bound is checked.
 
 A row is checked by one of the rules below, chosen from its inputs (the row's
 values, the x entries it uses, α, and β and y_old when β is not zero).

@@ -14,6 +14,7 @@ import scipy.sparse as sp
 ST_OK = 0x00
 ST_READ_ERROR = 0x02
 ST_WRITE_ERROR = 0x03
+ST_COLUMN_RANGE = 0x04
 ST_ECC_ERROR = 0x06
 ST_TIMEOUT = 0x07
 ST_PRIOR_WRITE_ERROR = 0x08
@@ -395,6 +396,39 @@ def check_case(setup_path, dump_path, model_run, exact_limit):
     return passed
 
 
+# Unit and detail of the model's column range errors
+
+def check_model_records(setup_path, records_path):
+    """Hold the lane and walk-order tile that the model names to the packer's planted index."""
+    setup = json.loads(Path(setup_path).read_text())
+    name = Path(setup_path).stem
+    lines = Path(records_path).read_text().splitlines()
+    if len(lines) != len(setup["jobs"]):
+        print(f"[check] {name}: FAIL, {len(lines)} model records for {len(setup['jobs'])} jobs")
+        return False
+    passed = True
+    for index, (job, line) in enumerate(zip(setup["jobs"], lines)):
+        fields = line.split()
+        if len(fields) != 4 or not all(field.isdigit() for field in fields) or int(fields[0]) != index:
+            print(f"[check] {name} job {index}: FAIL, unparsed model record '{line}'")
+            passed = False
+            continue
+        status, unit, detail = (int(field) for field in fields[1:])
+        if status != ST_COLUMN_RANGE or job["expect_status"] != ST_COLUMN_RANGE:
+            continue
+        if "expect_unit" not in job or "expect_detail" not in job:
+            print(f"[check] {name} job {index}: FAIL, COLUMN_RANGE with no planted lane and tile to check")
+            passed = False
+            continue
+        if (unit, detail) != (job["expect_unit"], job["expect_detail"]):
+            print(f"[check] {name} job {index}: FAIL, the model names lane {unit} and tile {detail}, "
+                  f"the plant lane {job['expect_unit']} and tile {job['expect_detail']}")
+            passed = False
+            continue
+        print(f"[check] {name} job {index}: COLUMN_RANGE on lane {unit} in tile {detail}, as planted")
+    return passed
+
+
 # Per-nonzero accounting of the model
 
 def check_accounting(setup_path, products_path):
@@ -439,6 +473,8 @@ def check_setup(setup_path, args):
         command = [str(args.run_model), "--build", setup["build"], "--img", str(setup_path.with_suffix(".img")),
                    "--out", str(dump)] + [str(job["desc_addr"]) for job in setup["jobs"]]
         products = setup_path.with_suffix(".products.txt")
+        records = setup_path.with_suffix(".model.records.txt")
+        command[1:1] = ["--records", str(records)]
         if args.accounting:
             command[1:1] = ["--products", str(products)]
         print(f"[check] {name}: running the reference model", flush=True)
@@ -446,6 +482,7 @@ def check_setup(setup_path, args):
         if run.returncode:
             print(f"[check] {name}: FAIL, the model exited with {run.returncode}")
             return False
+        passed &= check_model_records(setup_path, records)
         if args.accounting:
             passed &= check_accounting(setup_path, products)
     passed &= check_case(setup_path, dump, bool(args.run_model), args.exact_limit)

@@ -9,7 +9,9 @@
 #include "mw_ref_model.h"
 
 static void usage() {
-  std::fprintf(stderr, "usage: mw_ref_main --build large|small --img FILE --out FILE [--products FILE] DESC_ADDR...\n");
+  std::fprintf(stderr,
+               "usage: mw_ref_main --build large|small --img FILE --out FILE [--products FILE] [--records FILE] "
+               "DESC_ADDR...\n");
   std::exit(2);
 }
 
@@ -18,12 +20,15 @@ int main(int argc, char **argv) {
   std::string img;
   std::string out;
   std::string products_path;
+  std::string records_path;
   std::vector<uint64_t> jobs;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
-    if ((arg == "--build" || arg == "--img" || arg == "--out" || arg == "--products") && i + 1 < argc) {
+    if ((arg == "--build" || arg == "--img" || arg == "--out" || arg == "--products" || arg == "--records") &&
+        i + 1 < argc) {
       std::string value = argv[++i];
       if (arg == "--products") products_path = value;
+      if (arg == "--records") records_path = value;
       if (arg == "--build") build = value;
       if (arg == "--img") img = value;
       if (arg == "--out") out = value;
@@ -68,6 +73,15 @@ int main(int argc, char **argv) {
     }
   }
 
+  FILE *records_file = nullptr;
+  if (!records_path.empty()) {
+    records_file = std::fopen(records_path.c_str(), "w");
+    if (!records_file) {
+      std::fprintf(stderr, "mw_ref_main: cannot write %s\n", records_path.c_str());
+      return 1;
+    }
+  }
+
   // Run the jobs in ring order and dump each y region
   for (size_t index = 0; index < jobs.size(); index++) {
     std::vector<MwProduct> products;
@@ -80,6 +94,12 @@ int main(int argc, char **argv) {
                      static_cast<unsigned long long>(product.column),
                      static_cast<unsigned long long>(product.value_bits));
     }
+
+    // List every job's status, unit and detail
+    if (records_file)
+      std::fprintf(records_file, "%zu %u %u %llu\n", index, result.status, result.unit,
+                   static_cast<unsigned long long>(result.detail));
+
     uint32_t count = result.status == MW_ST_OK ? result.m : 0;
     uint8_t header[32] = {};
     std::memcpy(header, "MWY1", 4);
@@ -94,11 +114,12 @@ int main(int argc, char **argv) {
     std::vector<uint8_t> y(static_cast<size_t>(count) * (result.b32 ? 4 : 8));
     mem.read(result.y_addr, y.data(), y.size());
     std::fwrite(y.data(), 1, y.size(), dump);
-    std::printf("[model] job %zu at 0x%llx: status 0x%02x, %llu products, %u rows\n", index,
-                static_cast<unsigned long long>(jobs[index]), result.status,
-                static_cast<unsigned long long>(result.nnz), count);
+    std::printf("[model] job %zu at 0x%llx: status 0x%02x, unit %u, detail 0x%llx, %llu products, %u rows\n", index,
+                static_cast<unsigned long long>(jobs[index]), result.status, result.unit,
+                static_cast<unsigned long long>(result.detail), static_cast<unsigned long long>(result.nnz), count);
   }
   std::fclose(dump);
   if (products_file) std::fclose(products_file);
+  if (records_file) std::fclose(records_file);
   return 0;
 }

@@ -364,7 +364,11 @@ MwJobResult run_job(MwMem &mem, const Descriptor &desc, int lanes, MwJobResult r
         for (uint32_t k = 0; k < length; k++) {
           uint64_t position = stream.value_pos + consumed[lane];
           uint64_t column = mem.read_le(stream.index_addr + 2 * position, 2);
-          if (column >= width) return fail(MW_ST_COLUMN_RANGE);
+          if (column >= width) {
+            result.unit = static_cast<uint8_t>(lane);
+            result.detail = tile;
+            return fail(MW_ST_COLUMN_RANGE);
+          }
           T a = load<T>(mem, stream.value_addr + size * position);
           if (products != nullptr)
             products->push_back({row, column_start + column, mem.read_le(stream.value_addr + size * position, size)});

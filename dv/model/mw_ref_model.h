@@ -35,6 +35,9 @@ struct MwJobResult {
   uint64_t y_bytes;  // 0 for a job that failed
   uint32_t m;
   bool b32;
+  // Record unit and detail of a COLUMN_RANGE job: the lane and the tile in walk order
+  uint8_t unit;
+  uint64_t detail;
 };
 
 // One product as the model formed it: y row, column of x and the raw bits of the value

@@ -260,6 +260,21 @@ bool load_case(const std::string &base, int lanes, int tile_entries, CaseSetup &
       job.expected_y.resize(job.y_bytes());
       model_memory.read(job.y_addr, job.expected_y.data(), job.expected_y.size());
     }
+
+    // Expect the lane and walk-order tile of a column range error, and hold the packer's plant to them
+    if (result.status == MW_ST_COLUMN_RANGE && job.expect_status == MW_ST_COLUMN_RANGE) {
+      if ((job.has_unit && job.expect_unit != result.unit) || (job.has_detail && job.expect_detail != result.detail)) {
+        error = base + ".json: job " + std::to_string(index) + " plants its column index on lane " +
+                std::to_string(job.expect_unit) + " in tile " + std::to_string(job.expect_detail) +
+                ", the model finds it on lane " + std::to_string(result.unit) + " in tile " +
+                std::to_string(result.detail);
+        return false;
+      }
+      job.has_unit = true;
+      job.expect_unit = result.unit;
+      job.has_detail = true;
+      job.expect_detail = result.detail;
+    }
     if (job.inject.empty() && !job.ecc.present && !job.hold && job.expect_status != kNoRecord &&
         result.status != job.expect_status &&
         !job.or_discarded) {

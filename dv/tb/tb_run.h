@@ -552,6 +552,17 @@ class CaseRun {
                 hex(first->burst_addr));
   }
 
+  // Cycles and nonzeros of a job that a column index stopped in the datapath
+  void check_column_range(const JobInfo &job, uint64_t cycles, uint64_t nnz, const std::string &name) {
+    if (job.lane_nnz.empty()) sim_.fail(name + ": the case gives no lane nonzero counts to bound the record");
+    uint64_t dealt = 0;
+    for (uint64_t count : job.lane_nnz) dealt += count;
+    if (cycles == 0) sim_.fail(name + ": COLUMN_RANGE record counts 0 cycles for a job that started");
+    if (nnz > dealt)
+      sim_.fail(name + ": COLUMN_RANGE record counts " + std::to_string(nnz) + " nonzeros, more than the " +
+                std::to_string(dealt) + " of its streams");
+  }
+
   // Record of a descriptor that was read with an error and never started
   void check_descriptor_error(size_t index, const uint8_t *record, const std::string &name) {
     uint64_t entry = setup_.dring_base + (index % setup_.dring_size) * MW_DESC_BYTES;
@@ -591,8 +602,9 @@ class CaseRun {
     uint16_t flags = static_cast<uint16_t>(sim_.memory.read_le(slot + MW_REC_FLAGS, 2));
     uint64_t cycles = sim_.memory.read_le(slot + MW_REC_CYCLES, 8);
     uint64_t nnz = sim_.memory.read_le(slot + MW_REC_NONZEROS, 8);
-    sim_.note(name + ": record tag " + hex(tag) + " status " + std::to_string(status) + " nnz " +
-              std::to_string(nnz) + " cycles " + std::to_string(cycles));
+    sim_.note(name + ": record tag " + hex(tag) + " status " + std::to_string(status) + " unit " +
+              std::to_string(record[MW_REC_UNIT]) + " detail " + hex(sim_.memory.read_le(slot + MW_REC_DETAIL, 8)) +
+              " nnz " + std::to_string(nnz) + " cycles " + std::to_string(cycles));
 
     // Expect tag 0 when the descriptor beat holding the tag was read with an error
     const EntryRead &entry = monitor_.entry_read(index);
@@ -611,6 +623,7 @@ class CaseRun {
     statuses_[index] = status;
     record_nnz_[index] = nnz;
     check_detail(index, status, name);
+    if (status == MW_ST_COLUMN_RANGE && status == job.expect_status) check_column_range(job, cycles, nnz, name);
     if (job.hold && status == MW_ST_TIMEOUT) {
       if (cycles < job.hold_timeout)
         sim_.fail(name + ": TIMEOUT record counts " + std::to_string(cycles) + " cycles, fewer than TIMEOUT " +
