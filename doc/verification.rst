@@ -710,6 +710,18 @@ to the design review.
      - Index equal to the width of a narrow last tile but below W
      - Corner case
      -
+   * - ``column_range_second_tile``
+     - M = 32 by N = 39 with H = W = 32, so two column tiles, the second 7
+       wide. Lane 2's first nonzero in tile 1 is set to 7. The rows hold 1
+       to 3 nonzeros (small) or 4 to 12 (large).
+     - Error status
+     -
+   * - ``column_range_row_tile``
+     - M = 96 by N = 32 with H = W = 32, so three row tiles of one column
+       tile each. Lane 1's first nonzero in tile 2 is set to 32. The rows
+       hold 1 to 3 nonzeros (small) or 4 to 12 (large).
+     - Error status
+     -
    * - ``nnz_count_high``, ``nnz_count_low``, ``rows_extra``,
        ``rows_missing``, ``length_over_width``, ``length_over_block``,
        ``empty_run_zero``, ``continuation_row_format``,
@@ -881,6 +893,17 @@ to the design review.
 ``column_range_narrow_tile`` expects ``COLUMN_RANGE`` because the
 specification bounds the index by the tile width, and the tile (r, c) covers
 only the columns below N.
+
+``column_range_second_tile`` and ``column_range_row_tile`` check that the
+record names the tile of the faulting index while the same lane's end of the
+previous tile still waits for x data. The planted job follows an OK job of
+the same shape, because as the first job after reset it does not reach that
+state. The case runs with a memory latency of 1 cycle and no backpressure
+(``"plusargs": ["+latency=fixed", "+fixed=1", "+bp=0"]``). The large build's
+rows are longer so that each of its 16 lanes has about as many nonzeros in
+the tile before the error as a lane of the small build. Whether the lane still waits for x
+at that point depends on the timing of the run, so another seed or shape, or
+a change of the RTL's timing, can leave the case without that state.
 
 The cases below check the behaviour that the decoder's double step, the
 combiner's resize and a second x load in flight must keep (design review
