@@ -107,7 +107,9 @@ as extra.
      - Record detail that a record with ``expect_status`` must carry
    * - ``expect_unit``
      - Record unit byte (the lane) that a record with ``expect_status``
-       must carry
+       must carry. For a job that expects ``COLUMN_RANGE`` the testbench
+       takes the unit and the detail from the reference model, and the case
+       fails to load when the packer's values differ.
    * - ``write_detail``
      - A ``WRITE_ERROR`` record must carry the address of the job's first
        y burst whose response was an error
@@ -349,7 +351,12 @@ no later tile reads a shifted stream.
      - Change
      - Status
    * - ``column_range``
-     - One index set to ``at`` (a number, ``width`` or ``last`` for 0xFFFF)
+     - One index set to ``at`` (a number at or beyond the tile width,
+       ``width`` or ``last`` for 0xFFFF). With ``lane`` the index is that
+       lane's ``nonzero``-th nonzero of the tile in its stream order (0 by
+       default), and without it the middle nonzero of the tile's middle
+       entry with nonzeros. The packer sets ``expect_unit`` to the lane
+       that takes the index and ``expect_detail`` to the tile in walk order.
      - ``COLUMN_RANGE``
    * - ``tile_nnz``
      - Tile table nonzero count of ``lane`` changed by ``delta``, which
@@ -434,10 +441,12 @@ lane table, walks the tiles, replays the dealing rule from the tile table
 counts and the structure streams, forms every product, applies the summation
 order, writes y into ``mem`` and returns an ``MwJobResult`` with the status and
 the number of products. It reports ``DESC_INVALID``, ``COLUMN_RANGE`` and
-``LENGTH_MISMATCH`` from the data. ``READ_ERROR``, ``WRITE_ERROR``,
-``ECC_ERROR`` and ``PRIOR_WRITE_ERROR`` come from injection, which only the
-testbench knows, so the model returns ``OK`` for those jobs. When a job
-fails, y is undefined and the model leaves it partly written.
+``LENGTH_MISMATCH`` from the data. For ``COLUMN_RANGE`` the result also holds
+the record's unit and detail: the lane that took the first index at or beyond
+the tile width and that tile's number in walk order. ``READ_ERROR``,
+``WRITE_ERROR``, ``ECC_ERROR`` and ``PRIOR_WRITE_ERROR`` come from injection,
+which only the testbench knows, so the model returns ``OK`` for those jobs.
+When a job fails, y is undefined and the model leaves it partly written.
 
 Arithmetic uses ``double`` and ``float`` with round to nearest even and no
 flushing. Every NaN result is replaced by the canonical quiet NaN after each
@@ -459,7 +468,8 @@ memory and writes a y dump::
 With ``--products FILE`` it also lists every product it forms as the job, the
 y row, the column of x and the raw bits of the value. ``mw_check.py
 --accounting`` compares that list with the CSR matrix of every job the model
-completes.
+completes. With ``--records FILE`` it writes one line per job with the job
+index, status, unit and detail in decimal.
 
 Register header
 ---------------
@@ -501,6 +511,18 @@ specification allows them after a write error:
 * ``PRIOR_WRITE_ERROR`` for a job whose predecessor's record carries
   ``WRITE_ERROR``
 * ``OK`` for a job marked ``or_discarded``, whose y is then checked in full
+
+With ``--run-model`` it also reads the model's records, and for every job
+that expects ``COLUMN_RANGE`` and gets it from the model, the model's lane
+and tile must equal the packer's ``expect_unit`` and ``expect_detail``. A
+record line that does not parse, or such a job without both keys, fails the
+case.
+
+The testbench checks the record of a ``COLUMN_RANGE`` job against the same
+lane and tile, exactly, along with the tag and flags of every record. Its
+cycle count must be above 0 and its nonzero count at most the sum of
+``lane_nnz``. The specification does not say how many nonzeros an aborted
+job multiplies, so only that bound is checked.
 
 A row is checked by one of the rules below, chosen from its inputs (the row's
 values, the x entries it uses, α, and β and y_old when β is not zero).
@@ -688,6 +710,18 @@ to the design review.
      - Index equal to the width of a narrow last tile but below W
      - Corner case
      -
+   * - ``column_range_second_tile``
+     - M = 32 by N = 39 with H = W = 32, so two column tiles, the second 7
+       wide. Lane 2's first nonzero in tile 1 is set to 7. The rows hold 1
+       to 3 nonzeros (small) or 4 to 12 (large).
+     - Error status
+     -
+   * - ``column_range_row_tile``
+     - M = 96 by N = 32 with H = W = 32, so three row tiles of one column
+       tile each. Lane 1's first nonzero in tile 2 is set to 32. The rows
+       hold 1 to 3 nonzeros (small) or 4 to 12 (large).
+     - Error status
+     -
    * - ``nnz_count_high``, ``nnz_count_low``, ``rows_extra``,
        ``rows_missing``, ``length_over_width``, ``length_over_block``,
        ``empty_run_zero``, ``continuation_row_format``,
@@ -859,6 +893,17 @@ to the design review.
 ``column_range_narrow_tile`` expects ``COLUMN_RANGE`` because the
 specification bounds the index by the tile width, and the tile (r, c) covers
 only the columns below N.
+
+``column_range_second_tile`` and ``column_range_row_tile`` check that the
+record names the tile of the faulting index while the same lane's end of the
+previous tile still waits for x data. The planted job follows an OK job of
+the same shape, because as the first job after reset it does not reach that
+state. The case runs with a memory latency of 1 cycle and no backpressure
+(``"plusargs": ["+latency=fixed", "+fixed=1", "+bp=0"]``). The large build's
+rows are longer so that each of its 16 lanes has about as many nonzeros in
+the tile before the error as a lane of the small build. Whether the lane still waits for x
+at that point depends on the timing of the run, so another seed or shape, or
+a change of the RTL's timing, can leave the case without that state.
 
 The cases below check the behaviour that the decoder's double step, the
 combiner's resize and a second x load in flight must keep (design review
