@@ -33,6 +33,7 @@ SUMMARY_LINES := '^summary [a-z0-9_]+$$' \
                  '^path clk (none|slack_ps -?[0-9.]+ depth [0-9]+)$$' \
                  '^path input (none|slack_ps -?[0-9.]+ depth [0-9]+)$$' \
                  '^path output (none|slack_ps -?[0-9.]+ depth [0-9]+)$$' \
+                 '^path rst_n (none|slack_ps -?[0-9.]+ depth [0-9]+)$$' \
                  '^gating (none|gates [0-9]+ unconstrained 0 slack_ps -?[0-9.]+)$$' \
                  '^breakdown '
 

@@ -17,16 +17,87 @@ proc through_objects {pattern} {
   return $objects
 }
 
-# Leave the reset untimed until placement has buffered its fanout, because its
-# delay before then says nothing about the layout and can hide data paths.
-set_false_path -from [get_ports -quiet rst_n]
+# Collect the reset network, the cells that rst_n reaches before it meets any
+# other signal, buffers and inverters in practice
+proc reset_network {port} {
+  set drivers [list [sta::get_port_pin $port]]
+  set cells {}
+  array set on_network {}
+  array set taken {}
+  for {set index 0} {$index < [llength $drivers]} {incr index} {
+    set driver [lindex $drivers $index]
+
+    # Mark the leaf loads of the driver's net, through every level
+    set loads {}
+    set iterator [$driver connected_pin_iterator]
+    while {[$iterator has_next]} {
+      set pin [$iterator next]
+      if {![$pin is_hierarchical] && ![$pin is_top_level_port]
+          && [get_property $pin direction] eq "input"} {
+        set on_network([get_full_name $pin]) 1
+        lappend loads $pin
+      }
+    }
+    $iterator finish
+
+    # Take a cell once every input of it lies on the network
+    foreach pin $loads {
+      set instance [$pin instance]
+      set name [get_full_name $instance]
+      if {[info exists taken($name)]} {
+        continue
+      }
+      set inputs [get_pins -of_objects $instance -filter "direction == input"]
+      set outputs [get_pins -of_objects $instance -filter "direction == output"]
+      if {[llength $outputs] == 0} {
+        continue
+      }
+      set whole 1
+      foreach input $inputs {
+        if {![info exists on_network([get_full_name $input])]} {
+          set whole 0
+          break
+        }
+      }
+      if {$whole} {
+        set taken($name) 1
+        lappend cells $instance
+        lappend drivers {*}$outputs
+      }
+    }
+  }
+  return $cells
+}
+
+# Time rst_n with an ideal network. Its fanout is buffered only in placement,
+# so the cells of the network get zero delay and zero output transition, and
+# every gate and flop that rst_n reaches is timed from the port's input delay.
+# OpenSTA ignores set_ideal_network, so the arcs are annotated one by one.
+set reset_ports [get_ports -quiet rst_n]
+set reset_cells {}
+if {[llength $reset_ports] > 0} {
+  set reset_cells [reset_network $reset_ports]
+  foreach instance $reset_cells {
+    set inputs [get_pins -of_objects $instance -filter "direction == input"]
+    foreach output [get_pins -of_objects $instance -filter "direction == output"] {
+      foreach input $inputs {
+        set_assigned_delay -cell -from $input -to $output 0
+      }
+      set_assigned_transition 0 $output
+    }
+  }
+  puts "sta: rst_n timed as an ideal network of [llength $reset_cells] cells"
+}
 
 # Flag unclocked registers, unconstrained endpoints and loops
 check_setup -verbose -no_clock -unconstrained_endpoints -loops
 
-# Report port paths apart from register paths
-group_path -name input -from [all_inputs]
+# Report port paths and reset paths apart from register paths
+group_path -name input -from [delete_from_list [all_inputs] $reset_ports]
 group_path -name output -to [all_outputs]
+if {[llength $reset_ports] > 0} {
+  group_path -name rst_n -from $reset_ports
+}
 
 puts "sta: worst path of each group"
 report_checks -path_delay max -group_path_count 1 -fields {slew cap fanout} -digits 1
@@ -126,6 +197,21 @@ proc summarize {group} {
   puts [format "path %s slack_ps %.1f depth %d" $group [expr {$slack * 1e12}] [path_depth $pins]]
   puts "  start [describe [lindex $pins 0]]"
   puts "  end [describe [lindex $pins end]]"
+}
+
+# Summarize the worst path from rst_n
+# A unit with the port and no timed path from it prints untimed, which fails
+# the summary check, because its reset paths were not timed.
+proc summarize_reset {ports} {
+  if {[llength $ports] == 0} {
+    puts "path rst_n none"
+    return
+  }
+  if {[llength [find_timing_paths -path_delay max -from $ports]] == 0} {
+    puts "path rst_n untimed"
+    return
+  }
+  summarize rst_n
 }
 
 # Summarize the worst path through each pin pattern of MW_THROUGH
@@ -265,6 +351,7 @@ puts [format "tns_ps %.1f" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
 foreach group {clk input output} {
   summarize $group
 }
+summarize_reset $reset_ports
 summarize_gates $gate_pins
 if {[info exists ::env(MW_THROUGH)]} {
   foreach pattern $::env(MW_THROUGH) {
