@@ -33,7 +33,9 @@ layout. Times are in picoseconds.
    * - ``qreq_n``
      - False path
    * - ``rst_n``
-     - False path in synthesis timing only (``syn/sta.tcl``), timed in layout
+     - Timed from its input delay like every other data port. Synthesis
+       timing (``syn/sta.tcl``) takes its buffers and inverters as ideal,
+       and layout times its buffered tree.
 
 At the top level every port delay is taken from the ideal edge of ``clk``.
 The 750 ps budgets stand for the logic outside the engine, and in a unit
@@ -62,18 +64,32 @@ takes every port delay from its ideal edge, as at the top level.
 two-flop synchronizer in ``mw_pwr``. A setup or hold check on it has no
 meaning, and hold repair would only pad it, so every path from it is false.
 
-``syn/sta.tcl`` leaves ``rst_n`` untimed in synthesis runs, because its
-fanout is buffered only during placement and its delay before then says
-nothing about the layout and can hide data paths. In synthesis runs a flop
-or output that follows the reset alone is therefore an unconstrained
-endpoint. The expected unconstrained endpoints are the first flop of the
-``qreq_n`` synchronizer, ``bready_q`` in ``mw_wr_mgr``, ``run_reg`` in
-``mw_xbuf`` and ``mw_ybuf``, the ``m_axi_rd_rready`` output of every read
-port, and ``s_credit_ready`` and ``s_lane_ready`` of ``mw_fetch``.
+``rst_n`` is synchronous and is timed like any other input, from its
+750 ps input delay. Its fanout is buffered only in placement, so synthesis
+timing treats its network as ideal. OpenSTA accepts ``set_ideal_network``
+but ignores it, so ``syn/sta.tcl`` walks the network from the port through
+every cell whose inputs all lie on it (the buffers and inverters that
+synthesis inserts) and gives those cells zero delay and zero output
+transition (``set_assigned_delay`` and ``set_assigned_transition``). Every
+gate that combines ``rst_n`` with other logic, and every flop and output
+that it reaches, is then timed from the port's input delay with no fanout
+delay. Among those gates are the unit clock gate enables of ``mw_pwr``
+(``unit_en``), the decoder's advance, the fetch's lane and credit takes and
+the combiner's order ready. ``sta.rpt`` gives the number of cells taken as
+the network.
 
-Paths are reported in three groups: from an input port (``input``), to an
-output port (``output``), and between flops and macros (``clk``). A path
-from an input to an output belongs to both port groups.
+The delay of the buffered reset tree is timed only in layout, which runs
+unit by unit. No run times the tree inside the units that are not laid out
+(see Layout results) or across the top level, so the reset paths there, the
+paths from ``rst_n`` to the clock gate enables among them, are timed only
+with the network ideal. Every path from ``qreq_n`` is false, as above, so
+the first flop of its synchronizer is timed on its reset term alone. No
+other endpoint of a unit run is expected to be unconstrained.
+
+Paths are reported in four groups: from a data input other than ``rst_n``
+(``input``), from ``rst_n`` (``rst_n``), to an output port (``output``), and
+between flops and macros (``clk``). A path from an input to an output
+belongs to its input group and to ``output``.
 
 Running synthesis
 -----------------
@@ -108,15 +124,17 @@ is ``results/asap7/<unit>/base/1_2_yosys.v``, the cells of every module are
 in ``reports/asap7/<unit>/base/synth_stat.txt`` and the full timing report
 is ``sta.rpt``. The target prints a summary with the cell and macro counts,
 WNS, TNS, the clock gating checks and the worst path of each group, given as
-its start point, end point, logic depth and slack. The depth counts the
-cells between the launching and the capturing element, buffers included.
+its start point, end point, logic depth and slack. A unit without an
+``rst_n`` port prints ``path rst_n none``. The depth counts the cells
+between the launching and the capturing element, buffers included.
 The summary ends with the cells of every instance in the first two levels of
 hierarchy that holds at least 1% of them.
 
 The target fails when OpenSTA stops early, when a summary line is missing or
-does not parse, when a gate enable is untimed, when a pattern of ``THROUGH``
-or a pair of ``BETWEEN`` (below) has no timed path, and when any slack in
-the summary is negative. You can time a netlist again without synthesis, for
+does not parse, when a unit with ``rst_n`` has no timed path from it
+(``path rst_n untimed``), when a gate enable is untimed, when a pattern of
+``THROUGH`` or a pair of ``BETWEEN`` (below) has no timed path, and when any
+slack in the summary is negative. You can time a netlist again without synthesis, for
 example after a change to ``syn/sta.tcl``, with ``make -C syn sta`` and the
 same ``BUILD``, ``UNIT``, ``BUILD_KIND``, ``PARAMS``, ``THROUGH`` and
 ``BETWEEN``. It writes over the ``sta.rpt`` of the synthesis run.
