@@ -37,11 +37,21 @@ layout. Times are in picoseconds.
        timing (``syn/sta.tcl``) takes its buffers and inverters as ideal,
        and layout times its buffered tree.
 
-At the top level every port delay is taken from the ideal edge of ``clk``.
-The 750 ps budgets stand for the logic outside the engine, and in a unit
-run they stand for the neighbouring unit, so that two units share each clock
-cycle between them. A path from an input straight to an output passes both
-budgets and has 950 ps for its logic.
+At the top level every port delay is taken from the ideal edge of ``clk``,
+and the 750 ps budgets stand for the logic outside the engine. In a unit run
+the budgets bound the unit's own port paths and nothing more. A path from a
+flop to an output may take up to 1,700 ps (the period less the uncertainty
+and the 750 ps budget), and the neighbouring unit's path from that input to
+a flop may take as much again. Two units that each meet their budgets can
+therefore still miss the clock on the path that joins them. A path from an
+input straight to an output passes both budgets and has 950 ps for its
+logic.
+
+The paths between units are bounded only by the runs that synthesize a whole
+build (Small build, whole and Large build, whole, under Results), which have
+ideal clocks and no wire delay. The run with black boxes bounds the paths
+among the units that it keeps. Layout runs unit by unit against the same
+budgets, so a layout bounds only the paths inside its own unit.
 
 In a unit run with a clock port the minimum delays are taken from the clock
 at the unit's first flop (``-reference_pin``), because inside the top level
