@@ -526,10 +526,151 @@ builds hold the RTL below.
 Units
 ~~~~~
 
-Every unit of the large build is synthesized alone with ``make synth
-UNIT=<unit>`` (the SECDED units of the y word with ``PARAMS="DATA_W 72"``).
-The port slack is that of the worst path through a port budget. The SECDED
-units have no flop, so their only paths run from an input to an output.
+Every unit of the large build is synthesized alone with ``make -C syn synth
+UNIT=<unit>`` and timed with ``make -C syn sta UNIT=<unit>`` (the SECDED
+units of the y word with ``PARAMS="DATA_W 72"``). The input and output
+slack are those of the worst path from a data input other than ``rst_n``
+and to an output, each through a 750 ps port budget. The ``rst_n`` slack is
+that of the worst path from the reset, with its network ideal (see
+Constraints). The SECDED units have no flop and no reset, so their only
+paths run from an input to an output.
+
+The runs on 9871bc7 hold the RTL of f33e452. None of them reported an
+unconstrained endpoint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - WNS (ps)
+     - Register slack (ps)
+     - Input slack (ps)
+     - Output slack (ps)
+     - ``rst_n`` slack (ps)
+     - Commit
+   * - ``mw_cmd``
+     - 32,238
+     - 0
+     - 0
+     - 1,242.0
+     - 460.0
+     - 460.0
+     - 836.1
+     - 9871bc7
+   * - ``mw_pwr``
+     - 467
+     - 0
+     - 0
+     - 2,112.3
+     - 785.9
+     - 785.9
+     - 836.1
+     - 9871bc7
+   * - ``mw_rd_mgr``
+     - 10,763
+     - 0
+     - 0
+     - 1,502.0
+     - 569.6
+     - 569.6
+     - 676.3
+     - 9871bc7
+   * - ``mw_decode``
+     - 137,679
+     - 0
+     - 0
+     - 772.2
+     - 50.5
+     - 50.5
+     - 463.6
+     - 9871bc7
+   * - ``mw_fp_mul``
+     - 26,542
+     - 0
+     - 0
+     - 997.9
+     - 1,537.8
+     - 1,600.6
+     - 1,658.3
+     - 9871bc7
+   * - ``mw_racc``
+     - 57,645
+     - 0
+     - 0
+     - 1,336.3
+     - 801.6
+     - 801.6
+     - 826.9
+     - 9871bc7
+   * - ``mw_fp_add``
+     - 5,663
+     - 0
+     - 0
+     - 1,276.1
+     - 1,537.8
+     - 1,600.6
+     - 1,658.3
+     - 9871bc7
+   * - ``mw_comb``
+     - 309,348
+     - 5
+     - 0
+     - 246.6
+     - 741.9
+     - 741.9
+     - 870.1
+     - 9871bc7
+   * - ``mw_xbuf``
+     - 370,827
+     - 384
+     - 0
+     - 911.5
+     - 223.8
+     - 291.3
+     - 542.5
+     - 9871bc7
+   * - ``mw_ybuf``
+     - 326,965
+     - 207
+     - 0
+     - 775.9
+     - 84.8
+     - 529.6
+     - 326.6
+     - 9871bc7
+   * - ``mw_wr_mgr``
+     - 10,442
+     - 0
+     - 0
+     - 1,609.7
+     - 719.7
+     - 719.7
+     - 926.6
+     - 9871bc7
+   * - ``mw_ecc_enc``, x and y word
+     - 138 and 156
+     - 0
+     - 0
+     - No flop
+     - 704.8 and 704.0
+     - 704.8 and 704.0
+     - No reset
+     - 9871bc7
+   * - ``mw_ecc_dec``, x and y word
+     - 431 and 485
+     - 0
+     - 0
+     - No flop
+     - 338.7 and 345.2
+     - 338.7 and 345.2
+     - No reset
+     - 9871bc7
+
+``mw_seq``, ``mw_lane`` and ``mw_fetch`` were last synthesized while
+``syn/sta.tcl`` still cut every path from ``rst_n``, so their rows give one
+port slack for both port groups and no ``rst_n`` slack.
 
 .. list-table::
    :header-rows: 1
@@ -541,47 +682,12 @@ units have no flop, so their only paths run from an input to an output.
      - Register slack (ps)
      - Port slack (ps)
      - Commit
-   * - ``mw_cmd``
-     - 32,238
-     - 0
-     - 0
-     - 1,242.0
-     - 460.0
-     - f33e452
-   * - ``mw_pwr``
-     - 467
-     - 0
-     - 0
-     - 2,112.3
-     - 785.9
-     - 3f31e02
    * - ``mw_seq``
      - 38,004
      - 6
      - 0
      - 1,330.2
      - 877.7
-     - 3f31e02
-   * - ``mw_fetch``
-     - 391,122
-     - 349
-     - 0
-     - 1,143.9
-     - 501.4
-     - caf3bb2
-   * - ``mw_rd_mgr``
-     - 10,763
-     - 0
-     - 0
-     - 1,502.0
-     - 569.6
-     - 3f31e02
-   * - ``mw_decode``
-     - 137,679
-     - 0
-     - 0
-     - 772.2
-     - 50.5
      - 3f31e02
    * - ``mw_lane``
      - 46,384
@@ -590,86 +696,31 @@ units have no flop, so their only paths run from an input to an output.
      - 1,045.9
      - 550.5
      - 3f31e02
-   * - ``mw_fp_mul``
-     - 26,542
+   * - ``mw_fetch``
+     - 391,122
+     - 349
      - 0
-     - 0
-     - 997.9
-     - 1,537.8
-     - 3f31e02
-   * - ``mw_racc``
-     - 57,645
-     - 0
-     - 0
-     - 1,336.3
-     - 801.6
-     - 3f31e02
-   * - ``mw_fp_add``
-     - 5,663
-     - 0
-     - 0
-     - 1,276.1
-     - 1,537.8
-     - 3f31e02
-   * - ``mw_comb``
-     - 309,348
-     - 5
-     - 0
-     - 246.6
-     - 741.9
-     - 02b2e02
-   * - ``mw_xbuf``
-     - 370,827
-     - 384
-     - 0
-     - 911.5
-     - 223.8
-     - 02b2e02
-   * - ``mw_ybuf``
-     - 326,965
-     - 207
-     - 0
-     - 775.9
-     - 84.8
-     - 3f31e02
-   * - ``mw_wr_mgr``
-     - 10,442
-     - 0
-     - 0
-     - 1,609.7
-     - 719.7
+     - 1,143.9
+     - 501.4
      - caf3bb2
-   * - ``mw_ecc_enc``, x and y word
-     - 138 and 156
-     - 0
-     - 0
-     - No flop
-     - 704.8 and 704.0
-     - 3f31e02
-   * - ``mw_ecc_dec``, x and y word
-     - 431 and 485
-     - 0
-     - 0
-     - No flop
-     - 338.7 and 345.2
-     - 3f31e02
 
-The transfer watchdog adds ``mw_cmd_wdog`` to ``mw_cmd`` and a stop input to
-``mw_fetch`` and ``mw_wr_mgr``, so these three units were synthesized again
-on caf3bb2. The other units' own files are those of 3f31e02. Of the shared
-header ``mw_defs.vh`` only the ``ID`` value and the fatal status fields
-changed, and only ``mw_cmd`` reads them. Each unit run on caf3bb2 reported
-only the expected unconstrained endpoints of Constraints.
+In ``mw_cmd`` the watchdog (``u_wdog``) takes 544 cells, the worst register
+path runs from ``u_regs/u_cnt/rd_beats_reg[7]`` through 20 cells into
+``rd_count_reg[58]``, and the worst port path runs from ``s_apb_paddr[9]``
+to ``s_apb_prdata[28]`` through 10 cells. The worst port path of
+``mw_wr_mgr`` runs from ``m_axi_wr_wready`` to ``s_rec_ready`` through 6
+cells.
 
-``mw_cmd`` was synthesized once more on f33e452, which adds the mask of a
-pending resume after a fatal stop. There the watchdog (``u_wdog``) takes 544
-cells, the worst register path runs from ``u_regs/u_cnt/rd_beats_reg[7]``
-through 20 cells into ``rd_count_reg[58]``, and the worst port path runs
-from ``s_apb_paddr[9]`` to ``s_apb_prdata[28]`` through 10 cells. The worst
-port path of ``mw_wr_mgr`` runs from ``m_axi_wr_wready`` to ``s_rec_ready``
-through 6 cells.
+Most of the worst ``rst_n`` paths end at handshake and enable terms. In
+``mw_pwr`` the reset reaches the clock gate enable ``unit_en[3]`` through 5
+cells, and the same path ends at ``m_unit_en[3]`` of ``mw_cmd``. In
+``mw_decode`` it reaches ``m_str_pop[4]`` through the stream pop logic (12
+cells), in ``mw_rd_mgr`` it reaches ``s_req_ready[3]``, and in
+``mw_wr_mgr`` it reaches ``m_axi_wr_bready``. The tightest is that of
+``mw_ybuf``, which runs from ``rst_n`` through 29 cells of the writeback's
+group issue and address increment into ``u_wb/group_addr_reg[47]``.
 
-The small build's ``mw_cmd`` is synthesized alone with ``make synth
+The small build's ``mw_cmd`` is synthesized alone with ``make -C syn synth
 UNIT=mw_cmd BUILD_KIND=small``.
 
 .. list-table::
@@ -680,47 +731,61 @@ UNIT=mw_cmd BUILD_KIND=small``.
      - Cells
      - WNS (ps)
      - Register slack (ps)
-     - Port slack (ps)
+     - Input slack (ps)
+     - Output slack (ps)
+     - ``rst_n`` slack (ps)
      - Commit
    * - ``mw_cmd``
      - Small
-     - 22,010
+     - 22,026
      - 0
-     - 1,262.9
-     - 491.2
-     - caf3bb2
+     - 1,259.5
+     - 492.3
+     - 492.3
+     - 775.5
+     - 9871bc7
 
-The run times and peak memory of the whole ``make synth`` target on
-caf3bb2, with two flow cores on a machine shared with a layout, are listed
-below.
+The run times and peak memory on 9871bc7 of the units whose synthesis took
+more than a minute are listed below. Each synthesis ran on two flow cores,
+on a machine shared with a layout. Every other unit took under a minute in
+synthesis and under 10 seconds in timing. On caf3bb2 the whole ``make synth
+UNIT=mw_fetch`` target took 1 minute 44 seconds and peaked at 1.6 GiB.
 
 .. list-table::
    :header-rows: 1
 
-   * - Make target
-     - Run time
-     - Peak memory
-   * - ``make synth UNIT=mw_cmd``
-     - 58 s
-     - 254 MiB
-   * - ``make synth UNIT=mw_cmd BUILD_KIND=small``
-     - 39 s
-     - 217 MiB
-   * - ``make synth UNIT=mw_wr_mgr``
-     - 18 s
-     - 173 MiB
-   * - ``make synth UNIT=mw_fetch``
-     - 1 min 44 s
-     - 1.6 GiB
+   * - Unit
+     - Synthesis
+     - Timing
+   * - ``mw_cmd``
+     - 1 min 15 s, 237 MiB
+     - 8 s, 261 MiB
+   * - ``mw_fp_mul``
+     - 1 min 59 s, 230 MiB
+     - 8 s, 217 MiB
+   * - ``mw_racc``
+     - 1 min 27 s, 203 MiB
+     - 11 s, 328 MiB
+   * - ``mw_decode``
+     - 3 min 45 s, 406 MiB
+     - 36 s, 680 MiB
+   * - ``mw_comb``
+     - 16 min 17 s, 636 MiB
+     - 33 s, 1.2 GiB
+   * - ``mw_ybuf``
+     - 3 min 9 s, 362 MiB
+     - 34 s, 1.2 GiB
+   * - ``mw_xbuf``
+     - 4 min 38 s, 468 MiB
+     - 40 s, 1.5 GiB
 
-The tightest port paths are those of ``mw_decode`` and ``mw_ybuf``. In the
-run of ``mw_decode`` on 1a634d7 the path ran from ``s_str_data[49]`` through
-20 cells of window and pop logic to ``m_str_pop[44]``, and in the run of
-``mw_ybuf`` on 9490dca from ``job_beta[8]`` through 33 cells of the
-writeback into ``u_wb/group_addr_reg[47]``. At the top level ``job_beta``
-and ``job_prec`` come from registers of ``mw_seq`` rather than through the
-750 ps budget, and the structure pop is timed with the fetch in the
-black-box run below.
+The tightest port paths are those of ``mw_decode`` and ``mw_ybuf``. In
+``mw_decode`` the path runs from ``s_str_data[55]`` through 20 cells of
+window and pop logic to ``m_str_pop[32]``, and in ``mw_ybuf`` from
+``job_beta[8]`` through 32 cells of the writeback into
+``u_wb/group_addr_reg[47]``. At the top level ``job_beta`` and ``job_prec``
+come from registers of ``mw_seq`` rather than through the 750 ps budget,
+and the structure pop is timed with the fetch in the black-box run below.
 
 In ``mw_fetch`` the worst input path runs from ``s_credit_valid`` through 15
 cells into ``g_port[0].g_lane[0].u_idx/credit_reg[35]``. Its first cell, the
