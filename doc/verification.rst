@@ -1762,7 +1762,8 @@ a bench are listed in ``dv/tests/cases/``.
        another while held, each fetched again after the drop
      - The small build's parameters
    * - ``test-report``
-     - The verdict of ``dv/tb/throughput_report.py``
+     - The verdicts of ``dv/tb/throughput_report.py``, and the tile shape
+       it reads from a packed case
      -
 
 The counter bench loads its start values by writing the counter registers of

@@ -19,9 +19,9 @@ PROBE = re.compile(r"EN_PROBE kind=(\w+) width=(\d+) en=(\d+) empty=(\d+) "
 CASE = re.compile(r"\+case=(\S+)")
 
 
-# Map each format of a build's throughput cases to its case, and each case to its logs
+# Map each of a build's throughput cases to its format, and each case to its logs
 def throughput_logs(definitions, build, folder):
-    expected = {definitions[name]["jobs"][0].get("fmt", "row"): name for name, definition
+    expected = {name: definition["jobs"][0].get("fmt", "row") for name, definition
                 in definitions.items() if definition["build"] == build
                 and "throughput" in definition.get("tags", [])}
     logs = defaultdict(list)
@@ -33,9 +33,17 @@ def throughput_logs(definitions, build, folder):
     return expected, logs
 
 
+# Name a run by its build, format and beta, as in "large row beta 0.5"
+def case_label(build, definition):
+    job = definition["jobs"][0]
+    beta = job.get("beta", 0.0)
+    beta_text = f"{beta:g}" if isinstance(beta, (int, float)) else str(beta)
+    return f"{build} {job.get('fmt', 'row')} beta {beta_text}"
+
+
 # Yield the label, format, case and log of every throughput case of each BUILD=FOLDER item
-# A build with no throughput cases, or a case without exactly one log, is reported as failed and
-# yielded with no log, so that the caller fails the report.
+# A build with no throughput cases, two cases of one label, or a case without exactly one log
+# is reported as failed and yielded with no log, so that the caller fails the report.
 def throughput_runs(definitions, runs, report_name):
     for item in runs:
         build, _, folder = item.partition("=")
@@ -45,8 +53,14 @@ def throughput_runs(definitions, runs, report_name):
             yield build, None, None, None
             continue
 
-        for fmt, name in sorted(expected.items()):
-            label = f"{build} {fmt}"
+        seen = set()
+        for name, fmt in sorted(expected.items(), key=lambda item: (item[1], item[0])):
+            label = case_label(build, definitions[name])
+            if label in seen:
+                print(f"{report_name} {label}: FAIL {name} has the label of another case")
+                yield label, fmt, name, None
+                continue
+            seen.add(label)
             if len(logs[name]) != 1:
                 print(f"{report_name} {label}: FAIL {len(logs[name])} logs of {name} in {folder}, expected one")
                 yield label, fmt, name, None

@@ -2,6 +2,7 @@
 # Throughput figures and cycle account of the throughput runs
 
 import argparse
+import json
 import re
 import sys
 from fractions import Fraction
@@ -11,7 +12,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "packer"))
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 from mw_pack import load_cases  # noqa: E402
-from power_report import throughput_runs  # noqa: E402
+from power_report import CASE, throughput_runs  # noqa: E402
 from run_top import KNOWN_ISSUES, TARGETS, load_known  # noqa: E402
 
 FIGURE = re.compile(r"throughput (\S+): (\d+) nonzeros in (\d+) cycles on (\d+) lanes, ([\d.]+)% of peak")
@@ -194,9 +195,36 @@ def judge(label, test, target, nnz, cycles, lanes, known):
     return met
 
 
-def report(label, test, target, record, known):
+# Read M, N, H and W of the first job from the packed case named on the log's command line
+def read_shape(path):
+    command = path.read_text().split("\n", 1)[0]
+    found = CASE.search(command)
+    if not found:
+        return None, ["the command line names no case"]
+    setup_path = Path(found.group(1) + ".json")
+    if not setup_path.is_file():
+        return None, [f"no packed case {setup_path}"]
+    jobs = json.loads(setup_path.read_text()).get("jobs", [])
+    if not jobs:
+        return None, [f"no job in {setup_path}"]
+    missing = [key for key in ("m", "n", "h", "w") if key not in jobs[0]]
+    if missing:
+        return None, [f"no {', '.join(missing)} in the first job of {setup_path}"]
+    return {key: int(jobs[0][key]) for key in ("m", "n", "h", "w")}, []
+
+
+# Describe the tiles of a job, as in "M 7123, N 16384, W 16384, H 16384 (1 row x 1 column tiles)"
+def shape_text(shape):
+    row_tiles = -(-shape["m"] // shape["h"])
+    column_tiles = -(-shape["n"] // shape["w"])
+    return (f"M {shape['m']}, N {shape['n']}, W {shape['w']}, H {shape['h']} "
+            f"({row_tiles} row x {column_tiles} column tiles)")
+
+
+def report(label, fmt, test, target, record, known):
     _, nnz, cycles, lanes, _ = record["figure"]
     nnz, cycles, lanes = int(nnz), int(cycles), int(lanes)
+    print(f"throughput {label}:   {shape_text(record['shape'])}, x tile {record['shape']['w']} entries")
     met = judge(label, test, target, nnz, cycles, lanes, known)
     if met is None:
         return False
@@ -223,7 +251,7 @@ def report(label, test, target, record, known):
     active, out_stall, order_stall, window_wait = (int(value) for value in record["decoder"])
     print(f"throughput {label}:   decoder tile active {active} cycles: halted on full lane queues {out_stall}, "
           f"on the combiner order {order_stall}, waiting for structure entries {window_wait}")
-    if label.endswith("block"):
+    if fmt == "block":
         report_comb(label, record, doorbell)
 
     # Column tiles, cycles from the doorbell
@@ -436,24 +464,46 @@ def main():
     definitions = load_cases()
     known = load_known(KNOWN_ISSUES)
     passed = True
+    summary = []
     for label, fmt, name, path in throughput_runs(definitions, args.runs, "throughput"):
         if path is None:
             passed = False
+            summary.append(f"{label}: FAIL, no log")
             continue
         target = definitions[name].get("target", TARGETS[fmt])
         print(f"throughput {label}: reading {path}", flush=True)
         record, problems = read_log(path)
         record["path"] = path
+        record["shape"], shape_problems = read_shape(path)
+        problems += shape_problems
         xload, xload_problems = read_xload(path)
         problems += xload_problems
         for problem in problems:
             print(f"throughput {label}: FAIL {problem}")
         if problems:
             passed = False
+            summary.append(f"{label}: FAIL, {len(problems)} problems in the log")
             continue
-        passed = report(label, f"throughput {name}", target, record, known) and passed
+        good = report(label, fmt, f"throughput {name}", target, record, known)
+        passed = good and passed
         report_xload(label, xload, int(record["cycles"][0]))
 
+        # Keep one line per run for the summary
+        nnz, cycles, lanes = (int(value) for value in record["figure"][1:4])
+        if cycles == 0 or lanes == 0:
+            summary.append(f"{label}: FAIL, {cycles} cycles on {lanes} lanes")
+            continue
+        if meets(nnz, cycles, lanes, target):
+            verdict = "met" if good else "met, FAIL in the cycle account"
+        else:
+            verdict = "MISS (known issue)" if f"throughput {name}" in known else "MISS"
+        summary.append(f"{label}: {cycles} cycles, {percent_text(share_of_peak(nnz, cycles, lanes))} of peak, "
+                       f"target {target:g}%: {verdict}; {shape_text(record['shape'])}")
+
+    # Print every run once more, with its tile shape
+    print("throughput: summary")
+    for line in summary:
+        print(f"throughput:   {line}")
     print("throughput: PASS" if passed else "throughput: FAIL")
     return 0 if passed else 1
 
