@@ -300,8 +300,8 @@ block-interleaved jobs keeps its name and carries the tag as well.
        products, overflow in each summation step). Columns 0 to 7 of x hold
        the special x values.
    * - ``throughput_row``
-     - 200,000 nonzeros, rows of 8 to 48 at distinct uniform columns,
-       N = min(M, tile entries), W = N rounded up to 32, H = tile entries
+     - 200,000 nonzeros, rows of 8 to 48 at distinct columns uniform over
+       one x tile, N = W = H = tile entries
    * - ``throughput_block``
      - One row of 50,000 nonzeros over N = 65,536 columns, other rows of 8
        to 48 in column tile r mod the tile count, W = half the tile entries,

@@ -132,12 +132,14 @@ def build_throughput_row(rng, recipe, prec, build):
         tail = lengths.pop()
         lengths[-1] += tail
     m = len(lengths)
-    n = min(m, tile_entries)
+
+    # Spread the columns over one whole x tile
+    n = tile_entries
     rows = []
     for length in lengths:
         columns = draw_columns(rng, length, n)
         rows.append((columns, draw_values(rng, len(columns), "uniform", prec)))
-    shape = {"h": tile_entries, "w": round_up(n, 32)}
+    shape = {"h": tile_entries, "w": tile_entries}
     return csr_from_rows(rows, m, n, FLOAT_TYPES[prec]), shape
 
 
