@@ -847,8 +847,9 @@ to the design review.
        last job after ``CNT_CLEAR``
      - Counters, SECDED
      - R7
-   * - ``throughput_row``
-     - Row-interleaved throughput matrix, binary64, α and β nonzero
+   * - ``throughput_row``, ``throughput_row_beta_zero``
+     - Row-interleaved throughput matrix, binary64, α = 1.5 with β = 0.5,
+       and the same matrix with β = 0, so that y_old is not read
      - 85% of peak
      - R1, R2, R5, R12
    * - ``throughput_block``
