@@ -417,13 +417,18 @@ def report_ends(label, record, doorbell, irq):
           f"decoder tile {first('dtile')}, lane job {first('ljob')}, lane value {first('val')}, "
           f"nonzero {first('nnz')}")
     nnz_last = events["nnz"][1]
+
+    # Give a last cycle relative to the last nonzero, or a dash for an event that never happened
+    def after_nnz(name):
+        return since(events[name][1], nnz_last)
+
     after = {name: events[name][3] for name in events}
     print(f"throughput {label}:   end, last cycle after the last nonzero: product "
-          f"{events['prod'][1] - nnz_last}, row update {events['upd'][1] - nnz_last}, combiner "
-          f"{events['comb'][1] - nnz_last}, y_old request {events['yold_req'][1] - nnz_last}, writeback burst "
-          f"{events['wb'][1] - nnz_last}, write beat {events['wbd'][1] - nnz_last}, write response "
-          f"{events['b'][1] - nnz_last}, record {events['rec'][1] - nnz_last}, record response "
-          f"{events['rec_b'][1] - nnz_last}, interrupt {irq - nnz_last}")
+          f"{after_nnz('prod')}, row update {after_nnz('upd')}, combiner "
+          f"{after_nnz('comb')}, y_old request {after_nnz('yold_req')}, writeback burst "
+          f"{after_nnz('wb')}, write beat {after_nnz('wbd')}, write response "
+          f"{after_nnz('b')}, record {after_nnz('rec')}, record response "
+          f"{after_nnz('rec_b')}, interrupt {irq - nnz_last}")
     print(f"throughput {label}:   end, work after the last nonzero: {after['upd']} row updates, "
           f"{after['comb']} combined rows, {after['yold_req']} y_old requests, {after['wb']} of "
           f"{events['wb'][2]} writeback bursts, {after['wbd']} of {events['wbd'][2]} write beats; first "
