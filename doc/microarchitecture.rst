@@ -2249,10 +2249,11 @@ multiplier tag stages of the lane count as empty when an abort has dropped
 the result they carry.
 
 ``make power`` runs the throughput cases of both builds, reads the probe lines
-of each run with ``dv/tb/power_report.py`` and prints, per build and format,
-the share of datapath enable-cycles with no valid operand (target below 3%)
-and the number of cycles from the last rise of the engine idle probe to the
-last high cycle of any datapath or unit clock enable, which the interface
+of each run with ``dv/tb/power_report.py`` and prints, per run (named by
+build, format and β), the share of datapath enable-cycles with no valid
+operand (target below 3%) and the number of cycles from the last rise of the
+engine idle probe to the last high cycle of any datapath or unit clock
+enable, which the interface
 specification limits in its section Power. It also names the three banks
 with the most empty cycles. The report fails when a target is missed, a probe
 kind (``datapath``, ``clock`` or ``idle``) is missing, a probe line does not

@@ -1348,9 +1348,11 @@ Throughput
 ``make throughput`` runs the throughput cases of both builds and formats and
 then ``dv/tb/throughput_report.py``. Throughput is the nonzeros divided by
 the cycles from the doorbell write to the interrupt and by the lane count,
-with a fixed 200-cycle memory latency and no backpressure. The report fails
-when a figure misses its target, and it prints a miss that is listed in
-``dv/tests/known_issues.txt`` as a known issue.
+with a fixed 200-cycle memory latency and no backpressure. The report names
+each run by build, format and β (``large row beta 0.5``), prints M, N, W and
+H of its case with the figure, and ends with one summary line per run. It
+fails when a figure misses its target, and it prints a miss that is listed
+in ``dv/tests/known_issues.txt`` as a known issue.
 
 The testbench and the report judge a figure from whole numbers, 100 times
 the nonzeros against the target times the cycles and the lanes, and print
@@ -1358,6 +1360,53 @@ the share rounded down to hundredths. A run of 62,527 cycles in the small
 build is 79.965% of peak and prints as 79.96%, a miss. ``make test-report``,
 part of ``make test``, checks the report's verdicts on figures exactly at,
 just below and just above both targets.
+
+Both benchmarks are binary64 jobs of 200,000 nonzeros with α = 1.5, packed
+by the ``throughput_row`` and ``throughput_block`` recipes. The row
+benchmark runs with β = 0.5 and with β = 0 on the same matrix, and the block
+benchmark with β = 0.5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Row benchmark
+     - Block benchmark
+   * - Row lengths
+     - 8 to 48 nonzeros
+     - 8 to 48 nonzeros, and one row of 50,000
+   * - Columns
+     - Distinct, uniform over the x tile
+     - Distinct, uniform over column tile ``r mod 8`` (large) or ``r mod
+       32`` (small) for row ``r``, and over N for the wide row
+   * - M, large and small
+     - 7,123 and 7,156
+     - 5,346 and 5,339
+   * - N
+     - ``TILE_ENTRIES`` (16,384 and 4,096)
+     - 65,536
+   * - W
+     - ``TILE_ENTRIES`` (16,384 and 4,096)
+     - ``TILE_ENTRIES / 2`` (8,192 and 2,048)
+   * - H
+     - ``TILE_ENTRIES`` (16,384 and 4,096)
+     - ``TILE_ENTRIES`` (16,384 and 4,096)
+   * - Tiles, large
+     - 1 row tile, 1 column tile
+     - 1 row tile, 8 column tiles
+   * - Tiles, small
+     - 2 row tiles, 1 column tile
+     - 2 row tiles, 32 column tiles
+   * - β
+     - 0.5 and 0
+     - 0.5
+   * - Seeds, large and small
+     - 401 and 402
+     - 403 and 404
+
+In every run the memory returns the first beat of a read burst 200 cycles
+after its AR handshake and the write response 200 cycles after the burst's
+address and last beat are both in, and it applies no backpressure.
 
 The block-interleaved benchmark has 8 column tiles and one row tile in the
 large build, and 32 column tiles and two row tiles in the small build. Row
@@ -1369,49 +1418,71 @@ so each of its column tiles has about 280 nonzeros per lane.
 A cycle count belongs to the RTL. The harness gives its own Verilator
 context the seed of ``+seed`` and the reset mode of ``+rand_reset``, and
 ``+verilator+seed+N`` and ``+verilator+rand+reset+2`` set only Verilator's
-default context and change nothing. On commit 37a4229 each block case took
-the same number of cycles in three runs with ``+seed`` 1, 2 and 3 at
-``+rand_reset=2``, so one run gives the figure.
+default context and change nothing. Each block case on commit 37a4229, and
+both large row cases on e2993bb, took the same number of cycles in three
+runs with ``+seed`` 1, 2 and 3 at ``+rand_reset=2``, so one run gives the
+figure.
 
 Measured throughput
 ~~~~~~~~~~~~~~~~~~~
 
-Every row comes from ``make throughput`` on caf3bb2, which carries the
-transfer watchdog. The whole target, with both harness builds, took
-7 minutes 7 seconds at ``TB_JOBS=2``.
+Every row comes from ``make throughput TB_JOBS=2`` on e2993bb, whose RTL is
+that of 16f571e. The six runs took 33 seconds with both harnesses already
+built. Both large row runs miss the 85% target, which allows at most 14,705
+cycles, by 8 cycles, and they are listed as known issues. The y of every run
+matched the reference check.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Large, row
-     - Large, block
-     - Small, row
-     - Small, block
-   * - Cycles, doorbell to interrupt
-     - 14,131
-     - 15,380
-     - 51,818
-     - 58,826
-   * - Share of peak, with the target
-     - 88.45% (85%)
-     - 81.27% (80%)
-     - 96.49% (85%)
-     - 84.99% (80%)
-   * - Last nonzero to interrupt
+   * - Run
+     - Cycles, doorbell to interrupt
+     - Share of peak, with the target
+     - Doorbell to first nonzero
+     - Last nonzero to interrupt
+     - Write beats left at the last nonzero
+     - Decoder halted on the combiner order
+   * - Large, row, β = 0.5
+     - 14,713
+     - 84.95% (85%)
+     - 1,683
      - 494
-     - 876
-     - 491
-     - 905
-   * - Write beats left at the last nonzero
      - 19 of 1,781
+     - 0
+   * - Large, row, β = 0
+     - 14,713
+     - 84.95% (85%)
+     - 1,683
+     - 494
+     - 19 of 1,781
+     - 0
+   * - Large, block, β = 0.5
+     - 15,380
+     - 81.27% (80%)
+     - 1,171
+     - 876
      - 311 of 1,337
-     - 10 of 1,789
-     - 246 of 1,335
-   * - Decoder halted on the combiner order
-     - 0
      - 2,277
+   * - Small, row, β = 0.5
+     - 51,818
+     - 96.49% (85%)
+     - 1,220
+     - 491
+     - 10 of 1,789
      - 0
+   * - Small, row, β = 0
+     - 51,759
+     - 96.60% (85%)
+     - 1,161
+     - 491
+     - 10 of 1,789
+     - 0
+   * - Small, block, β = 0.5
+     - 58,826
+     - 84.99% (80%)
+     - 994
+     - 905
+     - 246 of 1,335
      - 0
 
 Cycle account
@@ -1471,12 +1542,39 @@ The first three frontier classes are taken in order from the frontier's
 judgement and the last three in order from the issue conditions, so a cycle
 can count once in each group.
 
+Where the row runs spend time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once the first nonzero is taken, the row runs are bound by the lanes' own
+work. In the large run every lane takes its 12,500 nonzeros in the 12,537
+cycles from the first nonzero (cycle 1,683 from the doorbell) to the last,
+so the 1,683 cycles before that span and the 494 after it decide the
+figure. The lane counters count the wait for the first tile as empty-stream
+stalls (1,475 cycles per lane).
+
+The large run's single column tile holds all 16,384 x entries, and the
+decoder opens it only when the whole load is done. The job starts at cycle
+211 and the load is requested at 435. Its bank writes run from cycle 641 to
+1,667, at the x buffer's rate of one write per bank per cycle (16 entries,
+or 4 of the 8 ports' beats). The read ports are 41% busy before the first
+tile, so the load is bound by the bank writes and not by read bandwidth. The
+decoder opens the tile at cycle 1,671 and the first nonzero follows at
+1,683. After the last nonzero, 19 write beats drain and the last write
+response, the record and its response take about 400 cycles.
+
+β makes no difference to the large run. Its 224 y_old reads (1,781 beats)
+are served while the ports are 65% busy in the row tile, and they do not
+delay the x load, which is held by the bank writes. In the small run the
+first load of 4,096 entries shares the two ports with the first y_old reads,
+so with β = 0 it is done 64 cycles earlier and the run takes 59 fewer
+cycles. Both row tiles of the small run use the one x load.
+
 Where the block runs spend time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The row runs are bound by the lanes' own work. In the block format the start
-of the job, the hand-over of column tiles, the combiner and the end of the
-job each cost time, and the design meets 80% through the measures below.
+In the block format the start of the job, the hand-over of column tiles, the
+combiner and the end of the job each cost time, and the design meets 80%
+through the measures below.
 
 The decoder's replay serves every tied lane and the lanes due one unit later
 in the same cycle, so on blocks of eight it advances about two units of
