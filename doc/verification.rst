@@ -302,8 +302,8 @@ block-interleaved jobs keeps its name and carries the tag as well.
        products, overflow in each summation step). Columns 0 to 7 of x hold
        the special x values.
    * - ``throughput_row``
-     - 200,000 nonzeros, rows of 8 to 48 at distinct uniform columns,
-       N = min(M, tile entries), W = N rounded up to 32, H = tile entries
+     - 200,000 nonzeros, rows of 8 to 48 at distinct columns uniform over
+       one x tile, N = W = H = tile entries
    * - ``throughput_block``
      - One row of 50,000 nonzeros over N = 65,536 columns, other rows of 8
        to 48 in column tile r mod the tile count, W = half the tile entries,
@@ -881,8 +881,9 @@ to the design review.
        last job after ``CNT_CLEAR``
      - Counters, SECDED
      - R7
-   * - ``throughput_row``
-     - Row-interleaved throughput matrix, binary64, α and β nonzero
+   * - ``throughput_row``, ``throughput_row_beta_zero``
+     - Row-interleaved throughput matrix, binary64, α = 1.5 with β = 0.5,
+       and the same matrix with β = 0, so that y_old is not read
      - 85% of peak
      - R1, R2, R5, R12
    * - ``throughput_block``
@@ -1807,7 +1808,8 @@ a bench are listed in ``dv/tests/cases/``.
        another while held, each fetched again after the drop
      - The small build's parameters
    * - ``test-report``
-     - The verdict of ``dv/tb/throughput_report.py``
+     - The verdicts of ``dv/tb/throughput_report.py``, and the tile shape
+       it reads from a packed case
      -
 
 The counter bench loads its start values by writing the counter registers of
