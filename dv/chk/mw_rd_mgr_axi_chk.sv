@@ -18,7 +18,8 @@ module mw_rd_mgr_axi_chk #(
     input logic [ 3:0] arqos,
     input logic        rvalid,
     input logic        rready,
-    input logic        rlast
+    input logic        rlast,
+    input logic [31:0] axi_attr
 );
 
   // Count the bursts between AR and the last R beat
@@ -56,6 +57,16 @@ module mw_rd_mgr_axi_chk #(
     end
   end
 
+  // Keep axi_attr of the cycle before, and whether an AR was left waiting
+  logic [31:0] attr_q;
+  logic ar_pend_q;
+
+  always_ff @(posedge clk) begin
+    attr_q <= axi_attr;
+    if (!rst_n) ar_pend_q <= 1'b0;
+    else ar_pend_q <= arvalid && !arready;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -79,6 +90,19 @@ module mw_rd_mgr_axi_chk #(
   assert property (arvalid && arready |-> outstanding < OUTSTANDING)
   else $error("mw_rd_mgr_axi_chk %m: burst issued with %0d outstanding", outstanding);
 
+  // Check each new AR against axi_attr of the cycle before it appears, in which the burst was loaded
+  a_attr :
+  assert property (arvalid && !ar_pend_q |->
+      arcache == attr_q[3:0] && arprot == attr_q[10:8] && arqos == attr_q[19:16])
+  else
+    $error(
+        "mw_rd_mgr_axi_chk %m: AR attributes %h %h %h differ from axi_attr %h of the cycle before",
+        arcache,
+        arprot,
+        arqos,
+        attr_q
+    );
+
   // Check that RREADY falls only to make the beats of a burst ended early
   a_r_ready :
   assert property (rready == (hold_left == 0))
@@ -94,20 +118,21 @@ endmodule
 bind mw_rd_mgr mw_rd_mgr_axi_chk #(
     .OUTSTANDING(OUTSTANDING)
 ) u_mw_rd_mgr_axi_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .arvalid(m_axi_rd_arvalid),
-    .arready(m_axi_rd_arready),
-    .araddr (m_axi_rd_araddr),
-    .arlen  (m_axi_rd_arlen),
-    .arsize (m_axi_rd_arsize),
-    .arburst(m_axi_rd_arburst),
-    .arid   (m_axi_rd_arid),
-    .arcache(m_axi_rd_arcache),
-    .arprot (m_axi_rd_arprot),
-    .arlock (m_axi_rd_arlock),
-    .arqos  (m_axi_rd_arqos),
-    .rvalid (m_axi_rd_rvalid),
-    .rready (m_axi_rd_rready),
-    .rlast  (m_axi_rd_rlast)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .arvalid (m_axi_rd_arvalid),
+    .arready (m_axi_rd_arready),
+    .araddr  (m_axi_rd_araddr),
+    .arlen   (m_axi_rd_arlen),
+    .arsize  (m_axi_rd_arsize),
+    .arburst (m_axi_rd_arburst),
+    .arid    (m_axi_rd_arid),
+    .arcache (m_axi_rd_arcache),
+    .arprot  (m_axi_rd_arprot),
+    .arlock  (m_axi_rd_arlock),
+    .arqos   (m_axi_rd_arqos),
+    .rvalid  (m_axi_rd_rvalid),
+    .rready  (m_axi_rd_rready),
+    .rlast   (m_axi_rd_rlast),
+    .axi_attr(axi_attr)
 );

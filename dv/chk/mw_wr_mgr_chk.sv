@@ -141,10 +141,12 @@ module mw_wr_mgr_chk #(
   logic rec_b_exp_q;  // model: record response pulse expected
   logic rec_berr_exp_q;
   int unsigned rec_b_q;
+  logic [31:0] attr_q;  // axi_attr of the cycle before
 
   assign aw_new = m_axi_wr_awvalid && !aw_pend_q;
 
   always @(posedge clk) begin
+    attr_q <= axi_attr;
     if (!rst_n) begin
       n_aw_new  <= 0;
       n_aw      <= 0;
@@ -173,11 +175,20 @@ module mw_wr_mgr_chk #(
       if (aw_new) begin
         kinds.push_back({!wb_take_q, wb_slot_q});
         addrs.push_back(m_axi_wr_awaddr);
+        // Compare with axi_attr of the cycle before the AW appears, because the burst copies it in the
+        // cycle it is loaded, and an AXI_ATTR write in that cycle lands one edge later.
         if (wb_take_q) begin
           a_attr :
-          assert (m_axi_wr_awcache == axi_attr[7:4] && m_axi_wr_awprot == axi_attr[14:12] &&
-                  m_axi_wr_awqos == axi_attr[23:20])
-          else $error("mw_wr_mgr_chk %m: AW attributes differ from axi_attr");
+          assert (m_axi_wr_awcache == attr_q[7:4] && m_axi_wr_awprot == attr_q[14:12] &&
+                  m_axi_wr_awqos == attr_q[23:20])
+          else
+            $error(
+                "mw_wr_mgr_chk %m: AW attributes %h %h %h differ from axi_attr %h of the cycle before",
+                m_axi_wr_awcache,
+                m_axi_wr_awprot,
+                m_axi_wr_awqos,
+                attr_q
+            );
         end
       end
       rec_b_exp_q    <= 1'b0;
