@@ -128,6 +128,10 @@ def plan(suite, build, definitions, chosen, seed):
             runs.append(Run(f"sleep {name}", name, ["+mode=sleep", "+latency=random", "+bp=1", f"+seed={seed}"]
                             + extra, True))
             continue
+        if "attr" in tags:
+            runs.append(Run(f"attr {name}", name, ["+mode=attr", "+latency=random", "+bp=1", f"+seed={seed}"]
+                            + extra, True))
+            continue
         if "counters" in tags:
             runs.append(Run(f"counters {name}", name, ["+mode=counters", "+latency=random", "+bp=1",
                                                        f"+seed={seed}"] + extra, True))

@@ -35,7 +35,10 @@ void AxiMemory::reset() {
     port.early_last = false;
     port.ar_fired = false;
     port.last_ar = AxiAddress();
+    port.after_attr = 0;
   }
+  attr_writes_.clear();
+  writes_after_attr_ = 0;
   write_addresses_.clear();
   write_beats_.clear();
   write_responses_.clear();
@@ -159,14 +162,13 @@ size_t AxiMemory::outstanding() const {
 }
 
 // Check the burst rules the engine promises
-void AxiMemory::check_address(const char *channel, int port, const AxiAddress &address,
+void AxiMemory::check_address(const char *channel, int port, const AxiAddress &address, uint64_t rise,
                               uint64_t cycle) {
   std::ostringstream where;
   where << channel << " port " << port << " addr 0x" << std::hex << address.addr << std::dec
         << " len " << address.len << " cycle " << cycle << ": ";
   bool read = channel[0] == 'A' && channel[1] == 'R';
   uint32_t fields = read ? MW_ATTR(~0U, 0, ~0U, 0, ~0U, 0) : MW_ATTR(0, ~0U, 0, ~0U, 0, ~0U);
-  uint32_t expected = config_.expect_attr & fields;
   uint32_t issued = read ? MW_ATTR(address.cache, 0, address.prot, 0, address.qos, 0)
                          : MW_ATTR(0, address.cache, 0, address.prot, 0, address.qos);
 
@@ -178,8 +180,38 @@ void AxiMemory::check_address(const char *channel, int port, const AxiAddress &a
   if (address.addr >> 48) fail(where.str() + "address above bit 47");
   if (address.id != 0) fail(where.str() + "ID is not 0");
   if (address.lock != 0) fail(where.str() + "lock is set");
-  if (issued != expected)
-    fail(where.str() + "cache, prot or qos differ from AXI_ATTR");
+  if (!attr_allowed(issued, fields, rise))
+    fail(where.str() + "cache, prot or qos differ from AXI_ATTR, valid rose in cycle " + std::to_string(rise));
+
+  // Count the bursts that had to carry the last written value
+  if (attr_writes_.empty() || attr_writes_.back().cycle + 1 >= rise) return;
+  if (read)
+    ports_[port].after_attr++;
+  else
+    writes_after_attr_++;
+}
+
+// Allow the value of the cycle before valid rose, and also that of a write whose access phase is that
+// cycle, because the burst was loaded in that phase and can still carry the old value
+bool AxiMemory::attr_allowed(uint32_t issued, uint32_t fields, uint64_t rise) const {
+  uint32_t before = MW_ATTR_RESET;
+  for (const auto &write : attr_writes_) {
+    if (write.cycle + 1 < rise) before = write.value;
+    else if (write.cycle + 1 == rise && issued == (write.value & fields)) return true;
+  }
+  return issued == (before & fields);
+}
+
+void AxiMemory::note_attr_write(uint32_t wdata, uint32_t strb, uint64_t cycle) {
+  AttrWrite write;
+  write.value = attr_writes_.empty() ? MW_ATTR_RESET : attr_writes_.back().value;
+  for (int lane = 0; lane < 4; lane++) {
+    uint32_t mask = 0xFFU << (8 * lane);
+    if ((strb >> lane) & 1U) write.value = (write.value & ~mask) | (wdata & mask);
+  }
+  write.value &= MW_ATTR(~0U, ~0U, ~0U, ~0U, ~0U, ~0U);
+  write.cycle = cycle;
+  attr_writes_.push_back(write);
 }
 
 // Present the next read beat of a port
@@ -228,6 +260,9 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
     return;
   }
 
+  bool gate_open = gate_open_;
+  gate_open_ = false;
+
   // Read ports
   for (int p = 0; p < read_ports_; p++) {
     ReadPort &port = ports_[p];
@@ -235,6 +270,7 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
                          port.bursts.size() < 64;
     if (hold_ar_block_ && p == hold_.port && !hold_.released) port.drive.arready = false;
     if (frozen_ && p == 0) port.drive.arready = false;
+    if (gated_ && p == gate_port_) port.drive.arready = gate_open;
     if (!port.presenting) {
       port.drive.rvalid = false;
       bool gap = config_.backpressure && chance(config_.gap_percent);
@@ -254,6 +290,7 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
   write_drive_.wready = (!config_.backpressure || chance(config_.ready_percent)) &&
                         write_beats_.size() < 64;
   if (hold_aw_block_ && !hold_.released) write_drive_.awready = false;
+  if (gated_ && gate_port_ == kGateWrite) write_drive_.awready = gate_open;
   bool open = open_write_;
   open_write_ = false;
   if (frozen_) {
@@ -319,7 +356,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
     port.last_ar = ar;
 
     if (ar.valid && port.drive.arready) {
-      check_address("AR", p, ar, cycle);
+      check_address("AR", p, ar, port.ar_valid_since, cycle);
       ReadBurst burst;
       burst.ar = ar;
       burst.ready_cycle = cycle + latency();
@@ -337,6 +374,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
       }
       accept_read_hold(p, burst, cycle);
       port.bursts.push_back(burst);
+      port.bursts_taken++;
       read_bursts_++;
       last_handshake_ = cycle;
       port.last_event = cycle;
@@ -389,7 +427,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
   aw_waiting_ = aw.valid && !write_drive_.awready;
   last_aw_ = aw;
   if (aw.valid && write_drive_.awready) {
-    check_address("AW", 0, aw, cycle);
+    check_address("AW", 0, aw, aw_valid_since_, cycle);
     write_addresses_.emplace_back(aw, cycle);
     accept_write_hold(aw, cycle);
     aw_beats_total_ += aw.len + 1;

@@ -126,7 +126,6 @@ struct AxiConfig {
   uint64_t slow_write_bytes = 0;
   unsigned slow_write_extra = 0;
   std::vector<SlowRegion> slow_reads;
-  uint32_t expect_attr = MW_ATTR_RESET;
 };
 
 // Events reported to the monitors
@@ -192,6 +191,23 @@ class AxiMemory {
             hold_.kind == HoldKind::kWriteData);
   }
 
+  // Follow AXI_ATTR through the APB writes that complete, with the cycle of each access phase
+  void note_attr_write(uint32_t wdata, uint32_t strb, uint64_t cycle);
+
+  // Bursts whose valid rose after the cycle that follows the last AXI_ATTR write, per read port and on
+  // the write port
+  uint64_t reads_after_attr(int port) const { return ports_[port].after_attr; }
+  uint64_t writes_after_attr() const { return writes_after_attr_; }
+
+  // Keep awready (kGateWrite) or the arready of one read port low, except in a cycle opened on request
+  static const int kGateWrite = -1;
+  void gate_address(int port) {
+    gate_port_ = port;
+    gated_ = true;
+  }
+  void open_gate_once() { gate_open_ = true; }
+  void ungate_address() { gated_ = false; }
+
   // See the valid outputs of the coming cycle before the ready inputs are driven
   void preview(const std::vector<AxiReadPortOut> &read_out, const AxiWritePortOut &write_out, uint64_t cycle);
 
@@ -206,6 +222,7 @@ class AxiMemory {
 
   size_t outstanding() const;
   uint64_t read_bursts() const { return read_bursts_; }
+  uint64_t read_bursts(int port) const { return ports_[port].bursts_taken; }
   uint64_t read_beats() const { return read_beats_; }
   uint64_t write_beats() const { return write_beats_total_; }
   uint64_t last_handshake() const { return last_handshake_; }
@@ -233,6 +250,13 @@ class AxiMemory {
     bool presenting = false;
     bool early_last = false;
     int rready_low_left = 0;
+    uint64_t bursts_taken = 0;
+    uint64_t after_attr = 0;
+  };
+
+  struct AttrWrite {
+    uint32_t value = 0;
+    uint64_t cycle = 0;
   };
 
   struct WriteBurst {
@@ -245,7 +269,8 @@ class AxiMemory {
   unsigned latency();
   bool chance(unsigned percent);
   void fail(const std::string &message);
-  void check_address(const char *channel, int port, const AxiAddress &address, uint64_t cycle);
+  void check_address(const char *channel, int port, const AxiAddress &address, uint64_t rise, uint64_t cycle);
+  bool attr_allowed(uint32_t issued, uint32_t fields, uint64_t rise) const;
   void prepare_beat(ReadPort &port);
   void match_writes(uint64_t cycle);
   bool covers_hold(const AxiAddress &address) const;
@@ -296,6 +321,11 @@ class AxiMemory {
   uint64_t write_addresses_taken_ = 0;
   bool frozen_ = false;
   bool open_write_ = false;
+  std::vector<AttrWrite> attr_writes_;
+  uint64_t writes_after_attr_ = 0;
+  int gate_port_ = kGateWrite;
+  bool gated_ = false;
+  bool gate_open_ = false;
 };
 
 #endif

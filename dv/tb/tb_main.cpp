@@ -19,7 +19,7 @@ namespace {
 
 const char *kUsage =
     "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|ecc_regs|qchan|lost|delay|rewrite|\n"
-    "  sleep|sleep_write|qidle|reset_idle|counters|cnt_regs] [+sleep=0|1] [+bound=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
+    "  sleep|sleep_write|qidle|reset_idle|counters|cnt_regs|attr] [+sleep=0|1] [+bound=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
     "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+grace=CYCLES]\n"
     "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2]\n";
 
@@ -1256,6 +1256,105 @@ void test_counter_registers(const Options &options) {
   }
 }
 
+// AXI_ATTR race: an address waits with ready low, and an AXI_ATTR write has its access phase in the one
+// cycle with ready high, in which the next burst is loaded behind the accepted one
+struct AttrRace {
+  std::string name;
+  int port;
+  uint32_t value;
+};
+
+// Cycles the held address waits, so that the next burst is ready behind it
+const uint64_t kAttrHoldCycles = 100;
+
+// Bursts a read port takes before it is held
+const uint64_t kAttrReadsBefore = 16;
+
+const AxiAddress &gated_address(const Sim &sim, int port) {
+  return port == AxiMemory::kGateWrite ? sim.write_out.aw : sim.read_out[port].ar;
+}
+
+void race_attr(const Options &options, const CaseSetup &setup, const AttrRace &race, uint32_t salt) {
+  auto sim = fresh_sim(options, &setup, salt);
+  bool read = race.port != AxiMemory::kGateWrite;
+  uint32_t fields = read ? MW_ATTR(~0U, 0, ~0U, 0, ~0U, 0) : MW_ATTR(0, ~0U, 0, ~0U, 0, ~0U);
+  uint32_t old_value = sim->read(MW_REG_AXI_ATTR);
+  CaseRun run(*sim, setup, options);
+
+  // Let a read port carry stream bursts before holding it
+  // A read port held from the start can have its streams held behind the job's first x load, and then
+  // nothing is loaded behind the held burst.
+  run.start();
+  if (read && !wait_for(*sim, [&]() { return sim->axi.read_bursts(race.port) >= kAttrReadsBefore; }, 200000))
+    sim->fail("fewer than " + std::to_string(kAttrReadsBefore) + " bursts on " + race.name + " within 200000 cycles");
+
+  // Hold the next address of the channel, from the cycle after the last one taken
+  sim->axi.gate_address(race.port);
+  sim->step();
+  if (!wait_for(*sim, [&]() { return gated_address(*sim, race.port).valid; }, 200000))
+    sim->fail("no " + race.name + " address within 200000 cycles");
+  const AxiAddress waiting = gated_address(*sim, race.port);
+  if (!read && !setup.jobs[0].y_contains(waiting.addr))
+    sim->fail("the first AW at " + hex(waiting.addr) + " is not a y burst of job 0");
+  sim->note(race.name + " at " + hex(waiting.addr) + " held with ready low");
+  sim->steps(kAttrHoldCycles);
+
+  // Raise ready in the access phase of the AXI_ATTR write only
+  sim->note("writing AXI_ATTR " + hex(race.value) + " over " + hex(old_value));
+  sim->apb_start(true, MW_REG_AXI_ATTR, race.value);
+  sim->step();
+  uint64_t access = sim->cycle();
+  sim->axi.open_gate_once();
+  sim->step();
+  if (!sim->apb_last().done || sim->apb_last().end_cycle != access)
+    sim->fail("the AXI_ATTR write did not complete in cycle " + std::to_string(access));
+  if (!gated_address(*sim, race.port).valid || !gated_address(*sim, race.port).same_payload(waiting))
+    sim->fail("the held " + race.name + " address changed before cycle " + std::to_string(access));
+
+  // Judge the burst presented in the next cycle
+  sim->step();
+  const AxiAddress next = gated_address(*sim, race.port);
+  if (!next.valid)
+    sim->fail("no " + race.name + " address in cycle " + std::to_string(access + 1) + ", so no burst was loaded in the "
+              "access phase");
+  if (!read && !setup.jobs[0].y_contains(next.addr))
+    sim->fail("the AW at " + hex(next.addr) + " in cycle " + std::to_string(access + 1) + " is not a y burst of job 0");
+  uint32_t issued = read ? MW_ATTR(next.cache, 0, next.prot, 0, next.qos, 0)
+                         : MW_ATTR(0, next.cache, 0, next.prot, 0, next.qos);
+  const char *carried = issued == (old_value & fields) ? "old" : issued == (race.value & fields) ? "new" : nullptr;
+  if (carried == nullptr)
+    sim->fail(race.name + " at " + hex(next.addr) + " in cycle " + std::to_string(access + 1) + " carries " +
+              hex(issued) + ", neither the old nor the new AXI_ATTR");
+  sim->note(race.name + " at " + hex(next.addr) + " in cycle " + std::to_string(access + 1) + " carries the " + carried +
+            " attributes");
+  sim->axi.ungate_address();
+
+  run.finish();
+  run.write_dump(dump_path(options, setup));
+  uint32_t now = sim->read(MW_REG_AXI_ATTR);
+  if (now != race.value) sim->fail("AXI_ATTR reads " + hex(now) + " after the run, expected " + hex(race.value));
+
+  // Every port must have carried bursts that only the new value allows
+  std::string counts = "AW " + std::to_string(sim->axi.writes_after_attr());
+  if (sim->axi.writes_after_attr() == 0) sim->fail("no AW after the AXI_ATTR write to check");
+  for (int p = 0; p < Sim::kReadPorts; p++) {
+    counts += ", AR port " + std::to_string(p) + " " + std::to_string(sim->axi.reads_after_attr(p));
+    if (sim->axi.reads_after_attr(p) == 0) sim->fail("no AR on port " + std::to_string(p) + " after the AXI_ATTR write to check");
+  }
+  sim->note("bursts checked against the new AXI_ATTR: " + counts);
+}
+
+// Race an AXI_ATTR write with an accepted y write burst, then with an accepted read burst of the last port
+void test_attr(const Options &options, const CaseSetup &setup) {
+  if (setup.jobs.size() < 2) throw TestFailure{setup.name + " needs a second job to read after the races"};
+  const AttrRace races[] = {
+      {"AW", AxiMemory::kGateWrite, MW_ATTR(0x9, 0xA, 0x5, 0x6, 0xC, 0xD)},
+      {"AR port " + std::to_string(Sim::kReadPorts - 1), Sim::kReadPorts - 1, MW_ATTR(0xE, 0x7, 0x3, 0x2, 0x6, 0x9)},
+  };
+  uint32_t salt = 30;
+  for (const auto &race : races) race_attr(options, setup, race, salt++);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1327,6 +1426,8 @@ int main(int argc, char **argv) {
         run_test(name, [&]() { test_reset_idle(options, setup); });
       } else if (options.mode == "counters") {
         run_test(name, [&]() { test_counters(options, setup); });
+      } else if (options.mode == "attr") {
+        run_test(name, [&]() { test_attr(options, setup); });
       } else {
         std::fprintf(stderr, "unknown mode %s\n%s", options.mode.c_str(), kUsage);
         return 2;

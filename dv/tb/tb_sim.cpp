@@ -179,6 +179,8 @@ void Sim::step() {
       }
       irq_enable_ &= kIrqBits;
     }
+    if (done.write && !done.slverr && (done.addr & ~3U) == MW_REG_AXI_ATTR)
+      axi.note_attr_write(done.wdata, done.strb, cycle_);
     if (apb_queued_active_ && apb_queued_.done) apb_queued_.done(done);
   }
 
