@@ -199,7 +199,7 @@ A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
 name is unique across the files. A case gives ``build``, ``seed``, optional
 ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
 ``resume``, ``block``, ``sleep``, ``sleep_write``, ``power``, ``counters``,
-``gate``, ``stall``, ``regress``), an optional ``reset_reads`` (the read bursts a
+``attr``, ``gate``, ``stall``, ``regress``), an optional ``reset_reads`` (the read bursts a
 ``reset`` or ``reset_idle`` run waits for before it asserts ``rst_n``, 4 by
 default) and a
 list of ``jobs``. The seed of job ``i`` is
@@ -847,6 +847,12 @@ to the design review.
        last job after ``CNT_CLEAR``
      - Counters, SECDED
      - R7
+   * - ``attr_race``
+     - Two jobs over several row and column tiles, for the ``attr`` run, in
+       which an ``AXI_ATTR`` write meets the acceptance of the first y burst
+       and, in a second run, of a read burst of the last read port
+     - AXI attributes
+     -
    * - ``throughput_row``
      - Row-interleaved throughput matrix, binary64, α and β nonzero
      - 85% of peak
@@ -859,6 +865,31 @@ to the design review.
 ``column_range_narrow_tile`` expects ``COLUMN_RANGE`` because the
 specification bounds the index by the tile width, and the tile (r, c) covers
 only the columns below N.
+
+The memory model checks the cache, protection and QoS values of every burst
+as it is accepted, against ``AXI_ATTR`` as written over APB. A burst whose
+valid rises in the cycle after the access phase of an ``AXI_ATTR`` write can
+carry the old or the new values, and a burst whose valid rises later must
+carry the new ones. A burst presented in the cycle after the one before it
+was accepted counts as a rise. The bound checkers hold each manager to the
+cycle in which it loads a burst. ``a_attr`` of ``mw_wr_mgr_chk`` compares
+every y write burst, and ``a_attr`` of ``mw_rd_mgr_axi_chk`` every read
+burst, with ``axi_attr`` of the cycle before its valid rises. Record writes
+are checked by the memory model only.
+
+The ``attr`` run of ``attr_race`` makes that race on purpose. The testbench
+holds ``awready`` low from the start, so that the first y burst of job 0
+waits. After 100 cycles it writes new values to every field of
+``AXI_ATTR`` with the access phase in cycle c, and raises ``awready`` in
+cycle c only. The waiting burst is accepted in cycle c, and the run fails
+unless the next y burst is presented in cycle c+1 with either the old or
+the new values. A second run does the same with ``arready`` of the last read
+port, held once that port has taken 16 bursts. A port held from the start
+can have its stream requests held behind the first x load, and then no
+burst is loaded behind the waiting one. Each run then completes both jobs
+with every check of a plain run, reads the new value back from ``AXI_ATTR``
+and fails unless the write port and every read port issued at least one
+burst that only the new value allows.
 
 The cases below check the behaviour that the decoder's double step, the
 combiner's resize and a second x load in flight must keep (design review
@@ -1868,6 +1899,9 @@ runs marked below also use random backpressure.
    * - Tagged ``sleep_write``, ``sleep`` or ``counters``
      - ``sleep_write <case>``, ``sleep <case>`` or ``counters <case>`` (with
        backpressure), each with a full checked run of the case
+   * - Tagged ``attr``
+     - ``attr <case>`` (with backpressure), two full checked runs of the
+       case, each with one ``AXI_ATTR`` race
    * - Any other case
      - ``run <case>`` (with backpressure, and the harness settings of its
        seed for a random regression case)
