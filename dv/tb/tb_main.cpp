@@ -21,7 +21,7 @@ const char *kUsage =
     "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|ecc_regs|qchan|lost|delay|rewrite|\n"
     "  sleep|sleep_write|qidle|reset_idle|counters|cnt_regs] [+sleep=0|1] [+bound=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
     "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+grace=CYCLES]\n"
-    "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2]\n";
+    "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2] [+issued_pairs=COUNT]\n";
 
 int log2_of(uint64_t value) {
   int result = 0;
@@ -71,6 +71,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.spec_bound = value != "0";
     } else if (key == "target") {
       options.target = std::stod(value);
+    } else if (key == "issued_pairs") {
+      // Read by the y buffer checker, which fails the run at its end on fewer back-to-back row tiles
     } else if (key == "help") {
       std::fputs(kUsage, stdout);
       return false;
@@ -1260,6 +1262,7 @@ void test_counter_registers(const Options &options) {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
+  Sim::set_command_line(argc, argv);
   Options options;
   if (!parse_options(argc, argv, options)) return 2;
 

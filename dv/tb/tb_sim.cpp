@@ -12,6 +12,7 @@ Sim::Sim(const AxiConfig &axi_config, uint32_t seed, int rand_reset)
       context_(new VerilatedContext),
       read_out(kReadPorts) {
   context_->fatalOnError(false);
+  if (arg_values_ != nullptr) context_->commandArgs(arg_count_, arg_values_);
   context_->randReset(rand_reset);
   context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
   top_.reset(new Vmw_spmv_top(context_.get(), "top"));

@@ -51,6 +51,12 @@ class Sim {
   Sim(const AxiConfig &axi_config, uint32_t seed, int rand_reset = 2);
   ~Sim();
 
+  // Give every model's own context the command line, so that the checkers can read plusargs
+  static void set_command_line(int count, char **values) {
+    arg_count_ = count;
+    arg_values_ = values;
+  }
+
   static const int kLanes = TB_LANES;
   static const int kReadPorts = TB_RD_PORTS;
   static const int kTileEntries = TB_TILE_ENTRIES;
@@ -101,6 +107,9 @@ class Sim {
   void drive_inputs();
   void sample_outputs();
   void start_queued();
+
+  static inline int arg_count_ = 0;
+  static inline char **arg_values_ = nullptr;
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmw_spmv_top> top_;
