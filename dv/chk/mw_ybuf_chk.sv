@@ -15,6 +15,7 @@ module mw_ybuf_chk #(
     input logic                       s_ytile_ready,
     input logic [      `MW_ROW_W-1:0] s_ytile_rows,
     input logic [      `MW_DIM_W-1:0] s_ytile_cols,
+    input logic [ `MW_AXI_ADDR_W-1:0] s_ytile_addr,
     input logic                       m_ytile_issued,
     input logic [          LANES-1:0] s_upd_valid,
     input logic [          LANES-1:0] s_upd_ready,
@@ -42,6 +43,7 @@ module mw_ybuf_chk #(
     input logic [ `MW_AXI_DATA_W-1:0] m_wbd_data,
     input logic [ `MW_AXI_STRB_W-1:0] m_wbd_strb,
     input logic                       m_wbd_last,
+    input logic                       job_prec,
     input logic                       abort,
     input logic                       idle,
     input logic                       tile_active_reg,
@@ -250,10 +252,97 @@ module mw_ybuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || abort) scrub |-> !s_ytile_ready)
   else $error("mw_ybuf_chk %m: row tile taken before the sweep after an uncorrectable word");
 
-  // Issued pulses once per row tile
+  // Follow every row tile from its handshake through its last burst to its issued pulse
+  // The ring of last bytes has room for 16 row tiles, one more than the sequencer lets out.
+  localparam int AW = `MW_AXI_ADDR_W;
+  localparam int TILE_RING = 16;
+
+  logic [AW-1:0] tile_last_byte   [TILE_RING];
+  int            tiles_taken;
+  int            tiles_written;
+  int            tiles_issued;
+  logic          tile_take;
+  logic [AW-1:0] tile_bytes;
+  logic [AW-1:0] oldest_last_byte;
+  logic [AW-1:0] burst_end;
+  logic          last_burst_take;
+
+  always_comb begin
+    tile_take = s_ytile_valid && s_ytile_ready && !abort;
+    tile_bytes = AW'(s_ytile_rows) << (job_prec == `MW_PREC_B32 ? 2 : 3);
+    oldest_last_byte = tile_last_byte[tiles_written%TILE_RING];
+    burst_end = m_wb_addr + AW'((int'(m_wb_len) + 1) * 32);
+    last_burst_take = m_wb_valid && m_wb_ready && tiles_written < tiles_taken &&
+        oldest_last_byte >= m_wb_addr && oldest_last_byte < burst_end;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      tiles_taken   <= 0;
+      tiles_written <= 0;
+      tiles_issued  <= 0;
+    end else begin
+      if (tile_take) tile_last_byte[tiles_taken%TILE_RING] <= s_ytile_addr + tile_bytes - 1'b1;
+      tiles_taken   <= tiles_taken + int'(tile_take);
+      tiles_written <= tiles_written + int'(last_burst_take);
+      tiles_issued  <= tiles_issued + int'(m_ytile_issued);
+    end
+  end
+
+  a_tile_ring :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      tile_take |-> tiles_taken - tiles_written < TILE_RING)
+  else $error("mw_ybuf_chk %m: more than %0d row tiles without their last burst", TILE_RING - 1);
+
+  // One issued pulse per row tile, each after the last burst of its own row tile
   a_issued_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ytile_issued |=> !m_ytile_issued)
-  else $error("mw_ybuf_chk %m: row tile issued longer than one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      m_ytile_issued |-> tiles_issued < tiles_taken)
+  else
+    $error(
+        "mw_ybuf_chk %m: row tile issued with none pending, %0d taken and %0d issued",
+        tiles_taken,
+        tiles_issued
+    );
+  a_issued_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      m_ytile_issued |-> tiles_issued < tiles_written + int'(last_burst_take))
+  else
+    $error(
+        "mw_ybuf_chk %m: row tile issued before its last burst, %0d written and %0d issued",
+        tiles_written + int'(last_burst_take),
+        tiles_issued
+    );
+
+  // Count row tiles issued in the cycle after another
+  logic issued_reg;
+  int   issued_pairs;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_reg   <= 1'b0;
+      issued_pairs <= 0;
+    end else begin
+      issued_reg   <= m_ytile_issued;
+      issued_pairs <= issued_pairs + int'(m_ytile_issued && issued_reg);
+    end
+  end
+
+  c_issued_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) m_ytile_issued && issued_reg);
+
+  // Fail a run that asks for more back-to-back row tiles than it saw
+  // A case gives +issued_pairs=N so that it cannot stop exercising the condition unnoticed.
+  int issued_pairs_wanted;
+
+  final begin
+    if ($value$plusargs("issued_pairs=%d", issued_pairs_wanted)) begin
+      $display("mw_ybuf_chk %m: %0d row tiles issued in the cycle after another, %0d wanted",
+               issued_pairs, issued_pairs_wanted);
+      if (issued_pairs < issued_pairs_wanted)
+        $display("FAIL mw_ybuf_chk %m: fewer row tiles issued back to back than wanted");
+    end
+  end
 
   // Row tiles fit the buffer
   a_ytile_range :
@@ -409,6 +498,7 @@ bind mw_ybuf mw_ybuf_chk #(
     .s_ytile_ready   (s_ytile_ready),
     .s_ytile_rows    (s_ytile_rows),
     .s_ytile_cols    (s_ytile_cols),
+    .s_ytile_addr    (s_ytile_addr),
     .m_ytile_issued  (m_ytile_issued),
     .s_upd_valid     (s_upd_valid),
     .s_upd_ready     (s_upd_ready),
@@ -436,6 +526,7 @@ bind mw_ybuf mw_ybuf_chk #(
     .m_wbd_data      (m_wbd_data),
     .m_wbd_strb      (m_wbd_strb),
     .m_wbd_last      (m_wbd_last),
+    .job_prec        (job_prec),
     .abort           (abort),
     .idle            (idle),
     .tile_active_reg (tile_active_reg),
