@@ -201,7 +201,8 @@ ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
 ``resume``, ``block``, ``sleep``, ``sleep_write``, ``power``, ``counters``,
 ``gate``, ``stall``, ``regress``), an optional ``reset_reads`` (the read bursts a
 ``reset`` or ``reset_idle`` run waits for before it asserts ``rst_n``, 4 by
-default) and a
+default), optional ``plusargs`` (harness options that the top-level runner
+appends to the plain run, after its own) and a
 list of ``jobs``. The seed of job ``i`` is
 ``(seed, i)``, so editing one job leaves the others unchanged. A job with
 ``repeat`` set to k stands for k copies of itself, each with its own seed.
@@ -1284,6 +1285,40 @@ and ``HALTED`` clears after the stop.
 tagged ``watch`` of one build, for the mutant rows. The cases also run in the
 CI suite.
 
+The cases in ``dv/tests/cases/issued.json`` hold write responses to make the
+y buffer issue row tiles in consecutive cycles. Each holds the B of the first
+y burst of its only job for 3,500 cycles with ``TIMEOUT`` 0, so no watch
+runs, and every later response waits behind it. The job has many short row
+tiles, each written back as one burst, and it runs without backpressure at a
+fixed latency of 50 cycles (``+bp=0 +latency=fixed +fixed=50``). While the
+responses are held, the write manager reaches its 32 outstanding writes and
+the y buffer's burst queue fills with the last bursts of several row tiles.
+After the release the responses come in consecutive cycles with ``awready``
+and ``wready`` high, so the write manager takes the queued bursts back to
+back and ``m_ytile_issued`` is high in consecutive cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Job
+   * - ``issued_back_to_back``
+     - binary64, 80 row tiles of 32 rows (8 beats) and a last one of 28 rows
+       (7 beats)
+   * - ``issued_back_to_back_b32``
+     - binary32, 100 row tiles of 32 rows (4 beats) and a last one of 24 rows
+       (3 beats)
+
+``mw_ybuf_chk`` follows each row tile from its handshake to the handshake of
+the burst that holds its last byte. Every ``m_ytile_issued`` pulse must
+belong to a row tile that has been taken and not yet issued, and that row
+tile's last burst must have been taken by the write manager in that cycle or
+earlier. The checker also counts the cycles in which ``m_ytile_issued`` is
+high in the cycle after another, and with ``+issued_pairs=N`` a run fails at
+its end when it counted fewer than N. Both cases give ``+issued_pairs=1``.
+y and the record are checked as in any run. The cases are not tagged
+``watch``.
+
 Power and counters
 ~~~~~~~~~~~~~~~~~~
 
@@ -1869,8 +1904,8 @@ runs marked below also use random backpressure.
      - ``sleep_write <case>``, ``sleep <case>`` or ``counters <case>`` (with
        backpressure), each with a full checked run of the case
    * - Any other case
-     - ``run <case>`` (with backpressure, and the harness settings of its
-       seed for a random regression case)
+     - ``run <case>`` (with backpressure, and then the case's ``plusargs``,
+       such as the harness settings of a random regression case's seed)
    * - Tagged ``resume``, not a regression case
      - ``qchan <case>`` as well
    * - Tagged ``stall``, not a regression case
