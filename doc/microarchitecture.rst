@@ -429,7 +429,15 @@ room reserved, so the lane table and the first tile entries arrive in about
 one memory round trip; the descriptor client keeps one. Lane ``l`` is served
 by port ``l / 2``. Port 0 also carries descriptors and
 tables. x loads and y_old reads are cut into 256-byte chunks dealt round robin
-over all ports. Binary32 values are delivered in the low 32 bits.
+over all ports. Binary32 values are delivered in the low 32 bits. An x load
+from entry 0 of more than ``TILE_ENTRIES/2`` entries is cut as two parts, the
+entries below ``TILE_ENTRIES/2`` and those from it up, and the dealer takes a
+chunk of each part in turn until one is used up. Neighbouring ports then
+return beats of different halves, which the x buffer writes in the same
+cycle. The part not being cut waits in its own registers (``xo_addr_reg``,
+``xo_left_reg``, ``xo_entry_reg``) and is swapped with the current part on
+every chunk, so the chunk size is computed from the current part's registers
+alone.
 
 Each read manager serves the descriptor and table clients first and the
 others round robin. In the cycle after ``lanes_idle`` is high, the x load
@@ -1087,10 +1095,11 @@ the other half, so a beat is the waiting load's exactly when the top bit of
 its entry equals that of the waiting load's base.
 
 Beats of several ports are accepted in one cycle when they write different
-banks. A beat is accepted when every bank it writes has room in its write
-FIFO in every replica and no beat offered by a port ranked above it writes
-one of those banks. The ranking rotates by one port in every cycle in which a
-beat is offered, so every port's beats get their turn. A held beat takes no
+banks or different halves. The half of a beat is the top bit of its entry. A
+beat is accepted when every bank it writes has room in that half's write
+FIFO in every replica and no beat of the same half offered by a port ranked
+above it writes one of those banks. The ranking rotates by one port in every
+cycle in which a beat is offered, so every port's beats get their turn. A held beat takes no
 part in the ranking, so it never holds back a beat of the running load on
 another port. The running load is done when every entry is counted, no
 beat is in the accept register and the write FIFOs and write command
@@ -1110,16 +1119,20 @@ The read data goes to each of those requests, so a column that every lane
 reads costs one bank read per cycle and does not serialize the lanes. A
 16-slot reorder buffer per lane returns the data in request order.
 
-A load write waits in a two-word FIFO per bank. The FIFO's output is encoded
-with ``mw_ecc_enc`` and written to every replica. A bank has a read command
-register and a write command register, and each of its 256-row macro slices
-takes whichever of the two addresses it (``mw_xbuf_bank``). The write is
-issued in any cycle in which no request of the bank, granted or not,
-addresses the slice of the FIFO's head word. The two halves of the buffer lie
-in different slices, so a load into one half goes on at one write per bank
-per cycle while the lanes read the other half, and the lanes lose no grant to
-it. The test is taken over the requests rather than the grant, to keep the
-arbiter out of the FIFO's pop path.
+A bank has one write path per half, each with a two-word FIFO, an
+``mw_ecc_enc`` encoder and a write command register, and every replica has
+its own copy of them. The two halves of the buffer lie in different slices,
+so a bank takes one write into each half in the same cycle. A bank also has
+a read command register, and each of its 256-row macro slices takes the read
+or the write of its own half, whichever addresses it (``mw_xbuf_bank``). A
+write is issued in any cycle in which no request of the bank, granted or
+not, addresses the slice of its FIFO's head word, so the lanes lose no grant
+to it. A load into one half therefore goes on at one write per bank per
+cycle while the lanes read the other half, and a load into both halves is
+written at up to two words per bank per cycle. The test is taken over the
+requests rather than the grant, to keep the arbiter out of the FIFO's pop
+path. In a build whose banks have one slice the buffer has a single write
+path per bank.
 
 A read granted in cycle 0 is returned in cycle 5 at the earliest.
 
@@ -1205,6 +1218,10 @@ waiting load's slice must be awake and the other slice of its half asleep.
 ``mw_xbuf_chk`` models the outstanding loads as a queue of two and asserts
 that a second load writes the other half, that a beat of the waiting load is
 never accepted and that a slice of a waiting or running load never sleeps.
+Its replica and bank checkers assert that a write FIFO is never pushed while
+full and takes only words of its own half, that a slice gets at most one
+command in a cycle, that every write path stays in the slices of its half
+and that no write reaches a sleeping slice.
 
 mw_ybuf
 ~~~~~~~
@@ -1686,6 +1703,16 @@ and a RAM macro's contents are not counted.
      - 15
      - 15
      - ``xl_busy_reg``
+   * - ``mw_fetch``
+     - x part waiting to be cut, address and count (``xo_addr_reg``, ``xo_left_reg``)
+     - 58
+     - 58
+     - reset
+   * - ``mw_fetch``
+     - x part waiting to be cut, entry (``xo_entry_reg``)
+     - 15
+     - 15
+     - ``xo_valid_reg``
    * - ``mw_fetch_stream``
      - request size (``req_beats_reg``, ``req_part_reg``)
      - 60
@@ -1761,7 +1788,7 @@ The geometry, beta, walk counters and column flags of the sequencer are reset
 because the walk, the x load and the write-back compare them in every cycle
 and mask the result with a valid bit only afterwards. The same holds for the
 burst sizing registers (``lane_ptr_reg``, ``xl_addr_reg``, ``xl_left_reg``,
-``yl_addr_reg``, ``yl_left_reg``, ``req_beats_reg``, ``req_part_reg``), whose
+``xo_addr_reg``, ``xo_left_reg``, ``yl_addr_reg``, ``yl_left_reg``, ``req_beats_reg``, ``req_part_reg``), whose
 values enter the next state of a busy flag or a credit counter. The divider
 quotient is reset because ``cols_valid_reg`` sets itself after reset, before
 the first job, and ``cols_reg`` then holds a known value. The status of

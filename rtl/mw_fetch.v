@@ -5,10 +5,7 @@
 module mw_fetch #(
     parameter integer LANES        = `MW_LARGE_LANES,
     parameter integer RD_PORTS     = `MW_LARGE_RD_PORTS,
-    // Taken for a uniform build interface
-    /* verilator lint_off UNUSEDPARAM */
     parameter integer TILE_ENTRIES = `MW_LARGE_TILE
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire clk,
     input wire rst_n,
@@ -527,9 +524,29 @@ module mw_fetch #(
   endgenerate
 
   // Cut x loads into 256-byte chunks
+  // A load from entry 0 past the middle of the tile is dealt as two parts,
+  // one chunk of each in turn, so that neighbouring ports return beats of
+  // different halves and the x buffer writes both halves at once. The part
+  // not being cut waits in the other registers and is swapped in on each
+  // chunk, so the chunk size logic sees only the current part.
+  localparam integer HALF_INT = TILE_ENTRIES / 2;
+  localparam [ENTRY_W-1:0] HALF = HALF_INT[ENTRY_W-1:0];
+  localparam integer HALF_B64_INT = HALF_INT / 4;
+  localparam integer HALF_B32_INT = HALF_INT / 8;
+  localparam [BEAT_ADDR_W-1:0] HALF_B64_BEATS = {
+    {(BEAT_ADDR_W - ENTRY_W) {1'b0}}, HALF_B64_INT[ENTRY_W-1:0]
+  };
+  localparam [BEAT_ADDR_W-1:0] HALF_B32_BEATS = {
+    {(BEAT_ADDR_W - ENTRY_W) {1'b0}}, HALF_B32_INT[ENTRY_W-1:0]
+  };
+
   reg [BEAT_ADDR_W-1:0] xl_addr_reg;
   reg [ENTRY_W:0] xl_left_reg;
   reg [ENTRY_W-1:0] xl_entry_reg;
+  reg [BEAT_ADDR_W-1:0] xo_addr_reg;
+  reg [ENTRY_W:0] xo_left_reg;
+  reg [ENTRY_W-1:0] xo_entry_reg;
+  reg xo_valid_reg;
   reg [PORT_W-1:0] xl_port_reg;
 
   wire [2:0] epb_log = narrow ? 3'd3 : 3'd2;
@@ -541,6 +558,16 @@ module mw_fetch #(
   wire [3:0] xl_beats = narrow ? xl_round[6:3] : xl_round[5:2];
   wire xl_push = xl_busy_reg && xch_ready[xl_port_reg];
   wire xl_take = s_xload_valid && s_xload_ready && !abort;
+  wire xl_last = (xl_left_reg == {{(ENTRY_W - 6) {1'b0}}, xl_entries});
+
+  // Split a load from entry 0 that passes the middle of the tile
+  wire xl_split = (s_xload_base == {ENTRY_W{1'b0}}) && (s_xload_count > HALF);
+  wire [BEAT_ADDR_W-1:0] xl_half_beats = narrow ? HALF_B32_BEATS : HALF_B64_BEATS;
+
+  // Advance the current part by the chunk just dealt
+  wire [BEAT_ADDR_W-1:0] xl_addr_step = xl_addr_reg + {{(BEAT_ADDR_W - 4) {1'b0}}, xl_beats};
+  wire [ENTRY_W:0] xl_left_step = xl_left_reg - {{(ENTRY_W - 6) {1'b0}}, xl_entries};
+  wire [ENTRY_W-1:0] xl_entry_step = xl_entry_reg + {{(ENTRY_W - 7) {1'b0}}, xl_entries};
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -549,8 +576,19 @@ module mw_fetch #(
     end else if (xl_take) begin
       xl_busy_reg <= (s_xload_count != {ENTRY_W{1'b0}});
     end else if (xl_push) begin
-      xl_busy_reg <= (xl_left_reg != {{(ENTRY_W - 6) {1'b0}}, xl_entries});
+      xl_busy_reg <= !xl_last || xo_valid_reg;
       xl_port_reg <= (xl_port_reg == LAST_PORT) ? {PORT_W{1'b0}} : xl_port_reg + 1'b1;
+    end
+  end
+
+  // Track the part waiting to be cut
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      xo_valid_reg <= 1'b0;
+    end else if (xl_take) begin
+      xo_valid_reg <= xl_split;
+    end else if (xl_push) begin
+      xo_valid_reg <= xo_valid_reg && !xl_last;
     end
   end
 
@@ -560,18 +598,36 @@ module mw_fetch #(
     if (!rst_n) begin
       xl_addr_reg <= {BEAT_ADDR_W{1'b0}};
       xl_left_reg <= {(ENTRY_W + 1) {1'b0}};
+      xo_addr_reg <= {BEAT_ADDR_W{1'b0}};
+      xo_left_reg <= {(ENTRY_W + 1) {1'b0}};
     end else if (xl_take) begin
       xl_addr_reg <= s_xload_addr[`MW_AXI_ADDR_W-1:5];
-      xl_left_reg <= {1'b0, s_xload_count};
+      xl_left_reg <= xl_split ? {1'b0, HALF} : {1'b0, s_xload_count};
+      if (xl_split) begin
+        xo_addr_reg <= s_xload_addr[`MW_AXI_ADDR_W-1:5] + xl_half_beats;
+        xo_left_reg <= {1'b0, s_xload_count} - {1'b0, HALF};
+      end
+    end else if (xl_push && xo_valid_reg) begin
+      xl_addr_reg <= xo_addr_reg;
+      xl_left_reg <= xo_left_reg;
+      xo_addr_reg <= xl_addr_step;
+      xo_left_reg <= xl_left_step;
     end else if (xl_push) begin
-      xl_addr_reg <= xl_addr_reg + {{(BEAT_ADDR_W - 4) {1'b0}}, xl_beats};
-      xl_left_reg <= xl_left_reg - {{(ENTRY_W - 6) {1'b0}}, xl_entries};
+      xl_addr_reg <= xl_addr_step;
+      xl_left_reg <= xl_left_step;
     end
   end
 
   always @(posedge clk) begin
-    if (xl_take) xl_entry_reg <= s_xload_base;
-    else if (xl_push) xl_entry_reg <= xl_entry_reg + {{(ENTRY_W - 7) {1'b0}}, xl_entries};
+    if (xl_take) begin
+      xl_entry_reg <= s_xload_base;
+      if (xl_split) xo_entry_reg <= HALF;
+    end else if (xl_push && xo_valid_reg) begin
+      xl_entry_reg <= xo_entry_reg;
+      xo_entry_reg <= xl_entry_step;
+    end else if (xl_push) begin
+      xl_entry_reg <= xl_entry_step;
+    end
   end
 
   assign s_xload_ready = rst_n && (!xl_busy_reg || abort);

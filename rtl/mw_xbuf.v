@@ -62,6 +62,8 @@ module mw_xbuf #(
   localparam X_SLICES = (BANK_ROWS > SLICE_ROWS) ? BANK_ROWS / SLICE_ROWS : 1;
   localparam SLICE_SPAN = TILE_ENTRIES / X_SLICES;
   localparam HALF = TILE_ENTRIES / 2;
+  localparam HALVES = (X_SLICES > 1) ? 2 : 1;
+  localparam PATHS = HALVES * X_BANKS;
   localparam XW = `MW_XADDR_W;
   localparam BEAT_W = `MW_AXI_DATA_W;
   localparam B32_W = 32;
@@ -87,53 +89,55 @@ module mw_xbuf #(
   assign run = run_reg && rst_n;
 
   // Load state
-  reg                           load_active_reg;
-  reg  [       `MW_XADDR_W-1:0] load_count_reg;
-  reg  [       `MW_XADDR_W-1:0] load_base_reg;
-  reg  [       `MW_XADDR_W-1:0] load_written_reg;
-  reg                           wait_valid_reg;
-  reg  [       `MW_XADDR_W-1:0] wait_count_reg;
-  reg  [       `MW_XADDR_W-1:0] wait_base_reg;
-  reg  [             SUM_W-1:0] beat_sum_reg;
-  reg  [            PORT_W-1:0] port_pointer_reg;
+  reg                         load_active_reg;
+  reg  [     `MW_XADDR_W-1:0] load_count_reg;
+  reg  [     `MW_XADDR_W-1:0] load_base_reg;
+  reg  [     `MW_XADDR_W-1:0] load_written_reg;
+  reg                         wait_valid_reg;
+  reg  [     `MW_XADDR_W-1:0] wait_count_reg;
+  reg  [     `MW_XADDR_W-1:0] wait_base_reg;
+  reg  [           SUM_W-1:0] beat_sum_reg;
+  reg  [          PORT_W-1:0] port_pointer_reg;
 
   // Map each beat onto banks
-  reg  [           ENTRY_W-1:0] beat_start       [0:RD_PORTS-1];
-  reg  [           X_BANKS-1:0] beat_mask        [0:RD_PORTS-1];
-  reg  [     X_BANKS*ROW_W-1:0] beat_row         [0:RD_PORTS-1];
-  reg  [  X_BANKS*`MW_FP_W-1:0] beat_value       [0:RD_PORTS-1];
-  reg  [            BEAT_W-1:0] beat_turned;
-  reg  [        ARRANGED_W-1:0] beat_word;
-  reg  [                   2:0] turn;
-  reg  [           X_BANKS-1:0] higher_mask      [0:RD_PORTS-1];
-  reg  [          RD_PORTS-1:0] beat_held;
-  reg  [          RD_PORTS-1:0] beat_accept;
-  reg  [           X_BANKS-1:0] load_push;
-  reg  [     X_BANKS*ROW_W-1:0] load_row;
-  reg  [  X_BANKS*`MW_FP_W-1:0] load_data;
-  reg  [             SUM_W-1:0] beat_sum;
-  reg  [            BANK_W-1:0] offset;
-  reg  [            PORT_W-1:0] rank_p;
-  reg  [            PORT_W-1:0] rank_q;
+  reg  [         ENTRY_W-1:0] beat_start       [0:RD_PORTS-1];
+  reg  [         X_BANKS-1:0] beat_mask        [0:RD_PORTS-1];
+  reg  [   X_BANKS*ROW_W-1:0] beat_row         [0:RD_PORTS-1];
+  reg  [X_BANKS*`MW_FP_W-1:0] beat_value       [0:RD_PORTS-1];
+  reg  [          BEAT_W-1:0] beat_turned;
+  reg  [      ARRANGED_W-1:0] beat_word;
+  reg  [                 2:0] turn;
+  reg  [         X_BANKS-1:0] higher_mask      [0:RD_PORTS-1];
+  reg  [        RD_PORTS-1:0] beat_held;
+  reg  [        RD_PORTS-1:0] beat_half;
+  reg  [         X_BANKS-1:0] half_room        [0:RD_PORTS-1];
+  reg  [        RD_PORTS-1:0] beat_accept;
+  reg  [           PATHS-1:0] load_push;
+  reg  [     PATHS*ROW_W-1:0] load_row;
+  reg  [  PATHS*`MW_FP_W-1:0] load_data;
+  reg  [           SUM_W-1:0] beat_sum;
+  reg  [          BANK_W-1:0] offset;
+  reg  [          PORT_W-1:0] rank_p;
+  reg  [          PORT_W-1:0] rank_q;
 
-  reg  [           X_BANKS-1:0] beat_hit         [0:RD_PORTS-1];
-  reg  [           X_BANKS-1:0] load_inject;
-  wire [           X_BANKS-1:0] load_room_all;
-  wire [X_REPLICAS*X_BANKS-1:0] load_room;
-  wire [        X_REPLICAS-1:0] load_empty;
-  wire [        X_REPLICAS-1:0] replica_busy;
-  wire [         ECC_BANKS-1:0] ecc_corrected;
-  wire [         ECC_BANKS-1:0] ecc_bad;
-  wire [   ECC_BANKS*ROW_W-1:0] ecc_row;
+  reg  [         X_BANKS-1:0] beat_hit         [0:RD_PORTS-1];
+  reg  [           PATHS-1:0] load_inject;
+  wire [           PATHS-1:0] load_room_all;
+  wire [X_REPLICAS*PATHS-1:0] load_room;
+  wire [      X_REPLICAS-1:0] load_empty;
+  wire [      X_REPLICAS-1:0] replica_busy;
+  wire [       ECC_BANKS-1:0] ecc_corrected;
+  wire [       ECC_BANKS-1:0] ecc_bad;
+  wire [ ECC_BANKS*ROW_W-1:0] ecc_row;
 
   // Register the injection request
-  reg  [                   1:0] inject_mode_reg;
-  reg                           inject_wait_reg;
-  reg  [     `MW_ECC_BIT_W-1:0] inject_bit0_reg;
-  reg  [     `MW_ECC_BIT_W-1:0] inject_bit1_reg;
-  reg  [       `MW_XADDR_W-1:0] inject_entry_reg;
-  reg  [           X_BANKS-1:0] inject_bank;
-  wire                          inject_armed;
+  reg  [                 1:0] inject_mode_reg;
+  reg                         inject_wait_reg;
+  reg  [   `MW_ECC_BIT_W-1:0] inject_bit0_reg;
+  reg  [   `MW_ECC_BIT_W-1:0] inject_bit1_reg;
+  reg  [     `MW_XADDR_W-1:0] inject_entry_reg;
+  reg  [         X_BANKS-1:0] inject_bank;
+  wire                        inject_armed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -237,18 +241,33 @@ module mw_xbuf #(
     end
   end
 
-  // Accept beats whose banks are free of higher-priority beats
+  // Find the half of each beat
+  // Each bank has a write FIFO per half, so beats of different halves never
+  // compete for a bank.
+  always @* begin
+    for (p = 0; p < RD_PORTS; p = p + 1) begin
+      if (HALVES > 1) begin
+        beat_half[p] = s_xld_entry[p*`MW_XADDR_W+ENTRY_W-1];
+      end else begin
+        beat_half[p] = 1'b0;
+      end
+      half_room[p] = beat_half[p] ? load_room_all[PATHS-1-:X_BANKS] : load_room_all[X_BANKS-1:0];
+    end
+  end
+
+  // Accept beats whose banks in their half are free of higher-priority beats
   always @* begin
     for (p = 0; p < RD_PORTS; p = p + 1) begin
       higher_mask[p] = {X_BANKS{1'b0}};
       rank_p = p[PORT_W-1:0] - port_pointer_reg;
       for (q = 0; q < RD_PORTS; q = q + 1) begin
         rank_q = q[PORT_W-1:0] - port_pointer_reg;
-        if (q != p && s_xld_valid[q] && !beat_held[q] && rank_q < rank_p) begin
+        if (q != p && s_xld_valid[q] && !beat_held[q] && (beat_half[q] == beat_half[p]) &&
+            rank_q < rank_p) begin
           higher_mask[p] = higher_mask[p] | beat_mask[q];
         end
       end
-      beat_accept[p] = ((beat_mask[p] & ~load_room_all) == 0) && !beat_held[p] &&
+      beat_accept[p] = ((beat_mask[p] & ~half_room[p]) == 0) && !beat_held[p] &&
           ((beat_mask[p] & higher_mask[p]) == 0);
     end
   end
@@ -256,25 +275,26 @@ module mw_xbuf #(
   assign s_xld_ready = !run ? {RD_PORTS{1'b0}} : abort ? {RD_PORTS{1'b1}} :
       load_active_reg ? beat_accept : {RD_PORTS{1'b0}};
 
-  // Merge accepted beats per bank
+  // Merge accepted beats per bank and half
   always @* begin
-    load_push = {X_BANKS{1'b0}};
-    load_inject = {X_BANKS{1'b0}};
-    load_row = {X_BANKS * ROW_W{1'b0}};
-    load_data = {X_BANKS * `MW_FP_W{1'b0}};
+    load_push = {PATHS{1'b0}};
+    load_inject = {PATHS{1'b0}};
+    load_row = {PATHS * ROW_W{1'b0}};
+    load_data = {PATHS * `MW_FP_W{1'b0}};
     beat_sum = {SUM_W{1'b0}};
     for (p = 0; p < RD_PORTS; p = p + 1) begin
       if (s_xld_valid[p] && beat_accept[p] && load_active_reg && run) begin
         beat_sum = beat_sum + {{(SUM_W - 4) {1'b0}}, s_xld_count[p*4+:4]};
       end
       if (s_xld_valid[p] && s_xld_ready[p] && !abort) begin
-        load_push   = load_push | beat_mask[p];
-        load_inject = load_inject | beat_hit[p];
-        for (i = 0; i < X_BANKS; i = i + 1) begin
-          if (beat_mask[p][i]) begin
-            load_row[i*ROW_W+:ROW_W] = load_row[i*ROW_W+:ROW_W] | beat_row[p][i*ROW_W+:ROW_W];
+        for (i = 0; i < PATHS; i = i + 1) begin
+          if (beat_mask[p][i%X_BANKS] && (beat_half[p] == (i >= X_BANKS))) begin
+            load_push[i] = 1'b1;
+            load_inject[i] = load_inject[i] | beat_hit[p][i%X_BANKS];
+            load_row[i*ROW_W+:ROW_W] = load_row[i*ROW_W+:ROW_W] |
+                beat_row[p][(i%X_BANKS)*ROW_W+:ROW_W];
             load_data[i*`MW_FP_W+:`MW_FP_W] = load_data[i*`MW_FP_W+:`MW_FP_W] |
-                beat_value[p][i*`MW_FP_W+:`MW_FP_W];
+                beat_value[p][(i%X_BANKS)*`MW_FP_W+:`MW_FP_W];
           end
         end
       end
@@ -285,10 +305,10 @@ module mw_xbuf #(
   genvar g;
   genvar rep;
   generate
-    for (g = 0; g < X_BANKS; g = g + 1) begin : g_room
+    for (g = 0; g < PATHS; g = g + 1) begin : g_room
       wire [X_REPLICAS-1:0] column;
       for (rep = 0; rep < X_REPLICAS; rep = rep + 1) begin : g_rep
-        assign column[rep] = load_room[rep*X_BANKS+g];
+        assign column[rep] = load_room[rep*PATHS+g];
       end
       assign load_room_all[g] = &column;
     end
@@ -422,7 +442,8 @@ module mw_xbuf #(
       mw_xbuf_replica #(
           .LANES  (REPLICA_LANES),
           .BANKS  (X_BANKS),
-          .ENTRY_W(ENTRY_W)
+          .ENTRY_W(ENTRY_W),
+          .HALVES (HALVES)
       ) u_replica (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -441,7 +462,7 @@ module mw_xbuf #(
           .inject_double(inject_mode_reg[`MW_INJ_X_DOUBLE]),
           .inject_bit0  (inject_bit0_reg),
           .inject_bit1  (inject_bit1_reg),
-          .load_room    (load_room[rep*X_BANKS+:X_BANKS]),
+          .load_room    (load_room[rep*PATHS+:PATHS]),
           .load_empty   (load_empty[rep]),
           .sleep        (sleep_reg),
           .ecc_corrected(ecc_corrected[rep*X_BANKS+:X_BANKS]),

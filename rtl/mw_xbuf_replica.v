@@ -7,38 +7,39 @@ module mw_xbuf_replica #(
     parameter BANKS = 16,
     parameter ENTRY_W = 14,
     parameter SLICE_ROWS = 256,
+    parameter HALVES = 2,
     parameter BANK_W = $clog2(BANKS),
     parameter ROW_W = ENTRY_W - BANK_W,
     parameter SLICES = ((1 << ROW_W) > SLICE_ROWS) ? (1 << ROW_W) / SLICE_ROWS : 1
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         run,
-    input  wire                         abort,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             run,
+    input  wire                             abort,
     // lanes
-    input  wire [            LANES-1:0] s_xreq_valid,
-    output wire [            LANES-1:0] s_xreq_ready,
-    input  wire [LANES*`MW_XADDR_W-1:0] s_xreq_addr,
-    output wire [            LANES-1:0] m_xrsp_valid,
-    input  wire [            LANES-1:0] m_xrsp_ready,
-    output wire [   LANES*`MW_FP_W-1:0] m_xrsp_data,
-    // load writes, one per bank
-    input  wire [            BANKS-1:0] load_push,
-    input  wire [      BANKS*ROW_W-1:0] load_row,
-    input  wire [   BANKS*`MW_FP_W-1:0] load_data,
-    input  wire [            BANKS-1:0] load_inject,
-    input  wire                         inject_double,
-    input  wire [    `MW_ECC_BIT_W-1:0] inject_bit0,
-    input  wire [    `MW_ECC_BIT_W-1:0] inject_bit1,
-    output wire [            BANKS-1:0] load_room,
-    output wire                         load_empty,
+    input  wire [                LANES-1:0] s_xreq_valid,
+    output wire [                LANES-1:0] s_xreq_ready,
+    input  wire [    LANES*`MW_XADDR_W-1:0] s_xreq_addr,
+    output wire [                LANES-1:0] m_xrsp_valid,
+    input  wire [                LANES-1:0] m_xrsp_ready,
+    output wire [       LANES*`MW_FP_W-1:0] m_xrsp_data,
+    // load writes, one per bank and half, half 1 in the upper bits
+    input  wire [         HALVES*BANKS-1:0] load_push,
+    input  wire [   HALVES*BANKS*ROW_W-1:0] load_row,
+    input  wire [HALVES*BANKS*`MW_FP_W-1:0] load_data,
+    input  wire [         HALVES*BANKS-1:0] load_inject,
+    input  wire                             inject_double,
+    input  wire [        `MW_ECC_BIT_W-1:0] inject_bit0,
+    input  wire [        `MW_ECC_BIT_W-1:0] inject_bit1,
+    output wire [         HALVES*BANKS-1:0] load_room,
+    output wire                             load_empty,
     // macro slices asleep, the same in every bank
-    input  wire [           SLICES-1:0] sleep,
+    input  wire [               SLICES-1:0] sleep,
     // SECDED flags of the checked bank words
-    output wire [            BANKS-1:0] ecc_corrected,
-    output wire [            BANKS-1:0] ecc_bad,
-    output wire [      BANKS*ROW_W-1:0] ecc_row,
-    output wire                         busy
+    output wire [                BANKS-1:0] ecc_corrected,
+    output wire [                BANKS-1:0] ecc_bad,
+    output wire [          BANKS*ROW_W-1:0] ecc_row,
+    output wire                             busy
 );
 
   localparam REQUESTS = 2 * LANES;
@@ -52,6 +53,7 @@ module mw_xbuf_replica #(
   localparam FIFO_DEPTH = 2;
   localparam FCOUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam [FCOUNT_W-1:0] FIFO_FULL = FIFO_DEPTH;
+  localparam PATHS = HALVES * BANKS;
 
   integer                       r;
   integer                       position;
@@ -65,10 +67,15 @@ module mw_xbuf_replica #(
   wire    [       REQUESTS-1:0] winner;
   wire    [          LANES-1:0] lane_busy;
   wire    [          BANKS-1:0] bank_grant_any;
-  wire    [          BANKS-1:0] bank_write_busy;
-  wire    [          BANKS-1:0] fifo_valid;
-  wire    [          BANKS-1:0] fifo_empty;
-  wire    [          BANKS-1:0] fifo_pop;
+  wire    [          PATHS-1:0] bank_write_busy;
+  wire    [          PATHS-1:0] fifo_push;
+  // The load room comes from the count, so the FIFOs' ready goes to the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [          PATHS-1:0] fifo_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [          PATHS-1:0] fifo_valid;
+  wire    [          PATHS-1:0] fifo_empty;
+  wire    [          PATHS-1:0] fifo_pop;
   wire    [          BANKS-1:0] check_load;
 
   // Lane queues
@@ -104,47 +111,33 @@ module mw_xbuf_replica #(
   wire [REQUESTS*BANKS-1:0] grant_matrix;
 
   genvar b;
+  genvar h;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      reg  [       REQUESTS-1:0] request_vec;
-      reg  [       REQUESTS-1:0] grant_vec;
-      reg  [       REQUESTS-1:0] above_mask;
-      reg  [          REQ_W-1:0] pointer_reg;
-      reg  [          REQ_W-1:0] grant_index;
-      reg  [          ROW_W-1:0] grant_row;
-      reg                        read_en_reg;
-      reg  [          ROW_W-1:0] read_row_reg;
-      reg                        write_en_reg;
-      reg  [          ROW_W-1:0] write_row_reg;
-      reg  [          WIDTH-1:0] write_data_reg;
-      reg                        slice_taken;
-      reg  [                1:0] read_valid_reg;
-      reg  [       `MW_FP_W-1:0] check_data_reg;
-      reg                        check_corrected_reg;
-      reg                        check_bad_reg;
-      reg  [          ROW_W-1:0] check_row_reg;
-      reg  [          WIDTH-1:0] flip;
-      wire [       REQUESTS-1:0] masked;
-      wire [       REQUESTS-1:0] first_masked;
-      wire [       REQUESTS-1:0] first_any;
-      wire [         LOAD_W-1:0] load_word;
-      wire [         LOAD_W-1:0] fifo_data;
-      wire [       FCOUNT_W-1:0] fifo_count;
-      // The load room comes from the count, so the FIFO's ready is unused
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire                       fifo_ready;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [          WIDTH-1:0] rdata;
-      wire [          ROW_W-1:0] rrow;
-      wire [       `MW_FP_W-1:0] write_value;
-      wire [`MW_ECC_CHECK_W-1:0] write_check;
-      wire                       write_inject;
-      wire                       write_double;
-      wire [  `MW_ECC_BIT_W-1:0] write_bit0;
-      wire [  `MW_ECC_BIT_W-1:0] write_bit1;
-      wire [       `MW_FP_W-1:0] read_value;
-      wire                       read_corrected;
-      wire                       read_bad;
+      reg  [    REQUESTS-1:0] request_vec;
+      reg  [    REQUESTS-1:0] grant_vec;
+      reg  [    REQUESTS-1:0] above_mask;
+      reg  [       REQ_W-1:0] pointer_reg;
+      reg  [       REQ_W-1:0] grant_index;
+      reg  [       ROW_W-1:0] grant_row;
+      reg                     read_en_reg;
+      reg  [       ROW_W-1:0] read_row_reg;
+      reg  [             1:0] read_valid_reg;
+      reg  [    `MW_FP_W-1:0] check_data_reg;
+      reg                     check_corrected_reg;
+      reg                     check_bad_reg;
+      reg  [       ROW_W-1:0] check_row_reg;
+      wire [    REQUESTS-1:0] masked;
+      wire [    REQUESTS-1:0] first_masked;
+      wire [    REQUESTS-1:0] first_any;
+      wire [      HALVES-1:0] write_en;
+      wire [HALVES*ROW_W-1:0] write_row;
+      wire [HALVES*WIDTH-1:0] write_data;
+      wire [       WIDTH-1:0] rdata;
+      wire [       ROW_W-1:0] rrow;
+      wire [    `MW_FP_W-1:0] read_value;
+      wire                    read_corrected;
+      wire                    read_bad;
 
       // Collect requests for this bank
       always @* begin
@@ -182,82 +175,126 @@ module mw_xbuf_replica #(
         end
       end
 
-      // Queue load writes until the bank is free
-      assign load_word = {
-        load_row[b*ROW_W+:ROW_W],
-        load_inject[b],
-        inject_double,
-        inject_bit1,
-        inject_bit0,
-        load_data[b*`MW_FP_W+:`MW_FP_W]
-      };
+      // Write paths, one per half
+      // The halves lie in different slices, so each half has its own FIFO,
+      // encoder and write command register, and a bank takes a write into
+      // each half in the same cycle.
+      for (h = 0; h < HALVES; h = h + 1) begin : g_path
+        localparam PATH = h * BANKS + b;
 
-      mw_fifo #(
-          .WIDTH(LOAD_W),
-          .DEPTH(FIFO_DEPTH)
-      ) u_load_fifo (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(load_push[b] && !abort),
-          .s_ready(fifo_ready),
-          .s_data (load_word),
-          .m_valid(fifo_valid[b]),
-          .m_ready(fifo_pop[b]),
-          .m_data (fifo_data),
-          .count  (fifo_count),
-          .flush  (abort)
-      );
+        reg                        slice_taken;
+        reg                        write_en_reg;
+        reg  [          ROW_W-1:0] write_row_reg;
+        reg  [          WIDTH-1:0] write_data_reg;
+        reg  [          WIDTH-1:0] flip;
+        wire [         LOAD_W-1:0] load_word;
+        wire [         LOAD_W-1:0] fifo_data;
+        wire [       FCOUNT_W-1:0] fifo_count;
+        wire [       `MW_FP_W-1:0] write_value;
+        wire [`MW_ECC_CHECK_W-1:0] write_check;
+        wire                       write_inject;
+        wire                       write_double;
+        wire [  `MW_ECC_BIT_W-1:0] write_bit0;
+        wire [  `MW_ECC_BIT_W-1:0] write_bit1;
 
-      // Write in any cycle in which no request of the bank addresses the
-      // write's slice
-      // Each slice is a macro of its own, so a load into one half goes on
-      // while the lanes read the other. The test is taken over the requests
-      // rather than the grant to keep the arbiter out of the path.
-      if (SLICES > 1) begin : g_slice_test
-        always @* begin
-          slice_taken = 1'b0;
-          for (r = 0; r < REQUESTS; r = r + 1) begin
-            if (request_vec[r] && (cand_row[r*ROW_W+SLICE_ROW_W+:ROW_W-SLICE_ROW_W] ==
-                                   fifo_data[LOAD_W-1-:ROW_W-SLICE_ROW_W])) begin
-              slice_taken = 1'b1;
+        // Queue load writes until the slice is free
+        assign load_word = {
+          load_row[PATH*ROW_W+:ROW_W],
+          load_inject[PATH],
+          inject_double,
+          inject_bit1,
+          inject_bit0,
+          load_data[PATH*`MW_FP_W+:`MW_FP_W]
+        };
+
+        assign fifo_push[PATH] = load_push[PATH] && !abort;
+
+        mw_fifo #(
+            .WIDTH(LOAD_W),
+            .DEPTH(FIFO_DEPTH)
+        ) u_load_fifo (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .s_valid(fifo_push[PATH]),
+            .s_ready(fifo_ready[PATH]),
+            .s_data (load_word),
+            .m_valid(fifo_valid[PATH]),
+            .m_ready(fifo_pop[PATH]),
+            .m_data (fifo_data),
+            .count  (fifo_count),
+            .flush  (abort)
+        );
+
+        // Write in any cycle in which no request of the bank addresses the
+        // write's slice
+        // Each slice is a macro of its own, so a load into one half goes on
+        // while the lanes read the other. The test is taken over the requests
+        // rather than the grant to keep the arbiter out of the path.
+        if (SLICES > 1) begin : g_slice_test
+          always @* begin
+            slice_taken = 1'b0;
+            for (r = 0; r < REQUESTS; r = r + 1) begin
+              if (request_vec[r] && (cand_row[r*ROW_W+SLICE_ROW_W+:ROW_W-SLICE_ROW_W] ==
+                                     fifo_data[LOAD_W-1-:ROW_W-SLICE_ROW_W])) begin
+                slice_taken = 1'b1;
+              end
             end
           end
+        end else begin : g_bank_test
+          always @* slice_taken = bank_grant_any[b];
         end
-      end else begin : g_bank_test
-        always @* slice_taken = bank_grant_any[b];
+
+        assign fifo_pop[PATH] = fifo_valid[PATH] && !slice_taken && !abort;
+        // Take the room from the count, not from s_ready, to keep the abort
+        // flush out of the load acceptance path
+        assign load_room[PATH] = (fifo_count != FIFO_FULL);
+        assign fifo_empty[PATH] = (fifo_count == 0);
+
+        // Encode the load word and flip the injected bits
+        assign {write_inject, write_double, write_bit1, write_bit0, write_value} =
+            fifo_data[LOAD_W-ROW_W-1:0];
+
+        mw_ecc_enc u_enc (
+            .data (write_value),
+            .check(write_check)
+        );
+
+        always @* begin
+          for (position = 0; position < WIDTH; position = position + 1) begin
+            flip[position] = write_inject &&
+                ((position[`MW_ECC_BIT_W-1:0] == write_bit0) ||
+                 (write_double && (position[`MW_ECC_BIT_W-1:0] == write_bit1)));
+          end
+        end
+
+        // Register the write command
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            write_en_reg <= 1'b0;
+          end else begin
+            write_en_reg <= fifo_pop[PATH];
+          end
+        end
+
+        always @(posedge clk) begin
+          if (fifo_pop[PATH]) begin
+            write_row_reg  <= fifo_data[LOAD_W-1:LOAD_W-ROW_W];
+            write_data_reg <= {write_check, write_value} ^ flip;
+          end
+        end
+
+        assign bank_write_busy[PATH] = write_en_reg;
+        assign write_en[h] = write_en_reg;
+        assign write_row[h*ROW_W+:ROW_W] = write_row_reg;
+        assign write_data[h*WIDTH+:WIDTH] = write_data_reg;
       end
 
-      assign fifo_pop[b] = fifo_valid[b] && !slice_taken && !abort;
-      // Take the room from the count, not from s_ready, to keep the abort
-      // flush out of the load acceptance path
-      assign load_room[b] = (fifo_count != FIFO_FULL);
-      assign fifo_empty[b] = (fifo_count == 0);
-
-      // Encode the load word and flip the injected bits
-      assign {write_inject, write_double, write_bit1, write_bit0, write_value} =
-          fifo_data[LOAD_W-ROW_W-1:0];
-
-      mw_ecc_enc u_enc (
-          .data (write_value),
-          .check(write_check)
-      );
-
-      always @* begin
-        for (position = 0; position < WIDTH; position = position + 1) begin
-          flip[position] = write_inject &&
-              ((position[`MW_ECC_BIT_W-1:0] == write_bit0) ||
-               (write_double && (position[`MW_ECC_BIT_W-1:0] == write_bit1)));
-        end
-      end
-
-      // Register the read and write commands
+      // Register the read command
       always @(posedge clk) begin
         if (!rst_n) begin
-          read_en_reg  <= 1'b0;
-          write_en_reg <= 1'b0;
+          read_en_reg <= 1'b0;
         end else begin
-          read_en_reg  <= bank_grant_any[b];
-          write_en_reg <= fifo_pop[b];
+          read_en_reg <= bank_grant_any[b];
         end
       end
 
@@ -265,27 +302,22 @@ module mw_xbuf_replica #(
         if (bank_grant_any[b]) begin
           read_row_reg <= grant_row;
         end
-        if (fifo_pop[b]) begin
-          write_row_reg  <= fifo_data[LOAD_W-1:LOAD_W-ROW_W];
-          write_data_reg <= {write_check, write_value} ^ flip;
-        end
       end
-
-      assign bank_write_busy[b] = write_en_reg;
 
       // Bank macros
       mw_xbuf_bank #(
           .WIDTH     (WIDTH),
           .ROWS      (ROWS),
-          .SLICE_ROWS(SLICE_DEPTH)
+          .SLICE_ROWS(SLICE_DEPTH),
+          .HALVES    (HALVES)
       ) u_bank (
           .clk      (clk),
           .rst_n    (rst_n),
           .read_en  (read_en_reg),
           .read_row (read_row_reg),
-          .write_en (write_en_reg),
-          .write_row(write_row_reg),
-          .wdata    (write_data_reg),
+          .write_en (write_en),
+          .write_row(write_row),
+          .wdata    (write_data),
           .sleep    (sleep),
           .rdata    (rdata),
           .rrow     (rrow)

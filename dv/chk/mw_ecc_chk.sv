@@ -128,14 +128,25 @@ module mw_ecc_chk #(
 
 endmodule
 
+// Check the write of each half of an x bank, the only write twice with one half
 bind mw_xbuf_bank mw_ecc_chk #(
     .WIDTH(WIDTH)
 ) u_mw_ecc_chk (
     .clk  (clk),
     .rst_n(rst_n),
-    .en   (write_en),
-    .we   (write_en),
-    .wdata(wdata)
+    .en   (write_en[0]),
+    .we   (write_en[0]),
+    .wdata(wdata[WIDTH-1:0])
+);
+
+bind mw_xbuf_bank mw_ecc_chk #(
+    .WIDTH(WIDTH)
+) u_mw_ecc_chk_upper (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (write_en[HALVES-1]),
+    .we   (write_en[HALVES-1]),
+    .wdata(wdata[HALVES*WIDTH-1-:WIDTH])
 );
 
 bind mw_ybuf_bank mw_ecc_chk #(

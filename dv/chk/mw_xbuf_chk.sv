@@ -373,29 +373,51 @@ module mw_xbuf_replica_chk #(
     parameter int REQUESTS = 16,
     parameter int BANK_W = 4,
     parameter int ROW_W = 10,
-    parameter int BANKS = 16
+    parameter int BANKS = 16,
+    parameter int HALVES = 2
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic [       REQUESTS-1:0] cand_valid,
-    input logic [REQUESTS*BANK_W-1:0] cand_bank,
-    input logic [ REQUESTS*ROW_W-1:0] cand_row,
-    input logic [       REQUESTS-1:0] grant,
-    input logic [          BANKS-1:0] bank_grant_any,
-    input logic [          BANKS-1:0] fifo_valid,
-    input logic [          BANKS-1:0] fifo_pop,
-    input logic [          BANKS-1:0] check_load
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [             REQUESTS-1:0] cand_valid,
+    input logic [      REQUESTS*BANK_W-1:0] cand_bank,
+    input logic [       REQUESTS*ROW_W-1:0] cand_row,
+    input logic [             REQUESTS-1:0] grant,
+    input logic [                BANKS-1:0] bank_grant_any,
+    input logic [         HALVES*BANKS-1:0] fifo_push,
+    input logic [         HALVES*BANKS-1:0] fifo_ready,
+    input logic [   HALVES*BANKS*ROW_W-1:0] load_row,
+    input logic [         HALVES*BANKS-1:0] fifo_valid,
+    input logic [         HALVES*BANKS-1:0] fifo_pop,
+    input logic [                BANKS-1:0] check_load
 );
+
+  localparam int PATHS = HALVES * BANKS;
 
   // Bank command, write word and checked word registers of every bank
   mw_en_probe #(
       .KIND ("datapath"),
-      .WIDTH(3 * BANKS)
+      .WIDTH(2 * BANKS + PATHS)
   ) u_en_probe (
       .clk  (clk),
       .en   ({check_load, fifo_pop, bank_grant_any}),
       .valid({check_load, fifo_valid, bank_grant_any})
   );
+
+  // Every write FIFO takes only words of its own half, and only with room
+  genvar w;
+  generate
+    for (w = 0; w < PATHS; w = w + 1) begin : g_path
+      a_fifo_room :
+      assert property (@(posedge clk) disable iff (!rst_n) fifo_push[w] |-> fifo_ready[w])
+      else $error("mw_xbuf_replica_chk %m: write FIFO %0d pushed while full", w);
+      if (HALVES > 1) begin : g_half
+        a_fifo_half :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fifo_push[w] |-> load_row[w*ROW_W+ROW_W-1] == (w >= BANKS))
+        else $error("mw_xbuf_replica_chk %m: write FIFO %0d given a row of the other half", w);
+      end
+    end
+  endgenerate
 
   // Grants on one bank in one cycle share one entry
   genvar r;
@@ -496,18 +518,22 @@ bind mw_xbuf_replica mw_xbuf_replica_chk #(
     .REQUESTS(REQUESTS),
     .BANK_W  (BANK_W),
     .ROW_W   (ROW_W),
-    .BANKS   (BANKS)
+    .BANKS   (BANKS),
+    .HALVES  (HALVES)
 ) u_mw_xbuf_replica_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .cand_valid(cand_valid),
-    .cand_bank (cand_bank),
-    .cand_row  (cand_row),
-    .grant     (grant),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cand_valid    (cand_valid),
+    .cand_bank     (cand_bank),
+    .cand_row      (cand_row),
+    .grant         (grant),
     .bank_grant_any(bank_grant_any),
-    .fifo_valid(fifo_valid),
-    .fifo_pop  (fifo_pop),
-    .check_load(check_load)
+    .fifo_push     (fifo_push),
+    .fifo_ready    (fifo_ready),
+    .load_row      (load_row),
+    .fifo_valid    (fifo_valid),
+    .fifo_pop      (fifo_pop),
+    .check_load    (check_load)
 );
 
 // Read word and read row registers of every bank
@@ -520,32 +546,61 @@ bind mw_xbuf_bank mw_en_probe #(
     .valid({read_valid_reg, read_en})
 );
 
-// A bank reads and writes one slice at a time
+// A slice takes one command a cycle, and only while awake
 module mw_xbuf_bank_chk #(
-    parameter int SLICE_W = 2
+    parameter int SLICE_W = 2,
+    parameter int SLICES = 4,
+    parameter int HALVES = 2
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               read_en,
-    input logic               write_en,
-    input logic [SLICE_W-1:0] read_slice,
-    input logic [SLICE_W-1:0] write_slice
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      read_en,
+    input logic [        HALVES-1:0] write_en,
+    input logic [       SLICE_W-1:0] read_slice,
+    input logic [HALVES*SLICE_W-1:0] write_slice,
+    input logic [        SLICES-1:0] sleep
 );
 
-  a_slice_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(read_en && write_en && read_slice == write_slice))
-  else $error("mw_xbuf_bank_chk %m: read and write of slice %0d in one cycle", read_slice);
+  genvar s;
+  genvar h;
+  generate
+    for (s = 0; s < SLICES; s = s + 1) begin : g_slice
+      logic [HALVES:0] command;
+      always_comb begin
+        command[HALVES] = read_en && int'(read_slice) == s;
+        for (int k = 0; k < HALVES; k++) begin
+          command[k] = write_en[k] && int'(write_slice[k*SLICE_W+:SLICE_W]) == s;
+        end
+      end
+      a_slice_port :
+      assert property (@(posedge clk) disable iff (!rst_n) $countones(command) <= 1)
+      else $error("mw_xbuf_bank_chk %m: slice %0d given %b in one cycle", s, command);
+      a_write_awake :
+      assert property (@(posedge clk) disable iff (!rst_n) command[HALVES-1:0] != 0 |-> !sleep[s])
+      else $error("mw_xbuf_bank_chk %m: write to slice %0d while asleep", s);
+    end
+
+    // Each write path stays in the slices of its half
+    for (h = 0; h < HALVES; h = h + 1) begin : g_half
+      a_write_half :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write_en[h] |-> int'(write_slice[h*SLICE_W+:SLICE_W]) / (SLICES / HALVES) == h)
+      else $error("mw_xbuf_bank_chk %m: write path %0d outside its half", h);
+    end
+  endgenerate
 
 endmodule
 
 bind mw_xbuf_bank mw_xbuf_bank_chk #(
-    .SLICE_W(SLICE_W)
+    .SLICE_W(SLICE_W),
+    .SLICES (SLICES),
+    .HALVES (HALVES)
 ) u_mw_xbuf_bank_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .read_en    (read_en),
     .write_en   (write_en),
     .read_slice (read_slice),
-    .write_slice(write_slice)
+    .write_slice(write_slice),
+    .sleep      (sleep)
 );
