@@ -911,6 +911,22 @@ bool test_bulk() {
   double y_rate = double(bench.yold_beats) / double(bench.yold_last - bench.yold_first + 1);
   std::printf("  y_old: %llu beats at %.2f beats per cycle\n", (unsigned long long)bench.yold_beats, y_rate);
   if (kLanes == 16) CHECK(y_rate >= 0.9, "y_old return rate %.2f below 0.9 beats per cycle", y_rate);
+
+  // Repeat the whole-tile load in binary32, whose upper part starts half as far into memory
+  Bench narrow(kSeed * 16 + 10);
+  narrow.full_ready = true;
+  narrow.reset(4);
+  narrow.make_job(true, 200, 1, false);
+  for (int l = 0; l < kLanes; l++) {
+    narrow.lanes[l].nnz = 0;
+    narrow.lanes[l].str = 0;
+  }
+  narrow.credit_tiles = 0;
+  narrow.lane_program = kLanes;
+  narrow.bulk_xload = entries;
+  if (!narrow.run_until_done(100000, "bulk binary32 x load")) return false;
+  std::printf("  binary32 x load: %d entries in %llu cycles\n", entries,
+              (unsigned long long)(narrow.xload_last - narrow.xload_first + 1));
   return true;
 }
 
