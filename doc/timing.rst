@@ -1512,18 +1512,18 @@ A cycle count belongs to the RTL. The harness gives its own Verilator
 context the seed of ``+seed`` and the reset mode of ``+rand_reset``, and
 ``+verilator+seed+N`` and ``+verilator+rand+reset+2`` set only Verilator's
 default context and change nothing. Each block case on commit 37a4229, and
-both large row cases on e2993bb, took the same number of cycles in three
-runs with ``+seed`` 1, 2 and 3 at ``+rand_reset=2``, so one run gives the
-figure.
+both large row cases on e2993bb, whose x load wrote one half at a time,
+took the same number of cycles in three runs with ``+seed`` 1, 2 and 3 at
+``+rand_reset=2``, so one run gives the figure.
 
 Measured throughput
 ~~~~~~~~~~~~~~~~~~~
 
-Every row comes from ``make throughput TB_JOBS=2`` on e2993bb, whose RTL is
-that of 16f571e. The six runs took 33 seconds with both harnesses already
-built. Both large row runs miss the 85% target, which allows at most 14,705
-cycles, by 8 cycles, and they are listed as known issues. The y of every run
-matched the reference check.
+Every row comes from ``make throughput TB_JOBS=3`` on 6143cf0, the RTL in
+which a whole-tile x load writes both halves of the buffer at once. Every run
+meets its target, and the large row runs, at 14,568 cycles, are 137 cycles
+inside the 14,705 that 85% allows. The y of every run matched the reference
+check.
 
 .. list-table::
    :header-rows: 1
@@ -1536,17 +1536,17 @@ matched the reference check.
      - Write beats left at the last nonzero
      - Decoder halted on the combiner order
    * - Large, row, β = 0.5
-     - 14,713
-     - 84.95% (85%)
-     - 1,683
-     - 494
+     - 14,568
+     - 85.80% (85%)
+     - 1,509
+     - 493
      - 19 of 1,781
      - 0
    * - Large, row, β = 0
-     - 14,713
-     - 84.95% (85%)
-     - 1,683
-     - 494
+     - 14,568
+     - 85.80% (85%)
+     - 1,509
+     - 493
      - 19 of 1,781
      - 0
    * - Large, block, β = 0.5
@@ -1639,25 +1639,27 @@ Where the row runs spend time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Once the first nonzero is taken, the row runs are bound by the lanes' own
-work. In the large run every lane takes its 12,500 nonzeros in the 12,537
-cycles from the first nonzero (cycle 1,683 from the doorbell) to the last,
-so the 1,683 cycles before that span and the 494 after it decide the
-figure. The lane counters count the wait for the first tile as empty-stream
-stalls (1,475 cycles per lane).
+work. In the large run every lane takes its 12,500 nonzeros in the cycles
+from the first nonzero (cycle 1,509 from the doorbell) to the last, so the
+1,509 cycles before that span and the 493 after it decide the figure. The
+lane counters count the wait for the first tile as empty-stream stalls.
 
 The large run's single column tile holds all 16,384 x entries, and the
 decoder opens it only when the whole load is done. The job starts at cycle
-211 and the load is requested at 435. Its bank writes run from cycle 641 to
-1,667, at the x buffer's rate of one write per bank per cycle (16 entries,
-or 4 of the 8 ports' beats). The read ports are 41% busy before the first
-tile, so the load is bound by the bank writes and not by read bandwidth. The
-decoder opens the tile at cycle 1,671 and the first nonzero follows at
-1,683. After the last nonzero, 19 write beats drain and the last write
+211 and the load is requested at 435, once the lane table has passed its
+check. The load spans both halves of the buffer, so the fetch deals its
+chunks to both halves in turn and every bank takes a write into each half in
+the same cycle. Its bank writes run from cycle 641 to 1,483, 19.5 entries per
+cycle, and the load is done at 1,487. The read ports are 46% busy before the
+first tile, and the load is now bound by the x staging of each port (128
+beats against a 200-cycle round trip) rather than by the bank writes. The
+first decoder tile opens at cycle 1,488 and the first nonzero follows at
+1,509. After the last nonzero, 19 write beats drain and the last write
 response, the record and its response take about 400 cycles.
 
 β makes no difference to the large run. Its 224 y_old reads (1,781 beats)
 are served while the ports are 65% busy in the row tile, and they do not
-delay the x load, which is held by the bank writes. In the small run the
+delay the x load, which is held by the x staging. In the small run the
 first load of 4,096 entries shares the two ports with the first y_old reads,
 so with β = 0 it is done 64 cycles earlier and the run takes 59 fewer
 cycles. Both row tiles of the small run use the one x load.
