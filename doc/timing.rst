@@ -928,19 +928,22 @@ run, because the lanes and the buffers that feed them are black boxes.
 Small build, whole
 ^^^^^^^^^^^^^^^^^^
 
-The small build is synthesized whole, with no black boxes::
+The small build is synthesized whole, with no black boxes, and timed again
+with the ``THROUGH`` and ``BETWEEN`` patterns below::
 
-    make synth UNIT=mw_spmv_top BUILD_KIND=small \
-      THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*"
+    make synth UNIT=mw_spmv_top BUILD_KIND=small
+    make -C syn sta UNIT=mw_spmv_top BUILD_KIND=small \
+      THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*" \
+      BETWEEN="u_cmd:u_seq u_seq:u_cmd u_seq:u_fetch u_fetch:u_seq \
+        u_decode:u_fetch u_fetch:u_decode u_seq:u_decode u_fetch:g_lane[0] \
+        u_decode:g_lane[0] g_lane[0]:u_xbuf u_xbuf:g_lane[0] g_lane[0]:u_comb \
+        u_comb:u_ybuf u_decode:u_ybuf u_seq:u_ybuf u_ybuf:u_seq u_ybuf:u_fetch \
+        u_fetch:u_ybuf u_fetch:u_xbuf u_ybuf:u_wr_mgr u_wr_mgr:u_cmd \
+        u_cmd:u_fetch u_cmd:u_wr_mgr"
 
-The netlist holds 66 modules on caf3bb2, ``mw_cmd_wdog`` among them, and
-maps ``mw_fp_mul`` once for the four lanes and the four writeback
-multipliers of the y buffer. On caf3bb2 the whole target took 15 minutes 35
-seconds on two cores, of which Yosys took 13 minutes 50 seconds at
-823 MiB, and peaked at 3.1 GiB in OpenSTA. The fetch credit and structure
-pop rows below come from timing the netlist again with the ``THROUGH``
-patterns above (``make -C syn sta UNIT=mw_spmv_top BUILD_KIND=small``),
-which took 1 minute 13 seconds at 3.1 GiB and gave the same summary.
+The netlist maps ``mw_fp_mul`` once for the four lanes and the four
+writeback multipliers of the y buffer. On 6143cf0 Yosys took 16 minutes 46
+seconds at 822 MiB on two cores shared with layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -948,33 +951,42 @@ which took 1 minute 13 seconds at 3.1 GiB and gave the same summary.
    * - Figure
      - Value
    * - Make target
-     - ``make synth UNIT=mw_spmv_top BUILD_KIND=small``
+     - ``make synth UNIT=mw_spmv_top BUILD_KIND=small``, then ``make -C syn
+       sta`` as above
    * - Commit
-     - caf3bb2 (the RTL of 360e838, with the transfer watchdog)
+     - 6143cf0
    * - Cells
-     - 926,893
+     - 947,537
    * - Macros
      - 208
    * - WNS, TNS (ps)
      - 0, 0
    * - Worst register path
-     - 724.9 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
-       ``u_fetch/g_port[0].g_lane[1].u_str/u_stage/g_two_regs.head1_reg[100]``,
-       41 cells
+     - 716.2 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
+       ``u_decode/g_front[3].left[31]``, 36 cells
+   * - Worst path from ``rst_n``
+     - 478.2 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``, 26 cells
    * - Worst clock gating check (10 gates, none unconstrained)
-     - 772.9 ps, ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]`` to
+     - 721.5 ps, ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]`` to
        the enable of the fetch's gate (``g_gate[0]``)
    * - Worst port path
-     - 500.9 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[8]``, 10 cells
+     - 449.8 ps, ``s_apb_paddr[8]`` to ``s_apb_prdata[10]``, 11 cells
    * - Fetch credit
-     - 1,268.6 ps, from ``u_seq/abort`` through ``u_fetch/s_credit_valid``
-       to ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[36]``
+     - 852.9 ps, from ``rst_n`` through ``u_fetch/s_credit_valid`` to
+       ``u_fetch/g_port[0].g_lane[0].u_val/credit_reg[37]``
    * - Structure pop
-     - 724.9 ps, through ``u_decode/m_str_pop``, the worst register path
+     - 717.7 ps, through ``u_decode/m_str_pop``
+   * - Between units, worst five
+     - ``u_fetch`` to ``u_decode`` 716.2 ps (the worst register path),
+       ``u_seq`` to ``u_ybuf`` 966.1 ps, ``u_seq`` to ``u_fetch``
+       1,029.4 ps, ``u_decode`` to ``u_fetch`` 1,129.5 ps, ``u_fetch`` to
+       ``u_seq`` 1,258.6 ps. The other 18 pairs of the list end 1,295.0 ps
+       or more clear.
 
-The only unconstrained endpoints are the expected ones of Constraints. The
-largest instances of the same run are listed below, with no total for the
-row accumulators (see Hierarchy and shared modules).
+``check_setup`` reports no unconstrained endpoint, and the reset network
+that the run takes as ideal holds 747 cells. The largest instances of the
+same run are listed below, with no total for the row accumulators (see
+Hierarchy and shared modules).
 
 .. list-table::
    :header-rows: 1
@@ -982,30 +994,33 @@ row accumulators (see Hierarchy and shared modules).
    * - Instance
      - Cells
    * - ``u_ybuf``
-     - 161,707 (``u_wb`` 138,475, ``u_upd`` 11,869)
+     - 164,035 (``u_wb`` 140,946, ``u_upd`` 11,818)
    * - ``u_fetch``
-     - 111,509 (each of its two ``u_mgr`` 10,921)
+     - 111,994 (each of its two ``u_mgr`` 10,921)
    * - ``u_xbuf``
-     - 77,739 (``g_replica[0].u_replica`` 70,037)
+     - 91,900 (``g_replica[0].u_replica`` 83,089)
    * - ``u_comb``
-     - 62,904
+     - 62,681
    * - ``g_lane[0..3].u_racc``, each
-     - ``u_pool`` 20,045, ``u_rob`` 19,654
+     - ``u_pool`` 20,279, ``u_rob`` 19,654
    * - ``g_lane[0..3].u_lane``, each
-     - 45,669 (``u_mul`` 26,303, ``u_tag_fifo`` 14,267)
+     - 46,419 (``u_mul`` 26,968, ``u_tag_fifo`` 14,267)
    * - ``u_seq``
-     - 31,279 (``u_tbl`` 19,869)
+     - 31,885 (``u_tbl`` 19,869)
    * - ``u_decode``
-     - 30,564
+     - 30,618
    * - ``u_cmd``
-     - 22,392
+     - 22,327
    * - ``u_wr_mgr``
-     - 10,451
+     - 10,441
 
 Large build, whole
 ^^^^^^^^^^^^^^^^^^
 
-The large build is synthesized whole like the small build::
+The large build is synthesized whole like the small build. The figures
+below are of release 1.0's RTL, timed with ``rst_n`` cut, and the run was
+not repeated on the current RTL, so no run times the large build's paths
+between units on it (see the README's known issues)::
 
     make synth UNIT=mw_spmv_top \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*" \
