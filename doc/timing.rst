@@ -1272,13 +1272,23 @@ and detailed routing left no DRC violation.
    * - ``mw_lane``
      - Large
      - Met
-     - 51,206
+     - 51,119
      - 0
-     - 387.6, 687.2
-     - 54.2, 5.6
-     - 15,059, 42.8%
-     - 4.02, 6.28
-     - a6c4c05
+     - 401.9, 670.5
+     - 55.5, 7.0
+     - 15,059, 42.7%
+     - 4.01, 6.26
+     - 0bf9cbf
+   * - ``mw_seq``
+     - Small
+     - Not met, 1.9 ps of hold at BC
+     - 40,200
+     - 0
+     - 517.8, 714.3
+     - 34.7, -1.9
+     - 11,210, 46.2%
+     - 5.99, 9.52
+     - 0bf9cbf
    * - ``mw_racc``
      - Large
      - Met
@@ -1308,7 +1318,9 @@ input of ``mw_wr_mgr`` (360e838). cc888e7, 3d4318c and a6c4c05 have the same
 ``rtl/`` and add the hold settings of ``mw_seq`` and ``mw_wr_mgr`` described
 under Hold margins. f33e452 adds the mask of a pending resume after a fatal
 stop in ``mw_cmd`` (9b383a8), and ``mw_cmd`` is the only unit laid out on
-it. The write manager, the read manager and the row accumulator gave the
+it. 0bf9cbf adds the column check counters of ``mw_lane`` and ``mw_seq``
+(985f0c0) and gives the sequencer's macro settings to the large build only.
+The write manager, the read manager and the row accumulator gave the
 same figures in both builds' runs.
 
 The runs of this table that record their time and memory are below, with
@@ -1360,9 +1372,14 @@ swapped out at its peak reads lower than its full size.
      - 4,513, 48
    * - ``mw_lane``
      - Large
-     - 61, beside ``mw_cmd``
-     - 14.1
-     - 4,803, 4
+     - 104, beside ``mw_seq`` of both builds and the testbench suites
+     - 13.8
+     - not recorded
+   * - ``mw_seq``
+     - Small
+     - 107, beside ``mw_lane`` and the testbench suites
+     - 10.6
+     - 6,047, 26
    * - ``mw_cmd``
      - Large
      - 48, beside ``mw_lane``
@@ -1393,8 +1410,16 @@ routing at the unit's 10 ps margin alone, ended 15.1 ps short of hold at the
 fast corner on those pins (``s_tbl_rsp_data[179]`` to ``wdata_in[41]`` of
 macro ``g_w[3]``), and runs on 02b2e02 with the flow's macro placer stopped
 in hold repair on the default core and overflowed global routing on a 30%
-core. The small build's ``mw_seq`` keeps its table in flops and has no
-macro. Its run on f33e452 was stopped in global routing for lack of time.
+core. The table above holds the large ``mw_seq`` on the RTL before the
+column check counters. Its run on 0bf9cbf was stopped by the machine's
+memory in detailed routing.
+
+The small build's ``mw_seq`` keeps its table in flops, has no macro and
+takes neither the macro placement nor the hold hook. On 0bf9cbf its worst
+hold path at the fast corner runs from ``s_job_ttaddr[8]`` to
+``ttaddr_reg[8]`` and ends 1.9 ps short, the only failing endpoint. A run on
+16f571e, before the column check counters, met with 39,311 cells, setup
+627.4 and 790.4 ps and hold 41.1 and 2.9 ps.
 
 The worst setup path of the small build's ``mw_decode`` runs from
 ``s_str_data[138]`` to ``m_str_pop[9]``, an input to output path through the
@@ -1784,9 +1809,9 @@ A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Layout results lists the
 units laid out and their status. ``mw_decode``, ``mw_comb``, ``mw_xbuf``,
 ``mw_ybuf``, ``mw_fetch`` and both top levels of the large build do not fit
-the machine. ``mw_lane``, ``mw_pwr`` alone, the x buffer replica and lane,
-the SECDED units alone and the small build's ``mw_seq``, ``mw_decode``,
-``mw_racc`` and ``mw_comb`` were not run to the end.
+the machine. ``mw_pwr`` alone, the x buffer replica and lane, the SECDED
+units alone and the small build's ``mw_lane`` and ``mw_comb`` were not run
+to the end.
 
 The large build is not simulated at gate level.
 

@@ -65,7 +65,8 @@ read    | mw_rd_mgr |       |mw_decode|------+        | order       | products
 - A banked, replicated x buffer with per-lane lookahead queues, two grants per
   lane per cycle and same-entry merging. It is used as two halves, so the
   next column tile's x loads while the lanes compute, and a load writes one
-  macro slice of a bank while the lanes read another.
+  macro slice of a bank while the lanes read another. A load that spans both
+  halves writes a word into each half of every bank in the same cycle.
 - A banked y buffer with read-modify-write of partial sums, α and β scaling
   and whole-burst writeback.
 - SECDED on every x word (Hsiao 72,64) and on every y word with its row tile
@@ -131,21 +132,24 @@ OpenROAD flow with the ASAP7 platform.
 
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
-initial state. The RTL of minor revision 1 is `rtl/` of commit 360e838, and
-every later commit changes only the testbench, the checkers, the proof
-harnesses, the documents and the layout settings of single units in
-`syn/config.mk`. Commit caf3bb2 has the same `rtl/` and `syn/` as 360e838.
-Figures on earlier commits are of release 1.0's RTL (3f31e02) and are named
-as such where they stand.
+initial state. The current RTL is `rtl/` of commit 6143cf0, and every later
+commit changes only the documents and the layout settings of single units in
+`syn/config.mk`. It differs from minor revision 1's first RTL (360e838) in
+three places: `mw_cmd` masks a pending resume after a fatal stop (9b383a8),
+`mw_lane` and `mw_seq` name the tile of a column fault from tile ends counted
+at the column check (985f0c0), and `mw_xbuf` and `mw_fetch` write a
+whole-tile x load into both halves of the buffer at once (32db535). Figures
+on earlier commits are of the RTL before those changes and say so where
+they stand.
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Row-interleaved throughput, large | At least 85% of peak | 88.45% (14,131 cycles) | `make throughput` | caf3bb2 |
-| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) | `make throughput` | caf3bb2 |
-| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles) | `make throughput` | caf3bb2 |
-| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles) | `make throughput` | caf3bb2 |
-| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the four throughput runs (262 of 9,336,761, small block) | `make power` | caf3bb2 |
-| Last enable after engine idle | Within 32 cycles | 3 cycles in the four throughput runs | `make power` | caf3bb2 |
+| Row-interleaved throughput, large | At least 85% of peak | 85.80% (14,568 cycles) with β = 0.5 and the same with β = 0, x tile of 16,384 columns (N = W = H = 16,384) | `make throughput` | 6143cf0 |
+| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) with β = 0.5 and 96.60% (51,759) with β = 0, x tile of 4,096 columns (N = W = H = 4,096) | `make throughput` | 6143cf0 |
+| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles), column tiles of 8,192 | `make throughput` | 6143cf0 |
+| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles), column tiles of 2,048 | `make throughput` | 6143cf0 |
+| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the six throughput runs (262 of 9,336,765, small block) | `make power` | 6143cf0 |
+| Last enable after engine idle | Within 32 cycles | 3 cycles in the six throughput runs | `make power` | 6143cf0 |
 | y bit-identical to the reference model, large | Every test | 188 passed, 0 failed, the 52 watchdog and fatal stop cases included | `make test-top-large` in `.ci/run` | aa60516 |
 | y bit-identical to the reference model, small | Every test | 247 passed, 0 failed, the 52 watchdog and fatal stop cases included | `make test-top-small` in `.ci/run` | aa60516 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 344 of 344 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 9215105 |
@@ -156,43 +160,44 @@ as such where they stand.
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 012f350 |
 | Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | aa60516 |
 | Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | aa60516 |
-| Synthesis, whole small build | No negative slack at 2,500 ps | 926,893 cells, 208 macros, WNS 0, register 724.9 ps, port 500.9 ps, clock gates 772.9 ps | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
-| Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
+| Synthesis, whole small build | No negative slack at 2,500 ps | 947,537 cells, 208 macros, WNS 0, register 716.2 ps, port 449.8 ps, `rst_n` 478.2 ps, clock gates 721.5 ps, worst path between units 716.2 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 6143cf0 |
+| Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL with `rst_n` cut (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
-| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every unit laid out meets: 17 layouts of 11 units, the rest past the machine's memory or not run (see Layout) | `make pnr UNIT=<unit>` | Per unit |
+| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Not all met: the small build's `mw_seq` on the current RTL ends 1.9 ps short of hold at the fast corner, and every other layout in the table meets. Some units are past the machine's memory or not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 16 minutes 45 seconds in a clean clone with the compiler cache of the two-core run below, started on four cores and given all eight when the last layout ended: small 247/0, large 188/0, model check 344/344, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the README and the timing guide | `.ci/run` | 9215105 |
 | CI on two cores | At most 90 minutes | 54 minutes 6 seconds (about 99 CPU-minutes of recipes) in a clean clone pinned with `taskset` to two cores, with an empty HOME and compiler cache, beside layouts on the other six cores. Every suite, proof and mutant row passed, but `make model-check` failed on four new fatal stop cases with a planted column, which the checker judged against OK instead of the plant's status. 9215105 fixes the checker, and `make model-check` then passed 344 of 344 | `.ci/run` | aa60516 |
 
 Every unit is also synthesized alone in the large build and timed at the
-slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets.
+slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets and
+`rst_n` timed with its network ideal. These budgets bound a unit's own port
+paths only, and the paths between units are bounded by the whole-build runs
+above (timing guide, Constraints).
 
-| Unit | Cells | Macros | WNS (ps) | Register slack (ps) | Commit |
-|---|---|---|---|---|---|
-| `mw_cmd` | 32,238 | 0 | 0 | 1,242.0 | f33e452 |
-| `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 3f31e02 |
-| `mw_seq` | 38,004 | 6 | 0 | 1,330.2 | 3f31e02 |
-| `mw_fetch` | 391,122 | 349 | 0 | 1,143.9 | caf3bb2 |
-| `mw_rd_mgr` | 10,763 | 0 | 0 | 1,502.0 | 3f31e02 |
-| `mw_decode` | 137,679 | 0 | 0 | 772.2 | 3f31e02 |
-| `mw_lane` | 46,384 | 0 | 0 | 1,045.9 | 3f31e02 |
-| `mw_fp_mul` | 26,542 | 0 | 0 | 997.9 | 3f31e02 |
-| `mw_racc` | 57,645 | 0 | 0 | 1,336.3 | 3f31e02 |
-| `mw_fp_add` | 5,663 | 0 | 0 | 1,276.1 | 3f31e02 |
-| `mw_comb` | 309,348 | 5 | 0 | 246.6 | 02b2e02 |
-| `mw_xbuf` | 370,827 | 384 | 0 | 911.5 | 02b2e02 |
-| `mw_ybuf` | 326,965 | 207 | 0 | 775.9 | 3f31e02 |
-| `mw_wr_mgr` | 10,442 | 0 | 0 | 1,609.7 | caf3bb2 |
-| `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | 3f31e02 |
-| `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | 3f31e02 |
+| Unit | Cells | Macros | WNS (ps) | Register slack (ps) | `rst_n` slack (ps) | Commit |
+|---|---|---|---|---|---|---|
+| `mw_cmd` | 32,238 | 0 | 0 | 1,242.0 | 836.1 | 9871bc7 |
+| `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 836.1 | 9871bc7 |
+| `mw_seq` | 40,131 | 6 | 0 | 1,338.0 | 817.7 | 6143cf0 |
+| `mw_fetch` | FETCH_ROW |
+| `mw_rd_mgr` | 10,763 | 0 | 0 | 1,502.0 | 676.3 | 9871bc7 |
+| `mw_decode` | 137,679 | 0 | 0 | 772.2 | 463.6 | 9871bc7 |
+| `mw_lane` | 46,375 | 0 | 0 | 1,045.9 | 702.1 | 6143cf0 |
+| `mw_fp_mul` | 26,542 | 0 | 0 | 997.9 | 1,658.3 | 9871bc7 |
+| `mw_racc` | 57,645 | 0 | 0 | 1,336.3 | 826.9 | 9871bc7 |
+| `mw_fp_add` | 5,663 | 0 | 0 | 1,276.1 | 1,658.3 | 9871bc7 |
+| `mw_comb` | 309,348 | 5 | 0 | 246.6 | 870.1 | 9871bc7 |
+| `mw_xbuf` | XBUF_ROW |
+| `mw_ybuf` | 326,965 | 207 | 0 | 775.9 | 326.6 | 9871bc7 |
+| `mw_wr_mgr` | 10,442 | 0 | 0 | 1,609.7 | 926.6 | 9871bc7 |
+| `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | No `rst_n` | 9871bc7 |
+| `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | No `rst_n` | 9871bc7 |
 
-Commit 02b2e02 carries release 1.0's RTL, and its `rtl/` and `syn/` are
-those of 3f31e02. The rows on caf3bb2 and f33e452 are the units that minor revision 1
-changed, and every other unit's files are the same in both. The tightest port paths are those of `mw_decode`
-(50.5 ps, `s_str_data` to `m_str_pop`) and `mw_ybuf` (84.8 ps, `job_beta`
-to the writeback's burst address), both against the 750 ps budgets at each
-end.
+The rows on 9871bc7 are of units whose `rtl/` there is the current one. The
+tightest port paths are those of `mw_decode` (50.5 ps, `s_str_data` to
+`m_str_pop`) and `mw_ybuf` (84.8 ps, `job_beta` to the writeback's burst
+address), both against the 750 ps budgets at each end.
 
 ## Layout
 
@@ -219,13 +224,13 @@ notes and hold repair.
 | `mw_cmd` | Small | Met | 26,365, 0 | 153.1, 565.4 | 49.8, 4.4 | 0, 0 | 7,848, 44.7% | 3.06, 4.82 | 8.5 GB | f33e452 |
 | `mw_pwr` | Both | Laid out inside `mw_cmd` | 467 cells alone (37a4229). A run of it alone stopped in hold repair at the flow's limit of 137 buffers and was not repeated | | | | | | | f33e452 |
 | `mw_seq` | Large | Met | 53,104, 6 | 519.5, 739.3 | 54.2, 4.4 | 0, 0 | 15,520, 47.8% | 24.3, 30.6 | 14.5 GB | cc888e7 |
-| `mw_seq` | Small | Not laid out | 31,395 cells and no macro in the small build's whole run (3f31e02), not run for lack of time | | | | | | | |
+| `mw_seq` | Small | Not met, 1.9 ps of hold at BC | 40,200, 0 | 517.8, 714.3 | 34.7, -1.9 | 0 and -1.9 (BC hold), 0 | 11,210, 46.2% | 5.99, 9.52 | 10.6 GB | 0bf9cbf |
 | `mw_rd_mgr` | Both | Met | 14,399, 0 | 404.8, 699.3 | 57.2, 12.0 | 0, 0 | 3,766, 47.7% | 1.73, 2.73 | 4.9 GB | ca97306 |
 | `mw_wr_mgr` | Both | Met | 14,406, 0 | 662.6, 813.6 | 44.1, 4.3 | 0, 0 | 3,661, 48.2% | 2.21, 3.51 | 4.8 GB | 3d4318c (small), a6c4c05 (large) |
 | `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | | | | | | | |
 | `mw_decode` | Small | Met | 35,786, 0 | 33.3, 539.6 | 63.5, 6.2 | 0, 0 | 10,430, 44.5% | 3.97, 6.27 | 10.1 GB | 3d4318c |
-| `mw_lane` | Large | Met | 51,206, 0 | 387.6, 687.2 | 54.2, 5.6 | 0, 0 | 15,059, 42.8% | 4.02, 6.28 | 14.1 GB | a6c4c05 |
-| `mw_lane` | Small | Not laid out | 46,401 cells with its multiplier (d8841a7), not run for lack of time | | | | | | | |
+| `mw_lane` | Large | Met | 51,119, 0 | 401.9, 670.5 | 55.5, 7.0 | 0, 0 | 15,059, 42.7% | 4.01, 6.26 | 13.8 GB | 0bf9cbf |
+| `mw_lane` | Small | Not laid out | 46,401 cells with its multiplier (d8841a7), not run, because the machine's memory went to the runs above | | | | | | | |
 | `mw_racc` | Large | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.5 GB | c24d1ca |
 | `mw_racc` | Small | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.3 GB | a6c4c05 |
 | `mw_comb` | Large | Not laid out | 309,155 cells (f8751bf), past the memory of the machine | | | | | | | |
@@ -252,7 +257,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Layout incomplete | Every unit that fits the machine's 24 GB is laid out and met except the small build's `mw_seq`, `mw_lane` and `mw_comb`, which were not run to the end for lack of time. `mw_seq` meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` with a hold repair budget of 30% of its instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
+| Layout incomplete | The layouts of the current RTL are not all run. The small build's `mw_seq` on 0bf9cbf ends 1.9 ps short of hold at the fast corner on one input-to-flop path (`s_job_ttaddr[8]` to `ttaddr_reg[8]`), a first attempt; the same unit on 16f571e, before the column check counters, met (39,311 cells, setup 627.4 and 790.4 ps, hold 41.1 and 2.9 ps). The large build's `mw_seq` was laid out on the RTL before those counters (cc888e7), and its run on 0bf9cbf was stopped by the machine's memory in detailed routing and not finished. The small build's `mw_lane` and `mw_comb` were not run, and the x buffer banks of both builds are laid out on the RTL before their write path per half (see Layout). `mw_seq` large meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` and the small `mw_xbuf_bank` with a hold repair budget of 30% of their instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, which would bring the two-core CI to about 80 minutes. That sum was not measured, so coverage was left out of `.ci/run` for this release. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
@@ -261,7 +266,10 @@ release.
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
-| Figures before the pending resume mask | 9b383a8 added one term to `mw_cmd` (a resume written before a fatal stop no longer applies after it). The CI suites, `mw_cmd`'s synthesis and both builds' `mw_cmd` layouts ran on the changed RTL. The throughput and power runs, the 200-seed regressions, `make coverage`, the whole small build's synthesis and its gate-level run are of the RTL before it and were not run again. The term is reached only after a fatal stop. |
-| Whole large build not synthesized on minor revision 1 | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA and was not run again. Its figures are of release 1.0's RTL. The units that changed (`mw_cmd`, `mw_fetch`, `mw_wr_mgr`) and the whole small build are synthesized and timed on caf3bb2, so the stop from `mw_cmd` to every read manager and the write manager is timed at the units' 750 ps port budgets and in the small build, but not across the large build. |
+| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, the throughput and power runs, the whole small build's synthesis and the unit synthesis of `mw_seq` and `mw_lane` ran on the current RTL. `make coverage` and the small build's gate-level run are of the RTL before the pending resume mask (012f350 and caf3bb2) and were not run again. |
+| Whole large build not synthesized on the current RTL | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA. A run on 3790f45, before the x load into both halves, finished its synthesis but was not timed, and the figures are of release 1.0's RTL with `rst_n` cut. The paths between the large build's units are therefore timed by no run on the current RTL. In the small build they are timed whole on 6143cf0 (worst 716.2 ps, `u_fetch` to `u_decode`), and the large build's units alone meet their 750 ps port budgets, which do not split a cycle between two units (timing guide, Constraints). |
 | Branches missed in files above 90% | Every file meets 90% in `make coverage` on 012f350, with 5 of 1,654 branch points missed. Three of them are now reached by tests added since, each shown by a coverage run of its bench or case alone: a held-off descriptor request in `mw_cmd_dsc.v` (`test-dsc`), the saturation of the ECC event count in `mw_cmd_regs.v` (`small_cov_ecc_count_saturation`) and a block-format continuation of length zero in `mw_decode_entry.v` (`small_cov_continuation_zero_block`, a planted error, since the stream format allows lengths of 1 to 8 only). `make coverage` was not run again. Two branches of `mw_seq.v` cannot be reached. A table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm of the error priority always wins over the table read error arm, and the end state never waits on `end_fire` because the command processor holds `s_end_ready` high while a job is in the datapath. |
+| Column fault cases depend on timing | `column_range_second_tile` and `column_range_row_tile` reach the state in which the lane's previous tile end still waits for x only at their seeds and shapes, and nothing checks that a run reaches it. As the first job after reset the small case does not reach it, so each planted job follows an OK job. The unit and detail of a `LENGTH_MISMATCH` record are not modelled. |
+| Attribute race checks | The bound checkers hold each manager to the attributes of the cycle before a burst's valid rises, stricter than the specification's rule, which the memory model applies (old or new values in the cycle after an `AXI_ATTR` write). Record writes are checked by the memory model only, and the directed read race covers the last read port only. |
+| Back-to-back row tile cases depend on the packer | `issued_back_to_back` writes each row tile as one burst only because its seeds place y at offset 0 or 128 in a 256-byte window. The case fails, not passes, if that changes, because it requires at least one pair of issued pulses in consecutive cycles. |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
