@@ -97,13 +97,6 @@ endif
 ifneq ($(filter mw_xbuf_bank-% mw_ybuf_bank-small,$(DESIGN_NAME)-$(BUILD_KIND)),)
 export HOLD_SLACK_MARGIN    = 20
 endif
-# Let hold repair after clock tree synthesis in the small build's x buffer
-# bank insert buffers up to 30% of the instances. With a write path per half
-# its repair stopped at the flow's 20% after 649 buffers.
-ifeq ($(DESIGN_NAME)-$(BUILD_KIND),mw_xbuf_bank-small)
-export PRE_CTS_TCL          = $(MW_ROOT)/syn/pnr_buffer_limit.tcl
-export MW_MAX_BUFFER_PERCENT = 30
-endif
 # Repair hold to 5 ps above zero in the write manager. Its 1,926 short paths
 # end on the flops of the AXI write channel and the track FIFO, and at 10 ps
 # the repair after clock tree synthesis stopped at the flow's limit of
