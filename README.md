@@ -257,7 +257,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Layout incomplete | The layouts of the current RTL are not all run. The small build's `mw_seq` on 0bf9cbf ends 1.9 ps short of hold at the fast corner on one input-to-flop path (`s_job_ttaddr[8]` to `ttaddr_reg[8]`), a first attempt; the same unit on 16f571e, before the column check counters, met (39,311 cells, setup 627.4 and 790.4 ps, hold 41.1 and 2.9 ps). The large build's `mw_seq` was laid out on the RTL before those counters (cc888e7), and its run on 0bf9cbf was stopped by the machine's memory in detailed routing and not finished. The small build's `mw_lane` and `mw_comb` were not run, and the x buffer banks of both builds are laid out on the RTL before their write path per half (see Layout). The small build's `mw_xbuf_bank` with a write path per half stopped in hold repair after clock tree synthesis at the flow's limit of buffers in two attempts on dd3ec10, at 20% of its instances (649 buffers, 292 endpoints short) and at 30% (973 buffers). `mw_seq` large meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` with a hold repair budget of 30% of its instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
+| Layout incomplete | The layouts of the current RTL are not all run. The small build's `mw_seq` on 0bf9cbf ends 1.9 ps short of hold at the fast corner on one input-to-flop path (`s_job_ttaddr[8]` to `ttaddr_reg[8]`), a first attempt; the same unit on 16f571e, before the column check counters, met (39,311 cells, setup 627.4 and 790.4 ps, hold 41.1 and 2.9 ps). The large build's `mw_seq` was laid out on the RTL before those counters (cc888e7), and its run on 0bf9cbf was stopped by the machine's memory in detailed routing and not finished. The small build's `mw_lane` and `mw_comb` were not run, and the x buffer banks of both builds are laid out on the RTL before their write path per half (see Layout). The small build's `mw_xbuf_bank` with a write path per half stopped in hold repair after clock tree synthesis at the flow's limit of buffers in two attempts on the current RTL, at 20% of its instances (649 buffers, 292 endpoints short) and at 30% (973 buffers). `mw_seq` large meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` with a hold repair budget of 30% of its instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, which would bring the two-core CI to about 80 minutes. That sum was not measured, so coverage was left out of `.ci/run` for this release. |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
