@@ -153,7 +153,7 @@ they stand.
 | y bit-identical to the reference model, large | Every test | 193 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-large` in `.ci/run` | 9ba2610 |
 | y bit-identical to the reference model, small | Every test | 252 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-small` in `.ci/run` | 9ba2610 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 9ba2610 |
-| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 17.3 minutes at `TB_JOBS=3` on a shared machine, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-large SEEDS=200` | 012f350 |
+| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 9.6 minutes at `TB_JOBS=2` beside layouts, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-large SEEDS=200` | 6143cf0 |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 10.1 minutes at `TB_JOBS=2` beside layouts, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-small SEEDS=200` | 6143cf0 |
 | Line coverage of `rtl/` | 90% in every file | 873 of 874 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
 | Branch coverage of `rtl/` | 90% in every file | 1,649 of 1,654 points (99.7%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
@@ -180,7 +180,7 @@ above (timing guide, Constraints).
 | `mw_cmd` | 32,238 | 0 | 0 | 1,242.0 | 836.1 | 9871bc7 |
 | `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 836.1 | 9871bc7 |
 | `mw_seq` | 40,131 | 6 | 0 | 1,338.0 | 817.7 | 6143cf0 |
-| `mw_fetch` | FETCH_ROW |
+| `mw_fetch` | 391,526 | 349 | 0 | 1,143.8 | 500.9 | 6143cf0 |
 | `mw_rd_mgr` | 10,763 | 0 | 0 | 1,502.0 | 676.3 | 9871bc7 |
 | `mw_decode` | 137,679 | 0 | 0 | 772.2 | 463.6 | 9871bc7 |
 | `mw_lane` | 46,375 | 0 | 0 | 1,045.9 | 702.1 | 6143cf0 |
@@ -188,7 +188,7 @@ above (timing guide, Constraints).
 | `mw_racc` | 57,645 | 0 | 0 | 1,336.3 | 826.9 | 9871bc7 |
 | `mw_fp_add` | 5,663 | 0 | 0 | 1,276.1 | 1,658.3 | 9871bc7 |
 | `mw_comb` | 309,348 | 5 | 0 | 246.6 | 870.1 | 9871bc7 |
-| `mw_xbuf` | XBUF_ROW |
+| `mw_xbuf` | 435,203 | 384 | 0 | 869.3 | 483.0 | 6143cf0 |
 | `mw_ybuf` | 326,965 | 207 | 0 | 775.9 | 326.6 | 9871bc7 |
 | `mw_wr_mgr` | 10,442 | 0 | 0 | 1,609.7 | 926.6 | 9871bc7 |
 | `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | No `rst_n` | 9871bc7 |
@@ -266,7 +266,7 @@ release.
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
-| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, the throughput and power runs, the whole small build's synthesis and the unit synthesis of `mw_seq` and `mw_lane` ran on the current RTL. `make coverage` and the small build's gate-level run are of the RTL before the pending resume mask (012f350 and caf3bb2) and were not run again. |
+| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, the throughput and power runs, the 200-seed regressions, the whole small build's synthesis and the unit synthesis of `mw_seq`, `mw_lane`, `mw_xbuf` and `mw_fetch` ran on the current RTL. `make coverage` and the small build's gate-level run are of the RTL before the pending resume mask (012f350 and caf3bb2) and were not run again. |
 | Whole large build not synthesized on the current RTL | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA. A run on 3790f45, before the x load into both halves, finished its synthesis but was not timed, and the figures are of release 1.0's RTL with `rst_n` cut. The paths between the large build's units are therefore timed by no run on the current RTL. In the small build they are timed whole on 6143cf0 (worst 716.2 ps, `u_fetch` to `u_decode`), and the large build's units alone meet their 750 ps port budgets, which do not split a cycle between two units (timing guide, Constraints). |
 | Branches missed in files above 90% | Every file meets 90% in `make coverage` on 012f350, with 5 of 1,654 branch points missed. Three of them are now reached by tests added since, each shown by a coverage run of its bench or case alone: a held-off descriptor request in `mw_cmd_dsc.v` (`test-dsc`), the saturation of the ECC event count in `mw_cmd_regs.v` (`small_cov_ecc_count_saturation`) and a block-format continuation of length zero in `mw_decode_entry.v` (`small_cov_continuation_zero_block`, a planted error, since the stream format allows lengths of 1 to 8 only). `make coverage` was not run again. Two branches of `mw_seq.v` cannot be reached. A table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm of the error priority always wins over the table read error arm, and the end state never waits on `end_fire` because the command processor holds `s_end_ready` high while a job is in the datapath. |
 | Column fault cases depend on timing | `column_range_second_tile` and `column_range_row_tile` reach the state in which the lane's previous tile end still waits for x only at their seeds and shapes, and nothing checks that a run reaches it. As the first job after reset the small case does not reach it, so each planted job follows an OK job. The unit and detail of a `LENGTH_MISMATCH` record are not modelled. |
