@@ -53,8 +53,8 @@ from the interface specification alone.
        length check. "No stray write" means no write outside the job's y rows
        and completion slot and none after detection, and the decoder refuses
        a row beyond the row tile before dealing it.
-     - ``make throughput`` (row-interleaved: 95.6% of peak on the small
-       build and 87.0% on the large build); the length-mismatch cases
+     - ``make throughput`` (row-interleaved: 96.49% of peak on the small
+       build and 85.80% on the large build); the length-mismatch cases
        ``nnz_count_high``, ``rows_extra``, ``length_over_width`` and
        ``empty_run_zero`` of ``make test-top-small`` and ``test-top-large``,
        whose write monitor fails on any write outside the job's y rows or
@@ -90,7 +90,7 @@ from the interface specification alone.
        descriptor would be refused.
      - Medium
      - W is N rounded up to a multiple of 32.
-     - ``make throughput`` (the large row matrix has W = 7,136)
+     - ``make throughput`` (the row matrix has N = W = ``TILE_ENTRIES``)
    * - R6
      - Job k+1 read while job k wrote back, so an error in either left the
        owning job unclear and job k's rows could be lost.
