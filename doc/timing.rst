@@ -535,8 +535,10 @@ that of the worst path from the reset, with its network ideal (see
 Constraints). The SECDED units have no flop and no reset, so their only
 paths run from an input to an output.
 
-The runs on 9871bc7 hold the RTL of f33e452. None of them reported an
-unconstrained endpoint.
+The rows of ``mw_seq``, ``mw_fetch``, ``mw_lane`` and ``mw_xbuf`` come from
+runs on 6143cf0, each with a TNS of 0. The other rows come from runs on
+9871bc7, which hold the RTL of f33e452. No run reported an unconstrained
+endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -568,6 +570,15 @@ unconstrained endpoint.
      - 785.9
      - 836.1
      - 9871bc7
+   * - ``mw_seq``
+     - 40,131
+     - 6
+     - 0
+     - 1,338.0
+     - 877.7
+     - 817.7
+     - 817.7
+     - 6143cf0
    * - ``mw_rd_mgr``
      - 10,763
      - 0
@@ -577,6 +588,15 @@ unconstrained endpoint.
      - 569.6
      - 676.3
      - 9871bc7
+   * - ``mw_fetch``
+     - 391,526
+     - 349
+     - 0
+     - 1,143.8
+     - 501.4
+     - 664.3
+     - 500.9
+     - 6143cf0
    * - ``mw_decode``
      - 137,679
      - 0
@@ -586,6 +606,15 @@ unconstrained endpoint.
      - 50.5
      - 463.6
      - 9871bc7
+   * - ``mw_lane``
+     - 46,375
+     - 0
+     - 0
+     - 1,045.9
+     - 555.3
+     - 555.3
+     - 702.1
+     - 6143cf0
    * - ``mw_fp_mul``
      - 26,542
      - 0
@@ -623,14 +652,14 @@ unconstrained endpoint.
      - 870.1
      - 9871bc7
    * - ``mw_xbuf``
-     - 370,827
+     - 435,203
      - 384
      - 0
-     - 911.5
-     - 223.8
-     - 291.3
-     - 542.5
-     - 9871bc7
+     - 869.3
+     - 216.5
+     - 250.5
+     - 483.0
+     - 6143cf0
    * - ``mw_ybuf``
      - 326,965
      - 207
@@ -668,42 +697,6 @@ unconstrained endpoint.
      - No reset
      - 9871bc7
 
-``mw_seq``, ``mw_lane`` and ``mw_fetch`` were last synthesized while
-``syn/sta.tcl`` still cut every path from ``rst_n``, so their rows give one
-port slack for both port groups and no ``rst_n`` slack.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Macros
-     - WNS (ps)
-     - Register slack (ps)
-     - Port slack (ps)
-     - Commit
-   * - ``mw_seq``
-     - 38,004
-     - 6
-     - 0
-     - 1,330.2
-     - 877.7
-     - 3f31e02
-   * - ``mw_lane``
-     - 46,384
-     - 0
-     - 0
-     - 1,045.9
-     - 550.5
-     - 3f31e02
-   * - ``mw_fetch``
-     - 391,122
-     - 349
-     - 0
-     - 1,143.9
-     - 501.4
-     - caf3bb2
-
 In ``mw_cmd`` the watchdog (``u_wdog``) takes 544 cells, the worst register
 path runs from ``u_regs/u_cnt/rd_beats_reg[7]`` through 20 cells into
 ``rd_count_reg[58]``, and the worst port path runs from ``s_apb_paddr[9]``
@@ -719,6 +712,97 @@ cells), in ``mw_rd_mgr`` it reaches ``s_req_ready[3]``, and in
 ``mw_wr_mgr`` it reaches ``m_axi_wr_bready``. The tightest is that of
 ``mw_ybuf``, which runs from ``rst_n`` through 29 cells of the writeback's
 group issue and address increment into ``u_wb/group_addr_reg[47]``.
+
+The worst path of each group in the runs on 6143cf0 is listed below. A
+group that shares its worst path with another is given on one row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Group
+     - Start
+     - End
+     - Cells
+   * - ``mw_seq``
+     - Register
+     - ``start_reg``
+     - ``u_tbl/u_walk_tiles/want_addr[33]``
+     - 23
+   * - ``mw_seq``
+     - Input
+     - ``m_lane_ready``
+     - ``s_tbl_rsp_ready``
+     - 3
+   * - ``mw_seq``
+     - Output and ``rst_n``
+     - ``rst_n``
+     - ``m_xload_valid``
+     - 3
+   * - ``mw_fetch``
+     - Register
+     - A flop of the burst tracking FIFO (``g_port[6].u_mgr/u_track``)
+     - ``err_addr_reg[28]``, which drives ``m_rd_err_addr[28]``
+     - 27
+   * - ``mw_fetch``
+     - Input
+     - ``s_credit_valid``
+     - ``g_port[0].g_lane[0].u_idx/credit_reg[35]``
+     - 15
+   * - ``mw_fetch``
+     - Output
+     - ``job_prec``
+     - ``m_val_valid[0]``
+     - 7
+   * - ``mw_fetch``
+     - ``rst_n``
+     - ``rst_n``
+     - ``g_port[0].g_lane[0].u_idx/credit_reg[35]``
+     - 19
+   * - ``mw_lane``
+     - Register
+     - ``u_mul/in_prec_reg``
+     - ``u_mul/part_reg[137]``
+     - 30
+   * - ``mw_lane``
+     - Input and output
+     - ``abort``
+     - ``s_val_ready``
+     - 10
+   * - ``mw_lane``
+     - ``rst_n``
+     - ``rst_n``
+     - ``s_val_ready``
+     - 6
+   * - ``mw_xbuf``
+     - Register
+     - The fill count of a load FIFO
+       (``g_replica[1].u_replica/g_bank[9].g_path[1].u_load_fifo``)
+     - ``beat_sum_reg[6]``
+     - 32
+   * - ``mw_xbuf``
+     - Input
+     - ``s_xld_entry[1]``
+     - ``beat_sum_reg[6]``
+     - 31
+   * - ``mw_xbuf``
+     - Output
+     - ``s_xld_entry[107]``
+     - ``s_xld_ready[7]``
+     - 15
+   * - ``mw_xbuf``
+     - ``rst_n``
+     - ``rst_n``
+     - ``m_xrsp_data[1000]``
+     - 9
+
+In ``mw_xbuf`` the worst input and register paths both end at
+``beat_sum_reg[6]``, the count of load beats taken in the cycle. They pass
+the acceptance of each read port's beat, which checks the room in the
+write FIFOs of the beat's banks in its half and the beats of the ports
+ranked above it, and then the sum of the accepted counts over the eight
+ports. The worst output path runs through the same acceptance into
+``s_xld_ready[7]``.
 
 The small build's ``mw_cmd`` is synthesized alone with ``make -C syn synth
 UNIT=mw_cmd BUILD_KIND=small``.
@@ -745,11 +829,12 @@ UNIT=mw_cmd BUILD_KIND=small``.
      - 775.5
      - 9871bc7
 
-The run times and peak memory on 9871bc7 of the units whose synthesis took
-more than a minute are listed below. Each synthesis ran on two flow cores,
-on a machine shared with a layout. Every other unit took under a minute in
-synthesis and under 10 seconds in timing. On caf3bb2 the whole ``make synth
-UNIT=mw_fetch`` target took 1 minute 44 seconds and peaked at 1.6 GiB.
+The run times and peak memory of the units whose synthesis took more than a
+minute are listed below, each on the commit of its row above. Each
+synthesis ran on two flow cores, on a machine shared with layouts. On
+6143cf0 the figures are those of the whole ``make -C syn synth`` and ``make
+-C syn sta`` targets, measured with GNU ``time -v``. Every other unit took
+under a minute in synthesis and under 10 seconds in timing.
 
 .. list-table::
    :header-rows: 1
@@ -760,24 +845,33 @@ UNIT=mw_fetch`` target took 1 minute 44 seconds and peaked at 1.6 GiB.
    * - ``mw_cmd``
      - 1 min 15 s, 237 MiB
      - 8 s, 261 MiB
+   * - ``mw_seq``
+     - 1 min 13 s, 297 MiB
+     - 7 s, 306 MiB
+   * - ``mw_fetch``
+     - 1 min 24 s, 219 MiB
+     - 58 s, 1.7 GiB
+   * - ``mw_decode``
+     - 3 min 45 s, 406 MiB
+     - 36 s, 680 MiB
+   * - ``mw_lane``
+     - 1 min 58 s, 242 MiB
+     - 6 s, 289 MiB
    * - ``mw_fp_mul``
      - 1 min 59 s, 230 MiB
      - 8 s, 217 MiB
    * - ``mw_racc``
      - 1 min 27 s, 203 MiB
      - 11 s, 328 MiB
-   * - ``mw_decode``
-     - 3 min 45 s, 406 MiB
-     - 36 s, 680 MiB
    * - ``mw_comb``
      - 16 min 17 s, 636 MiB
      - 33 s, 1.2 GiB
+   * - ``mw_xbuf``
+     - 8 min 35 s, 587 MiB
+     - 52 s, 1.7 GiB
    * - ``mw_ybuf``
      - 3 min 9 s, 362 MiB
      - 34 s, 1.2 GiB
-   * - ``mw_xbuf``
-     - 4 min 38 s, 468 MiB
-     - 40 s, 1.5 GiB
 
 The tightest port paths are those of ``mw_decode`` and ``mw_ybuf``. In
 ``mw_decode`` the path runs from ``s_str_data[55]`` through 20 cells of
@@ -787,19 +881,20 @@ window and pop logic to ``m_str_pop[32]``, and in ``mw_ybuf`` from
 come from registers of ``mw_seq`` rather than through the 750 ps budget,
 and the structure pop is timed with the fetch in the black-box run below.
 
-In ``mw_fetch`` the worst input path runs from ``s_credit_valid`` through 15
-cells into ``g_port[0].g_lane[0].u_idx/credit_reg[35]``. Its first cell, the
-AND of ``s_credit_valid`` with the reset that forms the accepted credit,
-drives 208 inputs without a buffer before placement and takes 381.8 ps of
-the path. The worst output path runs from ``job_prec`` to ``m_val_valid[0]``
-(664.3 ps, 7 cells).
+In ``mw_fetch`` the first cell of the worst input path, the AND of
+``s_credit_valid`` with the reset that forms the accepted credit, drives
+208 inputs without a buffer before placement and takes 381.8 ps of the
+path. The worst ``rst_n`` path reaches the same AND through four buffers of
+the reset network, which are taken as ideal, and ends at the same flop.
 
 The fetch's ports to the x buffer and the lanes face black boxes in the
 top-level run with black boxes, so its port paths were read from the
-netlist of the unit run on 9490dca with ``make -C syn sta UNIT=mw_fetch``
-and the ``THROUGH`` patterns below. Every one meets the clock. The worst
-lane outputs start at ``job_prec``, and the data, entry and count outputs
-to the x buffer come straight from the flops of the load FIFOs.
+netlist of the unit run on 6143cf0 with ``make -C syn sta UNIT=mw_fetch``
+and the ``THROUGH`` patterns below. That run took 1 minute 14 seconds at
+1.7 GiB and gave the same summary as the run without patterns. Every path
+meets the clock. The worst lane outputs start at ``job_prec``, and the
+data, entry and count outputs to the x buffer come straight from the flops
+of the load FIFOs.
 
 .. list-table::
    :header-rows: 1
@@ -808,25 +903,25 @@ to the x buffer come straight from the flops of the load FIFOs.
      - Worst path
      - Slack (ps)
    * - ``m_val_valid*``, ``m_val_data*``
-     - ``job_prec`` to ``m_val_valid[14]``, 8 cells
-     - 614.4 and 660.0
+     - ``job_prec`` to ``m_val_valid[0]``, 7 cells
+     - 664.3 and 689.7
    * - ``m_xld_valid*``
-     - ``abort`` to ``m_xld_valid[5]``, 1 cell
-     - 930.3
+     - ``abort`` to ``m_xld_valid[0]``, 2 cells
+     - 891.3
    * - ``m_str_count*``
-     - ``g_port[7].g_lane[1].u_str/credit_reg[23]`` to ``m_str_count[45]``,
-       12 cells
-     - 973.4
+     - ``g_port[0].g_lane[0].u_str/credit_reg[22]`` to ``m_str_count[0]``,
+       10 cells
+     - 1,055.5
    * - ``m_val_ready*``, ``m_idx_ready*``, ``m_xld_ready*``, ``s_str_pop*``
-     - ``m_val_ready[1]`` into the room count of its value stream, 15 cells
-     - 1,042.9, 1,174.4, 1,224.8 and 1,229.7
+     - ``m_val_ready[0]`` into the room count of its value stream, 13 cells
+     - 1,114.7, 1,194.9, 1,262.2 and 1,229.7
    * - ``m_idx_valid*``, ``m_str_data*``, ``m_idx_data*``
      - From a credit or position register of the stream to the port, 7 to
-       9 cells
-     - 1,192.3, 1,234.5 and 1,299.6
+       8 cells
+     - 1,249.6, 1,233.2 and 1,299.6
    * - ``m_xld_data*``, ``m_xld_entry*``, ``m_xld_count*``
      - From the load FIFO's output stage to the port, no cell
-     - 1,600.7
+     - 1,600.6
 
 Every update port of ``mw_ybuf`` ends in a two-entry skid whose ready is a
 register. In the unit run on 9490dca the worst path into ``s_upd_ready``
