@@ -166,7 +166,7 @@ they stand.
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Not all met: the small build's `mw_seq` on the current RTL ends 1.9 ps short of hold at the fast corner, and every other layout in the table meets. Some units are past the machine's memory or not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
-| CI on eight cores | About half an hour | Passed in 29 minutes 36 seconds in a clean clone with an empty HOME and the compiler cache of the session, beside three layouts and the 200-seed regressions on the same eight cores: small 252/0, large 193/0, model check 354/354, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the README, the timing guide and a layout setting that was taken back | `.ci/run` | 9ba2610 |
+| CI on eight cores | About half an hour | Passed in 29 minutes 36 seconds in a clean clone with an empty HOME and a warm compiler cache, beside three layouts and the 200-seed regressions on the same eight cores: small 252/0, large 193/0, model check 354/354, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the README, the timing guide, the design review and a layout setting that was taken back | `.ci/run` | 9ba2610 |
 | CI on two cores | At most 90 minutes | Not run on the current tree. The eight-core run on 9ba2610 summed 139 CPU-minutes of recipes, so two cores need about 70 minutes or more. On aa60516: 54 minutes 6 seconds (about 99 CPU-minutes of recipes) in a clean clone pinned with `taskset` to two cores, with an empty HOME and compiler cache, beside layouts on the other six cores. Every suite, proof and mutant row passed, but `make model-check` failed on four new fatal stop cases with a planted column, which the checker judged against OK instead of the plant's status. 9215105 fixes the checker, and `make model-check` then passed 344 of 344 | `.ci/run` | aa60516 |
 
 Every unit is also synthesized alone in the large build and timed at the
