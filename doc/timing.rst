@@ -257,10 +257,10 @@ The two buffer banks and the x buffer replica (``mw_ybuf_bank``,
 ``mw_xbuf_bank`` and ``mw_xbuf_replica``) are placed at 30% core utilization
 and a placement density of 0.50, so that the macros, their halos and the
 channels between them fit the core with room for the cells. Every other unit
-is placed at 40% and 0.55, ``mw_seq`` with its six register file macros
-included.
+is placed at 40% and 0.55, the large build's ``mw_seq`` with its six
+register file macros included.
 
-The table store of ``mw_seq`` holds its beats in six ``fakeregfile_32x46``
+In the large build the table store of ``mw_seq`` holds its beats in six ``fakeregfile_32x46``
 macros (6.08 by 16.8 um, pins on one long edge), whose write data come
 straight from the ports. The flow's macro placer put two of
 them with their pin edges to the core edge, where the ports also enter.
@@ -321,6 +321,11 @@ much clear of the check.
      - Repaired to zero, the adder's ``out_data_reg`` ended 0.8 ps short at
        the fast corner on the path through its own enable multiplexer,
        after routing had moved it.
+   * - ``mw_seq`` (small build)
+     - 20 ps
+     - Repaired to 10 ps, the input-to-flop path from ``s_job_ttaddr[8]`` to
+       ``ttaddr_reg[8]`` ended 1.9 ps short at the fast corner after
+       detailed routing.
    * - ``mw_ybuf_bank`` (large build), ``mw_xbuf_replica``
      - 30 ps
      - Repaired to 10 ps, the large y buffer bank ended 4.8 ps short at the
@@ -349,8 +354,8 @@ Two units need more than a margin, each through a hook of the flow that
   no setting. With the stop input, at 20% the repair stopped after 2,359
   buffers in both builds with every endpoint 1.1 ps or more above zero,
   short of the 5 ps margin, and at 30% it inserted 2,617.
-* ``mw_seq`` repairs hold after global routing with 90 ps of hold
-  uncertainty at the clock pins of its six macros
+* The large build's ``mw_seq`` repairs hold after global routing with 90 ps
+  of hold uncertainty at the clock pins of its six macros
   (``MW_MACRO_HOLD_UNCERTAINTY``), 40 ps above the clock's.
   ``syn/pnr_macro_hold.tcl`` runs before global routing
   (``PRE_GLOBAL_ROUTE_TCL``) to set it and again after the repair
@@ -441,8 +446,8 @@ The target reads ``results/asap7/mw_spmv_top/base/1_2_yosys.v`` from the
 work folder of the synthesis run, or the netlist that you name in
 ``GATE_NETLIST``, and runs ``dv/gate/tb_gate_top.v`` in zero delay. Its work
 folder is ``$(BUILD)/gate-small-mw_spmv_top``. The bench holds ``rst_n`` low
-for eight cycles, as the top-level testbench does, because the interface
-specification names no minimum. ``test_en`` is low, ``qreq_n`` high and
+for eight cycles, the longest reset of the top-level testbench and twice the
+interface specification's minimum. ``test_en`` is low, ``qreq_n`` high and
 every other input idle, and the flops start unknown. In the first cycle
 after reset the bench requires 17 control output bits to be known and
 prints each one that is not: ``s_apb_pready``, ``s_apb_pslverr``, the

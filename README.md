@@ -7,9 +7,9 @@ the engine rebuilds the row of every nonzero by replaying the host's dealing
 rule, so no lane walks the matrix structure. The RTL is Verilog-2005 with
 SystemVerilog checkers bound to it.
 
-Release 1.0 contains both builds of one RTL, and each build carries every
-feature below. The `ID` register reads 0x4D570101 in both builds: block
-0x4D57, major revision 1 and minor revision 1. Minor revision 1 adds the
+Both builds are made from one RTL, and each build carries every feature
+below. The `ID` register reads 0x4D570101 in both builds: block 0x4D57,
+major revision 1 and minor revision 1. Minor revision 1 adds the
 descriptor read and write port watches under `TIMEOUT`, `FATAL_STATUS.SOURCE`,
 and the stop of every port and register after a fatal stop, to release 1.0
 (minor revision 0). The `BUILD` register gives the lanes, read ports and tile
@@ -106,7 +106,8 @@ make lint test elab
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible and Icarus
 Verilog must be on PATH, with the Python packages of `dv/requirements.txt`.
 When ccache is installed, every C++ compile goes through it. `.ci/run`
-installs the packages and runs `make mutant-proofs test lint elab formal
+installs make, g++, Python, ccache and the Python packages, fails unless the
+tools above are on PATH, and runs `make mutant-proofs test lint elab formal
 mutants` in one make. The synthesis, layout and gate-level targets need the
 OpenROAD flow with the ASAP7 platform.
 
@@ -153,8 +154,8 @@ they stand.
 | y bit-identical to the reference model, large | Every test | 193 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-large` in `.ci/run` | 9ba2610 |
 | y bit-identical to the reference model, small | Every test | 252 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-small` in `.ci/run` | 9ba2610 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 9ba2610 |
-| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 9.6 minutes at `TB_JOBS=2` beside layouts, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-large SEEDS=200` | 6143cf0 |
-| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 10.1 minutes at `TB_JOBS=2` beside layouts, with a held data read, descriptor read or write in a quarter of the seeds | `make regress-small SEEDS=200` | 6143cf0 |
+| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 9.6 minutes at `TB_JOBS=2` beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 6143cf0 |
+| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 10.1 minutes at `TB_JOBS=2` beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 6143cf0 |
 | Line coverage of `rtl/` | 90% in every file | 873 of 874 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
 | Branch coverage of `rtl/` | 90% in every file | 1,649 of 1,654 points (99.7%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 012f350 |
@@ -264,7 +265,7 @@ release.
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
-| Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost) and only for held data reads, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
+| Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost), and only for held data reads and held descriptor, record and y write transfers, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
 | Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, the throughput and power runs, the 200-seed regressions, the whole small build's synthesis and the unit synthesis of `mw_seq`, `mw_lane`, `mw_xbuf` and `mw_fetch` ran on the current RTL. `make coverage` and the small build's gate-level run are of the RTL before the pending resume mask (012f350 and caf3bb2) and were not run again. |
 | Whole large build not synthesized on the current RTL | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA. A run on 3790f45, before the x load into both halves, finished its synthesis but was not timed, and the figures are of release 1.0's RTL with `rst_n` cut. The paths between the large build's units are therefore timed by no run on the current RTL. In the small build they are timed whole on 6143cf0 (worst 716.2 ps, `u_fetch` to `u_decode`), and the large build's units alone meet their 750 ps port budgets, which do not split a cycle between two units (timing guide, Constraints). |
