@@ -97,6 +97,16 @@ endif
 ifneq ($(filter mw_xbuf_bank-% mw_ybuf_bank-small,$(DESIGN_NAME)-$(BUILD_KIND)),)
 export HOLD_SLACK_MARGIN    = 20
 endif
+# Let hold repair after clock tree synthesis in the x buffer bank insert
+# buffers up to 50% of the instances (see syn/pnr_buffer_limit.tcl). With a
+# write path per half, about 300 macro pins in the small build and 520 in the
+# large one start short of the margin, the worst 70 ps and 113 ps below zero.
+# Repaired without a limit, they took 1,260 buffers (39% of the instances)
+# and 1,787 (36%), so the repair stopped at 20% and at 30% in both builds.
+ifeq ($(DESIGN_NAME),mw_xbuf_bank)
+export PRE_CTS_TCL          = $(MW_ROOT)/syn/pnr_buffer_limit.tcl
+export MW_MAX_BUFFER_PERCENT = 50
+endif
 # Repair hold to 5 ps above zero in the write manager. Its 1,926 short paths
 # end on the flops of the AXI write channel and the track FIFO, and at 10 ps
 # the repair after clock tree synthesis stopped at the flow's limit of
