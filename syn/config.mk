@@ -99,8 +99,8 @@ export HOLD_SLACK_MARGIN    = 20
 endif
 # Let hold repair after clock tree synthesis in the x buffer bank insert
 # buffers up to 50% of the instances (see syn/pnr_buffer_limit.tcl). With a
-# write path per half, about 300 macro pins in the small build and 520 in the
-# large one start short of the margin, the worst 70 ps and 113 ps below zero.
+# write path per half, 292 endpoints in the small build and 500 in the large
+# one start short of the margin, the worst 70 ps and 113 ps below zero.
 # Repaired without a limit, they took 1,260 buffers (39% of the instances)
 # and 1,787 (36%), so the repair stopped at 20% and at 30% in both builds.
 ifeq ($(DESIGN_NAME),mw_xbuf_bank)
