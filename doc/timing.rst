@@ -326,12 +326,21 @@ much clear of the check.
      - Repaired to 10 ps, the large y buffer bank ended 4.8 ps short at the
        fast corner on a path from the row ports through the bank select to a
        macro's ``ce_in``, after detailed routing had moved its wires.
-   * - ``mw_xbuf_bank`` (both builds), ``mw_ybuf_bank`` (small build)
+   * - ``mw_xbuf_bank`` (both builds)
      - 20 ps
      - The write data and row ports drive the macro pins directly against a
-       macro hold time of 50 ps, so close to 500 pins start up to about
-       110 ps short. In these small cores most instances are tap cells, and
-       at 30 ps the repair stopped at the flow's limit of buffers.
+       macro hold time of 50 ps. With a write path per half, 292 endpoints
+       of the small build and 500 of the large one start short, the worst
+       70 ps and 113 ps below zero, and the repair after clock tree synthesis
+       inserts 1,260 and 1,787 buffers (39% and 36% of the instances). That
+       repair may therefore insert buffers up to 50% of the instances
+       (``MW_MAX_BUFFER_PERCENT`` through ``syn/pnr_buffer_limit.tcl``),
+       because it stopped at the flow's 20% and at 30%.
+   * - ``mw_ybuf_bank`` (small build)
+     - 20 ps
+     - The write data and row ports drive the macro pins directly against a
+       macro hold time of 50 ps. In this small core most instances are tap
+       cells, and at 30 ps the repair stopped at the flow's limit of buffers.
    * - ``mw_wr_mgr``
      - 5 ps
      - About 1,900 endpoints on the flops of the AXI write channel and the
