@@ -240,8 +240,9 @@ The target runs synthesis, floorplan, placement, clock tree synthesis,
 global and detailed routing and the finishing step in
 ``$(BUILD)/pnr-<build>-<unit>`` at 2,500 ps, and times the design at the
 slow (``WC``) and the fast (``BC``) corner. The flow runs as it ships,
-except for the two hold repair hooks of two units described under Hold
-margins. The LEF and Liberty views of the fakeram7 and
+except for the macro placement scripts and hold repair hooks that
+``syn/config.mk`` names for single units (Utilization and macro placement,
+Hold margins). The LEF and Liberty views of the fakeram7 and
 fakeregfile macros are read as additional views, and their GDS may be empty.
 Every macro has a halo of 2 um, and the platform's power grid connects its
 supply pins on M4 to the M5 stripes that cross it.
@@ -305,7 +306,8 @@ Hold margins
 ~~~~~~~~~~~~
 
 Hold is repaired after clock tree synthesis and after global routing, within
-the flow's default budget of buffers (20% of the instances). Detailed
+the flow's default budget of buffers (20% of the instances) unless a unit's
+row below gives another. Detailed
 routing and extraction still move the slack of a repaired path by a few
 picoseconds, so ``HOLD_SLACK_MARGIN`` makes the repair leave every path that
 much clear of the check.
@@ -322,10 +324,13 @@ much clear of the check.
        the fast corner on the path through its own enable multiplexer,
        after routing had moved it.
    * - ``mw_seq`` (small build)
-     - 20 ps
+     - 13 ps
      - Repaired to 10 ps, the input-to-flop path from ``s_job_ttaddr[8]`` to
-       ``ttaddr_reg[8]`` ended 1.9 ps short at the fast corner after
-       detailed routing.
+       ``ttaddr_reg[8]`` ended 1.9 ps short at the fast corner, because
+       detailed routing moved the clock skew between that flop and the
+       reference flop of the port delays. At 20 ps the repair after clock
+       tree synthesis held about 50 input-to-flop paths at 13.6 ps and more
+       and stopped at the flow's limit of buffers.
    * - ``mw_ybuf_bank`` (large build), ``mw_xbuf_replica``
      - 30 ps
      - Repaired to 10 ps, the large y buffer bank ended 4.8 ps short at the
@@ -353,9 +358,12 @@ much clear of the check.
        the flow's limit of buffers with every endpoint 4.5 ps or more above
        zero.
 
-Two units need more than a margin, each through a hook of the flow that
+Three units need more than a margin, each through a hook of the flow that
 ``syn/config.mk`` names for that unit alone:
 
+* The x buffer bank repairs hold after clock tree synthesis with a budget
+  of 50% of the instances, for the reason in its row above, through the
+  same hook as the write manager.
 * The write manager repairs hold after clock tree synthesis with a budget
   of 30% of the instances (``MW_MAX_BUFFER_PERCENT``).
   ``syn/pnr_buffer_limit.tcl`` (``PRE_CTS_TCL``) wraps the flow's
