@@ -2073,8 +2073,8 @@ qualifies every read. The floating-point units carry the valid of each stage
      - ``read_en_reg``
    * - ``mw_xbuf_replica``
      - ``write_row_reg``, ``write_data_reg``
-     - 648
-     - 2624
+     - 1296
+     - 5248
      - ``write_en_reg``
    * - ``mw_xbuf_replica``
      - ``check_data_reg``, ``check_row_reg``
