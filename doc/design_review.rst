@@ -12,28 +12,24 @@ counter and Q-channel specification before the power manager was built.
 Rows T1 to T21 come from a review of the changes made for the
 block-interleaved throughput (the x bank slice ports, a second x load in
 flight, the end-of-walk flag and the decoder's time skip), done by reading
-the RTL, the checkers and the testbench, with no simulation. The second x
-load in flight was first left out of the RTL and went in once T1 to T3 were
-settled. A row of severity *Holds* records a case that the review worked
-through and found correct, and its fix column says why. Rows T22 and T23 are
+the RTL, the checkers and the testbench, with no simulation. A row of
+severity *Holds* records a case that the review worked through and found
+correct, and its fix column says why. Rows T22 and T23 are
 weaknesses shown by the cycle account of ``make throughput``. Rows T24 to T43 come from a
 review of three later changes, made before their RTL was read: the decoder's
 double step (a cycle that serves the lanes due at finish time t also serves
 those due at t+1, with deeper lane job queues), the combiner's storage
 resized for the decoder's lead, and a second x load in flight with the
 first load requested from the descriptor. That review worked from the
-specifications alone, and its covering tests were written from them and run
-on the RTL before the changes.
+specifications alone.
 Rows T44 to T47 come from working through the turn that the y buffer's two
 update slots take on a shared bank, made after the cycle account showed the
 writeback frontier held by an update that waited in slot 1.
 Rows W1 to W6 come from working the transfers that the job watchdog did not
 cover through concrete cases, before the descriptor read and write port
-watches were written, and their covering cases were written from the
-interface specification alone.
+watches were written.
 Row W7 comes from reading the command processor against the Fatal stop
-rules after those watches were in place, and its covering cases were written
-from the interface specification alone.
+rules after those watches were in place.
 
 .. list-table::
    :header-rows: 1
@@ -158,11 +154,9 @@ from the interface specification alone.
      - High
      - Writeback at 4 rows per cycle (large) and 2 (small), y_old spread
        over all ports.
-     - Block throughput in ``make throughput``. The writeback first ran at
-       about 0.3 beats per cycle because its y_old staging covered a third
-       of the 200-cycle latency. It holds 256 beats (large) and 128
-       (small), which cut the large build's tail from about 3,200 to about
-       700 cycles
+     - Block throughput in ``make throughput``. The y_old staging holds 256
+       beats (large) and 128 (small), and on 6143cf0 the large block run
+       takes 876 cycles from its last nonzero to the interrupt
    * - S1
      - Two column tiles; a long row is its lane's last entry of tile 0 and
        tile 1 is empty. Tile 0 ends at the decoder while the lane still works
@@ -269,8 +263,10 @@ from the interface specification alone.
      - Medium
      - Each 64-bit counter has its own latch, loaded by a read of its low
        half; a clear wins over an increment and clears the latches.
-     - Top-level ``counter registers`` and ``counters`` runs (the wrap past
-       2\ :sup:`32` is not reached in simulation)
+     - Top-level ``counter registers`` and ``counters`` runs, and
+       ``make test-cnt``, which loads every counter short of 2\ :sup:`32`
+       and the 64-bit ones short of 2\ :sup:`64` and drives them past it.
+       No top-level run drives a counter past 2\ :sup:`32`
    * - P8
      - A ``CNT_CLEAR`` written while a lane's clock is gated would miss a
        counter kept inside the lane.
@@ -300,10 +296,11 @@ from the interface specification alone.
      - Not covered
    * - P12
      - An injection that never meets a write of its entry stayed armed
-       without a stated end, and bit positions above 71 were undefined.
+       without a stated end, and bit positions above the top bit of a word
+       were undefined.
      - Low
-     - An injection stays armed until applied, written 0 or reset; a position
-       above 71 flips nothing.
+     - An injection stays armed until applied, written 0 or reset. A position
+       above the top bit of the word (71 for x, 79 for y) flips nothing.
      - Not covered by a dedicated test
    * - T1
      - A second x load requested while the first runs into the other half
@@ -338,13 +335,14 @@ from the interface specification alone.
        bank sleep, each while the second load waits.
      - ``make test-xbuf``
    * - T4
-     - A lane request and the load FIFO head of one bank address the same
-       slice in one cycle.
+     - A lane request and the head of one of a bank's load FIFOs address the
+       same slice in one cycle.
      - Holds
-     - The FIFO pops only when no request of the bank, granted or not,
-       addresses its head's slice, and read and write commands are registered
-       from the same cycle. ``mw_xbuf_bank_chk`` asserts that no slice is read
-       and written in one cycle.
+     - A bank has one write path per half, and each path's FIFO pops only
+       when no request of the bank, granted or not, addresses its head's
+       slice. Read and write commands are registered from the same cycle.
+       ``mw_xbuf_bank_chk`` asserts that no slice is read and written in one
+       cycle.
      - ``make test-xbuf``, in every run
    * - T5
      - A load into one half of the large build under full-rate reads of the
@@ -371,10 +369,10 @@ from the interface specification alone.
    * - T8
      - The load done pulse against the last bank write of the load.
      - Holds
-     - Done needs the write command register of every bank of every replica
-       empty, so the pulse comes two cycles after the last write reaches its
-       macro, and the tile that reads the half is offered to the decoder only
-       after it.
+     - Done needs both write command registers of every bank of every
+       replica empty, so the pulse comes two cycles after the last write
+       reaches its macro, and the tile that reads the half is offered to the
+       decoder only after it.
      - ``make test-xbuf``, reads of the loaded entries after each load
    * - T9
      - A waiting load starts when the running one is done.
@@ -476,9 +474,9 @@ from the interface specification alone.
        buffer still waits for every marked row's update.
      - Top-level block cases, ``small_tile_local_rows_block``
    * - T22
-     - The cycle account of the small build's block run shows the x loads
-       running one at a time. Each pays a memory round trip before its first
-       write, about 570 cycles in all, while a column tile of the second row
+     - The cycle account of the small build's block run on 4eca811 shows the
+       x loads running one at a time. Each pays a memory round trip before
+       its first write, about 570 cycles in all, while a column tile of the second row
        tile (1,243 rows) holds about 280 cycles of work per lane, so the lanes
        wait about 290 cycles at each of its 30 hand-overs. The run reaches
        79.9% of peak against 80%.
@@ -486,16 +484,15 @@ from the interface specification alone.
      - A load into the other half is offered as soon as that half is free,
        while the load before it runs, and it waits in the x buffer with its
        beats held until that load is done. In the second row tile the load
-       into the upper half overlaps the one before by about 272 cycles. The
-       lanes wait 346 to 379 cycles at the 15 hand-overs to a
-       tile in the lower half, whose load can start only when the lanes
-       leave that half, and at most one cycle at the others, 5,402 cycles in
-       all against 8,673. The run takes 58,995 cycles, 84.8% of peak.
+       into the upper half overlaps the one before, and the lanes wait at the
+       hand-overs to a tile in the lower half, whose load can start only
+       when the lanes leave that half. On 6143cf0 the run takes 58,826
+       cycles, 84.99% of peak.
      - ``make throughput`` (small block)
    * - T23
-     - The cycle account of the large build's block run shows the decoder
-       halted on the combiner order port for 2,284 cycles, while the x loads
-       are hidden. The replay advances one unit of finish time per cycle, and
+     - The cycle account of the large build's block run on 4eca811 shows the
+       decoder halted on the combiner order port for 2,284 cycles, while the
+       x loads are hidden. The replay advances one unit of finish time per cycle, and
        with sixteen lanes on blocks of eight nearly every cycle serves a lane,
        so the time skip never acts, the replay never runs ahead and every lane
        loses each halt. The run reaches 73.0% of peak against 80%.
@@ -560,13 +557,16 @@ from the interface specification alone.
        from the window left after the cycle's pops, so a phase-1 pop depends
        only on those bits, its own window and the blocked chain. The decision
        is conservative: the first cycle of a tile and a split step never
-       pair. ``make synth UNIT=mw_decode`` meets with 45.0 ps of port slack
-       and 772.2 ps of register slack.
+       pair. On 9871bc7 ``make synth UNIT=mw_decode`` meets with 50.5 ps of
+       port slack (``s_str_data`` to ``m_str_pop``) and 772.2 ps of register
+       slack.
      - ``make synth UNIT=mw_decode``; the decoder checker's assertions that
        a structure window never takes back an entry it has shown
        (``a_window_kept``, ``a_entry_kept``) and that the bits are exact
-       (``a_ready_found``); the structure pop path of the top level was not
-       timed on this RTL
+       (``a_ready_found``); the whole small build on 6143cf0, which times
+       the path through ``u_decode/m_str_pop*`` at 717.7 ps of slack (timing
+       guide, Small build, whole). No run times that path in the large build
+       on the current RTL
    * - T27
      - The decoder's lead against the combiner's storage, large block
        benchmark. A column tile holds about 670 short rows with nonzeros in
@@ -605,8 +605,8 @@ from the interface specification alone.
      - The decoder section of the microarchitecture guide says that the time
        skip runs the replay at up to twice the lanes' rate on blocks of eight
        and takes a combiner halt out of the queued jobs. The large block run
-       was halted 0 cycles on full lane job queues and 2,284 on the combiner
-       order.
+       on 4eca811 was halted 0 cycles on full lane job queues and 2,284 on
+       the combiner order.
      - Low
      - The paragraph describes the paired replay.
      - ``make throughput`` (cycle account)
@@ -820,9 +820,10 @@ from the interface specification alone.
        every new write of the write manager combinationally. A registered
        copy inside those units would miss the stop while their clock gate is
        closed.
-     - ``mw_stop_chk`` in every top-level test, and every watchdog case
-       checks that no ``arvalid`` or ``awvalid`` rises from the cycle before
-       ``irq``
+     - ``mw_stop_chk`` in every top-level test, which fails on an
+       ``arvalid`` or ``awvalid`` that rises in any cycle after one with
+       ``fatal_reg`` set, and every watchdog case that ends in a fatal stop,
+       which fails on a rise at or after the ``irq`` rise
    * - W5
      - A response that memory releases after the stop: a record's OKAY would
        advance ``CRING_WR`` and set ``IRQ_STATUS.DONE``, a y burst's SLVERR
