@@ -495,11 +495,11 @@ lane table, tile table and structure entry constants, every 16-bit structure
 entry word and the ``ECC_INJECT`` fields. It fails on any difference and on
 any header line it cannot read.
 
-The small testbench was built twice against an uncommitted copy of the header
-with one wrong value. With ``MW_REG_ECC_ENTRY`` moved to 0x05C, ``registers``
-and ``ecc registers`` failed on the ``pslverr`` of their first read of it, and
-with ``MW_RING_BASE_LO_MASK`` one bit too narrow (0xFFFFFFC0), ``registers``
-failed on the ``DRING_BASE_LO`` walk.
+The small testbench was run twice with a copy of the header that carried one
+wrong value, which no make target does. With ``MW_REG_ECC_ENTRY`` moved to
+0x05C, ``registers`` and ``ecc registers`` failed on the ``pslverr`` of their
+first read of it, and with ``MW_RING_BASE_LO_MASK`` one bit too narrow
+(0xFFFFFFC0), ``registers`` failed on the ``DRING_BASE_LO`` walk.
 
 Result checks
 -------------
@@ -940,8 +940,7 @@ burst that only the new value allows.
 
 The cases below check the behaviour that the decoder's double step, the
 combiner's resize and a second x load in flight must keep (design review
-rows T24 to T43). They were written before those changes and pass on the RTL
-without them.
+rows T24 to T43).
 
 .. list-table::
    :header-rows: 1
@@ -1080,7 +1079,13 @@ The memory model sees the valid outputs before it drives the ready inputs of
 a cycle, so it can refuse exactly the named address or data transfer.
 Because responses and read data return in order, a held B also holds every
 later response, and held descriptor data hold every later burst of port 0.
-Every case but ``record_error`` runs with ``TIMEOUT`` at 2,000 cycles.
+Every case of ``watchdog.json`` runs with ``TIMEOUT`` at 2,000 cycles, except
+``watch_desc_no_timeout`` (0) and the ``record_error`` cases, which leave
+``TIMEOUT`` at its reset value. The cases of ``fatal_stop.json`` and
+``fatal_rules.json`` below use 2,000 cycles as well, except the
+``*_timeout_one`` cases (1), the ``watch_race_*``, ``fatal_race_*``,
+``fatal_resume_ahead`` and ``fatal_resume_qreq`` cases (4,000) and the
+``record_error`` cases (reset value).
 
 .. list-table::
    :header-rows: 1
@@ -1350,13 +1355,13 @@ below besides those of the fatal stop cases.
        (``FATAL_STATUS`` 0x203), and in that cycle and one cycle later, which
        leave the stop to the watch (``FATAL_STATUS`` 0x107)
 
-On the RTL of commit 031aa44, before the fatal stop masked a pending resume,
-``fatal_resume_halted`` and ``fatal_resume_ahead`` pass. The aborted job keeps
-its record entry after the stop (``jobs_open_reg`` and ``rq_count_reg`` of the
-command processor stay at 1 after the drain), so the engine stays busy and a
-resume that waits on a busy ring never takes effect. ``fatal_resume_qreq``
-fails there, because the withdrawal of the request applies the pending resume
-and ``HALTED`` clears after the stop.
+``fatal_resume_halted`` and ``fatal_resume_ahead`` cannot show a pending
+resume that takes effect after the stop. The aborted job keeps its record
+entry (``jobs_open_reg`` and ``rq_count_reg`` of the command processor stay at
+1 after the drain), so the engine stays busy and a resume that waits on a busy
+ring never takes effect. ``fatal_resume_qreq`` shows it, because without the
+stop's mask the withdrawal of the request would apply the pending resume and
+clear ``HALTED`` (mutant M100).
 
 ``make test-watch-large`` and ``make test-watch-small`` run only the cases
 tagged ``watch`` of one build, for the mutant rows. The cases also run in the
@@ -1401,8 +1406,11 @@ Power and counters
 
 Clock gating and bank sleep are not visible at the ports, so their tests
 check that results, handshakes and resets are unchanged by them. The tests
-wait 200 idle cycles before they act, well past the 32 cycles within which
-every unit clock enable must be low. A case tagged ``sleep``,
+wait 200 idle cycles before they act, past the 32 cycles within which every
+unit clock enable must be low. That limit counts from the end of the y
+buffer's 256-cycle tag sweep, which follows reset and every 255th row tile,
+so a wait that begins during a sweep can end with the y buffer's clock still
+running. A case tagged ``sleep``,
 ``sleep_write``, ``power`` or ``counters`` gets the runs below in place of its
 plain run. You can also
 run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
@@ -1491,8 +1499,11 @@ run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
 The ``power_idle`` case is in the row format only, because the runs test
 the power and reset handshakes rather than the stream format. No top-level
 run comes near 2\ :sup:`32` events, so the wrap of the counters is tested in
-the counter bench (see Unit tests). No test observes a clock enable or a
-macro sleep input directly.
+the counter bench (see Unit tests). The unit clock enables and the macro
+sleep registers are observed by bound checkers in every top-level test:
+``mw_pwr_chk`` and ``mw_gate_chk`` check the enables and the gated clocks,
+and ``mw_sleep_chk`` checks the x and y sleep registers against the sampled
+``SLEEP_EN``. ``make power`` counts the enables with its probes.
 
 Random regression
 -----------------
@@ -1731,8 +1742,9 @@ Each run prints how many records were judged, how many set each bit, the
 largest delay from a response to the rise of ``irq``, and the records whose
 response was kept back with the cycles in all. With the memory latencies of
 the suites, a record's write takes more than the check, so no response has
-been kept back in the runs so far. A harness built to start its reading 500
-cycles late, outside the make targets, kept responses back and passed.
+been kept back in the runs so far. A copy of the harness that started its
+reading 500 cycles late, which no make target builds, kept responses back
+and passed.
 
 The late limit of a held read cannot be tighter than the ports allow. The job
 watch also restarts on every product that a lane retires and every tile
@@ -2025,14 +2037,9 @@ optimized (``TB_OPT``). The slow code that Verilator generates for
 constructors, reset and initial blocks runs once and is compiled at -O0.
 Verilator splits every generated function at 2,000 statements
 (``--output-split-cfuncs``), because gcc's time grows faster than the size of
-a function. The split small harness compiles in about a fifth less CPU time
-and simulates about an eighth slower. The split large harness compiles in
-about half the CPU time, and four runs of the large suite on it took 101.1
-CPU-seconds against 103.2 unsplit (the harnesses of the RTL of dd1699a, run
-one at a time on an idle core), so the split costs the large suite nothing
-measurable. Without the split, the copy of mutant M64, which ties ``test_en``
-of every clock gate high and so merges the clock domains, held one function
-of 10,510 lines that gcc did not finish in six CPU-minutes.
+a function. Without the split, the copy of mutant M64, which ties ``test_en``
+of every clock gate high and so merges the clock domains, would hold one
+function of about 10,000 lines.
 When ccache is installed, every C++ compile goes through it (``OBJCACHE``),
 so a rebuild after a small RTL change recompiles only the generated files
 that changed. The large testbench is the longest build, so you should
@@ -2041,12 +2048,10 @@ build it once and reuse the folder.
 A mutant copy's make gets the tree's own build folder in ``TB_REFERENCE``.
 When any header of the copy's verilated model differs from that of the tree's
 harness, every file of the copy includes a changed header and misses ccache,
-and the copy is then compiled at ``OPT_FAST=-O1`` (``TB_OPT_REBUILD``). The
-small copy of M85 on 02b2e02 compiled in 192 CPU-seconds at -O1 against 215
-at -O2, one job on an idle core without ccache. At -O0 it compiled in about
-150, but the harness then simulates about four and a half times slower than
-at -O1, which costs more than it saves in M85, whose suite kills it only at
-its 42nd test.
+and the copy is then compiled at ``OPT_FAST=-O1`` (``TB_OPT_REBUILD``), which
+compiles faster than -O2. -O0 is not used, because its harness simulates
+several times slower than at -O1, which costs more than the compile saves in
+a row whose suite kills it late.
 A copy whose headers match keeps ``TB_OPT`` and its ccache hits.
 
 Gate-level bench
@@ -2059,7 +2064,8 @@ AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
 Its checks are under Gate-level simulation in the timing guide, and its
 results under Gate-level results in the same guide. ``make test``, and so
 CI, runs ``make gate-rtl``. The netlist run needs a synthesized netlist, so
-it is not part of CI. Both pass on the release RTL (commit 3f31e02).
+it is not part of CI. The netlist run passed on caf3bb2 and was not run
+again on the current RTL. ``make gate-rtl`` passed in the CI run of 9ba2610.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2072,86 +2078,29 @@ which keeps an unknown condition unknown (or takes the ``else`` arm of an
 result. A register of this kind is reset where it feeds control logic in
 many units, because that is simpler than proving each path safe.
 
-The bench found the unknown values below on the RTL. Each was traced with a
-waveform of the first 1,100 cycles, taken outside the make target. A real
-fault is one that silicon could show for some power-up value or RAM content.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unknown value
-     - Source
-     - Class
-     - Change
-   * - ``m_axi_wr_wlast`` after reset
-     - ``w_last_q`` in ``mw_wr_mgr`` had no reset
-     - Pessimism, because a subordinate reads WLAST only with WVALID, which
-       is reset
-     - ``w_last_q`` is reset with ``w_valid_q``, because the bench requires
-       every control output to be known after reset
-   * - The value stream request valids from the first cycle after reset,
-       the fetch's ``idle`` (the read idle of the power manager), the clock
-       enables of the four lanes, and the read bursts at address 0 and
-       across a 256-byte boundary at cycle 117
-     - ``prec_reg`` in ``mw_seq`` had no reset. It sets the elements per
-       beat of each stream, and the burst size is the credit shifted by it.
-       Icarus makes the shift of a zero credit unknown, and the request
-       valid then takes an unknown issue
-     - Pessimism, because the credit and the last flag are reset, so the
-       burst size is zero for either precision, and the job loads
-       ``prec_reg`` before the first credit
-     - ``id_reg``, ``prec_reg`` and ``fmt_reg`` are reset (job id 0,
-       binary64, row-interleaved)
-   * - y rows 5, 6 and 9 of the job (the empty rows) were unknown, and
-       Verilator with ``--x-assign unique`` ended 5 of 10 seeds with
-       ``ECC_ERROR`` on row 5 or 6
-     - The tag sweep after reset writes ``word_reg[cmd_port_reg]`` into
-       every bank row, and ``cmd_port_reg`` in ``mw_ybuf_store`` had no reset
-       and is loaded only by a sum write. With one update port in the small
-       build, the value 1 selects no word, so the sweep wrote an undefined
-       word and the writeback of an empty row read it back
-     - Real fault. The word written is whatever synthesis makes of an
-       out-of-range select, and the first job after power-up can fail its
-       ECC check
-     - ``cmd_port_reg`` is reset to port 0. In the large build both port
-       words hold zero during a sweep, so only the small build was affected
+The bench requires every control output to be known after reset, so a few
+registers are reset for it alone. ``w_last_q`` of ``mw_wr_mgr`` is reset with
+``w_valid_q``, although a subordinate reads WLAST only with WVALID. ``id_reg``,
+``prec_reg`` and ``fmt_reg`` of ``mw_seq`` are reset (job id 0, binary64,
+row-interleaved), because the burst size of each stream is its credit shifted
+by the precision, and Icarus makes the shift of a zero credit by an unknown
+precision unknown. ``cmd_port_reg`` of ``mw_ybuf_store`` is reset to port 0
+because silicon could fail without it. The tag sweep after reset writes
+``word_reg[cmd_port_reg]`` into every bank row, and in the small build, with
+one update port, any other value selects no word, so the first job after
+power-up could fail its ECC check on an empty row.
 
 The x buffer computes ``s_xld_ready`` of a port from the entry and count of
 that port's beat, also while the port offers none. The fetch's x beat stage
 therefore resets its output word (``KNOWN_EMPTY`` of ``mw_fifo``), so the
 ready of a port that never carried an x beat is known as well. In the same
-way the burst tracker of ``mw_rd_mgr`` reads zero while it is empty, so its
-client is known when the fetch compares it. In the small build's netlist of
-commit d8841a7, two values that the RTL masks reached control state: the burst length
-of the empty descriptor FIFO of ``mw_ybuf_wb`` made ``released_reg`` and the
-y buffer's ``idle`` unknown from the first cycle after reset, and an idle
-lane's unwritten structure window made the decoder's row sums and error
-report unknown. The descriptor FIFO reads zero while it is empty, and the
-decoder records zero for the structure entries past a lane's pop. The burst
-counters of ``mw_wr_mgr`` (``busy_cnt_q``) stayed unknown through reset in
-that netlist, because synthesis had expanded each counter bit on its own
-value, so that the reset reached the flop only through the flop itself. The
-counter is written as one sum, and ``mw_wr_mgr`` synthesized alone from
-that form clears it in reset.
-
-The bench gives these results on the release RTL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Commit
-     - Result
-   * - ``make gate-rtl``
-     - 7748b77
-     - Passes. All 17 control output bits are known after 8 reset cycles,
-       the doorbell is at cycle 40, the interrupt at cycle 382, and the 16
-       y rows and the record match the model at cycle 400
-   * - ``make gate UNIT=mw_spmv_top BUILD_KIND=small``
-     - 3f31e02
-     - Passes on the netlist of the small build's whole synthesis, with
-       every control output known after reset, the interrupt at cycle 382
-       and the 16 rows and the record matching the model at cycle 400
+way the burst tracker of ``mw_rd_mgr`` and the descriptor FIFO of
+``mw_ybuf_wb`` read zero while they are empty, so the fetch's compare,
+``released_reg`` and the y buffer's ``idle`` stay known, and the decoder
+records zero for the structure entries past a lane's pop. The burst counters
+of ``mw_wr_mgr`` (``busy_cnt_q``) are written as one sum, because synthesis
+that expands each counter bit on its own value lets the reset reach the flop
+only through the flop itself.
 
 Known issues
 ~~~~~~~~~~~~
@@ -2236,15 +2185,15 @@ the next free number.
        and M87 (``dv/mutants/draw.sh 4 mweru-spmv 'rtl/mw_*.v' datapath``)
    * - M94 to M99
      - Not drawn. Each is one operator swap on a term of the descriptor read
-       and write port watches, chosen by hand so that every term is faulted
+       and write port watches, chosen so that every term is faulted
        once: the write port's outstanding term (M94), the descriptor read's
        (M95), the progress terms of port 0's R beats (M96) and of the write
        responses (M97), the expiry compare (M98) and the record response's
        mask after a fatal stop (M99). Each runs against
        ``make test-watch-small``.
    * - M100
-     - Not drawn. One operator removal chosen by hand on the pending resume
-       of the command processor: ``resume_apply`` loses its ``!fatal_reg``
+     - Not drawn. One operator removal on the pending resume of the command
+       processor: ``resume_apply`` loses its ``!fatal_reg``
        term, so that a resume pending at a fatal stop takes effect once the
        engine may run again. It runs against ``make test-watch-small``, where
        ``small_fatal_resume_qreq`` catches it.
@@ -2369,7 +2318,7 @@ none), the unit and its parameters (a dash for none), for example::
    M74	large	--passes	mw_seq_store	LANES=16 DEPTH=4
 
 The rows run in the order of their first line in ``proofs.tsv``, which
-lists M38's large-build proof first because it takes about 20 minutes.
+lists M38's large-build proof first because it is the longest.
 
 Before the proofs, ``run.sh`` reads slang's syntax tree of each build
 (``--ast-json`` with source information) and fails the row if a build that
@@ -2476,7 +2425,7 @@ mutant is seen only by ``a_x_awake_when_clear`` of ``mw_sleep_chk``. In
 idle cycles, and the next transfer writes ``CTRL.SLEEP_EN``.
 ``sleep_write small_sleep_write`` makes such writes on purpose and fails
 on the mutant before the first job. A copy of that test without the step
-before the first job, built by hand outside the suite, failed between jobs.
+before the first job, which no make target builds, failed between jobs.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
@@ -2530,15 +2479,15 @@ counterexample with the Yosys simulator (``vcd_sim``), because yices broke off
 while replaying one on the large build's x buffer.
 
 Every row that no test kills is listed below. All are ``proof`` rows but
-M48, which is waived. In the CI run of commit 8007186 every one of them
-proved (M48 survived its test), and ``make mutants`` printed ``93 rows, 78
-killed, 14 proved, 1 waived, 0 failed``, with 1,211 s for M38's large-build
-proof. Unless the row says otherwise, the times are those of
-each proof line in ``make mutants MUTANT_ONLY="M13 M18 M21 M26 M27 M35 M47
-M68 M74"`` on commit bcefb80, run two at a time on a shared machine. The rows
-that came back (M28, M65, M81 and M87) and the new M21, M38 and M47 lines
-were timed by hand with ``/usr/bin/time`` on the RTL of commit 9490dca, each
-under ``ulimit -v 7000000``.
+M48, which is waived. In the CI run of commit 9ba2610 every one of them
+proved (M48 survived its test), and ``make mutants`` gave 100 rows, 85
+killed, 14 proved, 1 waived and 0 failed. Unless the row says otherwise, the
+times are those of each proof line in ``make mutants MUTANT_ONLY="M13 M18
+M21 M26 M27 M35 M47 M68 M74"`` on commit bcefb80, run two at a time on a
+shared machine. The lines of M28, M65, M81 and M87 and the M21, M38 and M47
+lines of ``proofs.tsv`` were timed as ``/usr/bin/time dv/mutants/equiv.sh``
+with the line's options, unit and parameters on the RTL of commit 9490dca,
+each under ``ulimit -v 7000000``.
 
 .. list-table::
    :header-rows: 1
@@ -2603,9 +2552,11 @@ under ``ulimit -v 7000000``.
      - The loop sets every bit of the default
      - 11 s, 125 s
    * - M48
-     - Waived. ``--shallow --miter --open mw_xbuf_replica,mw_fifo`` on
-       ``mw_xbuf`` proves the small build's parameters in 62 s, run by hand
-       and not in CI, and the same miter fails on M29 with a counterexample
+     - Waived. On the RTL of commit 9490dca, ``dv/mutants/equiv.sh
+       --shallow --miter --open mw_xbuf_replica,mw_fifo`` on ``mw_xbuf``
+       proved the small build's parameters in 62 s, and the same miter failed
+       on M29 with a counterexample. The line is not in ``proofs.tsv``, so
+       CI does not run it
      - The register loads in the same edge as the injection mode, and a flip
        uses it only with an armed double injection, so its reset value never
        reaches an output. The large build's miter was stopped after about 16
@@ -2613,7 +2564,7 @@ under ``ulimit -v 7000000``.
        banks' write data need PDR to find the load FIFO's invariant, and the
        flattened ``--miter`` run was stopped at 15.2 GB while Yosys built it.
        ``test-xbuf`` runs on the row in CI and it survives
-     - 62 s (small, by hand)
+     - 62 s (small, not in CI)
    * - M65
      - ``--out-of-range --shallow --passes`` on ``mw_spmv_top``, both builds
      - The clock gate that the loop places past its end takes an enable out
@@ -2733,9 +2684,10 @@ checkers of ``dv/chk/`` and run in the Verilator tests.
        at most 32 writes between AW and B
      - ``abc pdr``, prove
 
-The results below were measured with ``make formal -j2`` on commit 7748b77,
-whose RTL is that of the release, on 6 cores shared with other jobs. The
-whole run took 2 minutes 1 second.
+Every proof passed in the CI run of commit 9ba2610 (11 of 11). The times
+below were measured with ``make formal -j2`` on commit 7748b77, whose RTL is
+that of the release, on 6 cores shared with other jobs, where the whole run
+took 2 minutes 1 second.
 
 .. list-table::
    :header-rows: 1
@@ -2821,10 +2773,10 @@ therefore complete for the wrapper.
 The y word holds the value in bits 63:0, the check bits in bits 71:64 and
 the row tile tag in bits 79:72, under one Hsiao code over the value and the
 tag. The wrapper encodes the word as ``mw_ybuf_store`` does and decodes it
-through ``mw_ybuf_bank``. With the tag under one parity bit, as the y word was
-first built, ``mw_ecc_y-word`` failed: two flips in the tag could leave a
-good parity (tag 0xFE written and current, flips of bits 73 and 76 read as
-0xEC), so a current word was dropped or a word of an earlier row tile used.
+through ``mw_ybuf_bank``. The tag is under the code rather than under a
+parity bit of its own, because two flips in the tag leave a good parity (tag
+0xFE written and current, flips of bits 73 and 76 read as 0xEC), so a
+current word would be dropped or a word of an earlier row tile used.
 
 .. list-table::
    :header-rows: 1
@@ -2997,8 +2949,9 @@ bins, so a bin that no run hits still appears with a count of 0.
      - The same for a y flip, in a job of several column tiles or of one
    * - ``qchannel accept``, ``deny``, ``request while gated``
      - ``qaccept_n`` falls; ``qdeny`` rises; ``qreq_n`` falls after 64 cycles
-       with no AXI transaction outstanding, well past the 32 cycles within
-       which every unit clock must stop
+       with no AXI transaction outstanding. That is past the 32 cycles
+       within which every unit clock must stop, but not past a y tag sweep,
+       so the bin can be hit while the y buffer's clock still runs
    * - ``reset in mid-job``, ``reset while idle``
      - ``rst_n`` falls with an AXI transaction outstanding, or with none
 
@@ -3078,12 +3031,8 @@ The figures below come from one run of ``make coverage TB_JOBS=2`` on commit
 012f350, whose ``rtl/`` is that of minor revision 1, on a machine shared with
 a CI run, a regression and a layout. It built both coverage harnesses and the
 ten unit benches, ran the unit tests, the small CI suite (212 cases) and the
-large CI suite (155 cases), and took 52 minutes. Its report failed twice: the
-exclusion of the descriptor fetch's default state arm named a line that the
-new ``fetching`` port had moved down by one, and ``mw_cmd_wdog.v`` had 1 of 2
-branch points, the missed one being the stop of a watch count at all ones.
-With the waivers of 9f2cff3, which move the first and exclude the second,
-the report read again from the same data ends with ``coverage: PASS``.
+large CI suite (155 cases), and took 52 minutes. Its report, read with the
+waivers of 9f2cff3, ends with ``coverage: PASS``.
 
 .. list-table::
    :header-rows: 1
@@ -3287,8 +3236,8 @@ The uncovered branch of ``mw_fp_lzc.v`` is the all-zero arm of the count
 (source line 39). The adder and the multiplier append ones below the value
 they count, so they cannot present zero. The row accumulator's pool presents
 zero only with all 24 of its entries in use, which its space check allows but
-no test reaches. A probe of the pool count, run outside any make target on a
-copy of the accumulator bench with its eight profiles and five more full-rate
+no test reaches. A probe of the pool count in a copy of the accumulator bench
+that no make target builds, with its eight profiles and five more full-rate
 profiles of long and mixed segments, found at most 16 entries in use, so the
 file is listed as known.
 
