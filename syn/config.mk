@@ -119,14 +119,17 @@ export HOLD_SLACK_MARGIN    = 5
 export PRE_CTS_TCL          = $(MW_ROOT)/syn/pnr_buffer_limit.tcl
 export MW_MAX_BUFFER_PERCENT = 30
 endif
-# Repair hold to 13 ps above zero in the small build's sequencer. Repaired
-# to 10 ps, its input-to-flop path from s_job_ttaddr[8] to ttaddr_reg[8]
-# ended 1.9 ps short at the fast corner after detailed routing, which moved
-# the clock skew between that flop and the reference flop of the port
-# delays. At 20 ps the repair after clock tree synthesis left about 50
-# input-to-flop paths at 13.6 ps and more and stopped at the buffer limit.
+# Repair hold to 20 ps above zero after global routing in the small build's
+# sequencer (see syn/pnr_grt_hold_margin.tcl), and to the default 10 ps after
+# clock tree synthesis. Repaired to 10 ps, its input-to-flop path from
+# s_job_ttaddr[8] to ttaddr_reg[8] ended 1.9 ps short at the fast corner,
+# because detailed routing moved the clock skew between that flop and the
+# reference flop of the port delays. With a margin of 13 or 20 ps for both
+# repairs, the one after clock tree synthesis stopped at the flow's limit of
+# buffers with input-to-flop paths still below zero.
 ifeq ($(DESIGN_NAME)-$(BUILD_KIND),mw_seq-small)
-export HOLD_SLACK_MARGIN    = 13
+export PRE_GLOBAL_ROUTE_TCL = $(MW_ROOT)/syn/pnr_grt_hold_margin.tcl
+export MW_GRT_HOLD_MARGIN   = 20
 endif
 # Place the macros of both buffer banks in facing columns (see
 # syn/pnr_macros.tcl). The x buffer bank is built like the y buffer bank, of
