@@ -1719,7 +1719,7 @@ and a RAM macro's contents are not counted.
      - x chunk entry (``xl_entry_reg``)
      - 15
      - 15
-     - ``xl_busy_reg``
+     - reset
    * - ``mw_fetch``
      - x part waiting to be cut, address and count (``xo_addr_reg``, ``xo_left_reg``)
      - 58
@@ -1729,7 +1729,7 @@ and a RAM macro's contents are not counted.
      - x part waiting to be cut, entry (``xo_entry_reg``)
      - 15
      - 15
-     - ``xo_valid_reg``
+     - reset
    * - ``mw_fetch_stream``
      - request size (``req_beats_reg``, ``req_part_reg``)
      - 60
@@ -1806,7 +1806,11 @@ because the walk, the x load and the write-back compare them in every cycle
 and mask the result with a valid bit only afterwards. The same holds for the
 burst sizing registers (``lane_ptr_reg``, ``xl_addr_reg``, ``xl_left_reg``,
 ``xo_addr_reg``, ``xo_left_reg``, ``yl_addr_reg``, ``yl_left_reg``, ``req_beats_reg``, ``req_part_reg``), whose
-values enter the next state of a busy flag or a credit counter. The divider
+values enter the next state of a busy flag or a credit counter. The x chunk
+entries (``xl_entry_reg``, ``xo_entry_reg``) are reset because the x buffer
+decodes the half of a beat's entry into ``s_xld_ready``, and the synthesized
+next entry combines the old entry with its inverse also when a load is taken,
+which a gate-level run from unknown flops leaves unknown. The divider
 quotient is reset because ``cols_valid_reg`` sets itself after reset, before
 the first job, and ``cols_reg`` then holds a known value. The status of
 every record queue entry and the held descriptor's control word and status

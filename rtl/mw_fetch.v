@@ -618,8 +618,15 @@ module mw_fetch #(
     end
   end
 
+  // Reset the entries as well, because the x buffer decodes the half of each
+  // beat's entry into its ready. The synthesized next entry combines the old
+  // entry with its inverse also when a load is taken, so an unknown old entry
+  // would stay unknown in a gate-level run.
   always @(posedge clk) begin
-    if (xl_take) begin
+    if (!rst_n) begin
+      xl_entry_reg <= {ENTRY_W{1'b0}};
+      xo_entry_reg <= {ENTRY_W{1'b0}};
+    end else if (xl_take) begin
       xl_entry_reg <= s_xload_base;
       if (xl_split) xo_entry_reg <= HALF;
     end else if (xl_push && xo_valid_reg) begin
