@@ -1309,23 +1309,23 @@ and detailed routing left no DRC violation.
    * - ``mw_xbuf_bank``
      - Large
      - Met
-     - 5,919
+     - 6,805
      - 12
-     - 1,103.8, 1,429.2
-     - 78.8, 14.0
-     - 14,320, 31.6%
+     - 1,175.4, 1,462.0
+     - 69.9, 6.6
+     - 14,320, 32.1%
      - 14.7, 14.9
-     - 34dc8db
+     - 0f4ca9a
    * - ``mw_xbuf_bank``
      - Small
      - Met
-     - 3,925
+     - 4,518
      - 6
-     - 1,355.2, 1,539.3
-     - 91.1, 7.7
-     - 10,879, 21.4%
-     - 7.41, 7.51
-     - c24d1ca
+     - 1,342.7, 1,542.9
+     - 75.0, 11.5
+     - 10,879, 21.8%
+     - 7.42, 7.52
+     - 0f4ca9a
    * - ``mw_cmd``
      - Large
      - Met
@@ -1349,13 +1349,13 @@ and detailed routing left no DRC violation.
    * - ``mw_seq``
      - Large
      - Met
-     - 53,104
+     - 55,504
      - 6
-     - 519.5, 739.3
-     - 54.2, 4.4
-     - 15,520, 47.8%
+     - 473.4, 720.4
+     - 51.5, 5.6
+     - 16,455, 47.4%
      - 24.3, 30.6
-     - cc888e7
+     - ac8866f
    * - ``mw_rd_mgr``
      - Both
      - Met
@@ -1436,8 +1436,10 @@ input of ``mw_wr_mgr`` (360e838). cc888e7, 3d4318c and a6c4c05 have the same
 under Hold margins. f33e452 adds the mask of a pending resume after a fatal
 stop in ``mw_cmd`` (9b383a8), and ``mw_cmd`` is the only unit laid out on
 it. 0bf9cbf adds the column check counters of ``mw_lane`` and ``mw_seq``
-(985f0c0) and gives the sequencer's macro settings to the large build only.
-The write manager, the read manager and the row accumulator gave the
+(985f0c0) and gives the sequencer's macro settings to the large build only,
+and ac8866f has the same ``rtl/`` and layout settings for ``mw_seq``.
+0f4ca9a holds the x buffer bank's write path per half (32db535) and its hold
+buffer budget. The write manager, the read manager and the row accumulator gave the
 same figures in both builds' runs.
 
 The runs of this table that record their time and memory are below, with
@@ -1458,10 +1460,10 @@ swapped out at its peak reads lower than its full size.
      - Peak memory (GB)
      - Hold buffers after clock tree synthesis, after global routing
    * - ``mw_xbuf_bank``
-     - Small
-     - 12
-     - 2.7
-     - 640, 65
+     - Small, large
+     - 10 and 15, side by side
+     - 2.4 and 3.4
+     - 1,260 and 1,787, 34 and 6
    * - ``mw_racc``
      - Large
      - 73, alone
@@ -1474,9 +1476,9 @@ swapped out at its peak reads lower than its full size.
      - 2,377, none
    * - ``mw_seq``
      - Large
-     - 66, beside ``mw_decode`` and ``mw_wr_mgr``
-     - 14.5
-     - 8,424, 1,325
+     - 55 in detailed routing, beside ``mw_seq`` small and the two-core CI
+     - 15.3
+     - 8,648, 1,431
    * - ``mw_wr_mgr``
      - Small, large
      - 17 and 15
@@ -1515,21 +1517,17 @@ swapped out at its peak reads lower than its full size.
 
 ``mw_seq`` holds the table store's six ``fakeregfile_32x46`` macros, which
 ``syn/pnr_seq_macros.tcl`` places (see Utilization and macro placement).
-Hold repair after clock tree synthesis found 6,302 endpoints short and
-inserted 8,424 buffers, about 200 under the flow's limit, and the repair
-after global routing, with the macro clock pins at 90 ps of hold uncertainty
-(see Hold margins), found 409 endpoints short of their margin and inserted
-1,325 buffers. Detailed routing left no DRC violation. The worst hold path at
-the fast corner, 4.4 ps, runs between two flops, from a table reader's
-``out_data_reg`` to ``a_nnz_reg`` of the walk, and every write data pin of the
-macros ends above it. A first run on 599acde, with the repair after global
-routing at the unit's 10 ps margin alone, ended 15.1 ps short of hold at the
-fast corner on those pins (``s_tbl_rsp_data[179]`` to ``wdata_in[41]`` of
-macro ``g_w[3]``), and runs on 02b2e02 with the flow's macro placer stopped
-in hold repair on the default core and overflowed global routing on a 30%
-core. The table above holds the large ``mw_seq`` on the RTL before the
-column check counters. Its run on 0bf9cbf was stopped by the machine's
-memory in detailed routing.
+Hold repair after clock tree synthesis found 6,334 endpoints short and
+inserted 8,648 buffers, and the repair after global routing, with the macro
+clock pins at 90 ps of hold uncertainty (see Hold margins), found 394
+endpoints short of their margin and inserted 1,431 buffers. Detailed routing
+left no DRC violation. The worst hold path at the fast corner, 5.6 ps, runs
+between two flops of the walk, from ``a_yaddr_reg[38]`` to
+``m_ytile_addr[38]``, and every write data pin of the macros ends above it.
+The run on ac8866f, whose ``mw_seq`` RTL and layout settings are the current
+ones, ran its detailed routing again from the global routing result of an
+earlier run in the same folder and tree, which the machine's memory had
+stopped in detailed routing.
 
 The small build's ``mw_seq`` keeps its table in flops, has no macro and
 takes neither the macro placement nor the hold hook. On 0bf9cbf its worst
@@ -1554,8 +1552,8 @@ on f33e452 stopped in hold repair after clock tree synthesis at the flow's
 limit of 137 buffers (``RSZ-0060``), 20% of its few hundred instances, and
 was not repeated. Hold repair after clock tree synthesis inserted 874
 buffers in the adder, 868 in the multiplier, 1,119 in the large y buffer
-bank, 998 in the small one and 980 in the large x buffer bank, and the
-repair after global routing at most 11 more.
+bank and 998 in the small one, and the repair after global routing at most
+11 more.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
