@@ -133,29 +133,31 @@ OpenROAD flow with the ASAP7 platform.
 
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
-initial state. The current RTL is `rtl/` of commit 6143cf0, and every later
+initial state. The current RTL is `rtl/` of commit 3696210, and every later
 commit changes only the documents and the layout settings of single units in
 `syn/config.mk`. It differs from minor revision 1's first RTL (360e838) in
-three places: `mw_cmd` masks a pending resume after a fatal stop (9b383a8),
+four places: `mw_cmd` masks a pending resume after a fatal stop (9b383a8),
 `mw_lane` and `mw_seq` name the tile of a column fault from tile ends counted
-at the column check (985f0c0), and `mw_xbuf` and `mw_fetch` write a
-whole-tile x load into both halves of the buffer at once (32db535). Figures
-on earlier commits are of the RTL before those changes and say so where
-they stand.
+at the column check (985f0c0), `mw_xbuf` and `mw_fetch` write a whole-tile x
+load into both halves of the buffer at once (32db535), and `mw_fetch`
+resets its x chunk entries so that the gate-level run stays known
+(3696210). 6143cf0 and 94e420d hold the RTL before the last change, which
+alters no behaviour. Figures on earlier commits are of the RTL before those
+changes and say so where they stand.
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Row-interleaved throughput, large | At least 85% of peak | 85.80% (14,568 cycles) with β = 0.5 and the same with β = 0, x tile of 16,384 columns (N = W = H = 16,384) | `make throughput` | 6143cf0 |
-| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) with β = 0.5 and 96.60% (51,759) with β = 0, x tile of 4,096 columns (N = W = H = 4,096) | `make throughput` | 6143cf0 |
-| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles), column tiles of 8,192 | `make throughput` | 6143cf0 |
-| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles), column tiles of 2,048 | `make throughput` | 6143cf0 |
-| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the six throughput runs (262 of 9,336,765, small block) | `make power` | 6143cf0 |
-| Last enable after engine idle | Within 32 cycles | 3 cycles in the six throughput runs | `make power` | 6143cf0 |
+| Row-interleaved throughput, large | At least 85% of peak | 85.80% (14,568 cycles) with β = 0.5 and the same with β = 0, x tile of 16,384 columns (N = W = H = 16,384) | `make throughput` | 05888ed |
+| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) with β = 0.5 and 96.60% (51,759) with β = 0, x tile of 4,096 columns (N = W = H = 4,096) | `make throughput` | 05888ed |
+| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles), column tiles of 8,192 | `make throughput` | 05888ed |
+| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles), column tiles of 2,048 | `make throughput` | 05888ed |
+| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the six throughput runs (262 of 9,336,765, small block) | `make power` | 05888ed |
+| Last enable after engine idle | Within 32 cycles | 3 cycles in the six throughput runs | `make power` | 05888ed |
 | y bit-identical to the reference model, large | Every test | 193 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-large` in `.ci/run` | 9ba2610 |
 | y bit-identical to the reference model, small | Every test | 252 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-small` in `.ci/run` | 9ba2610 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 9ba2610 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 9.6 minutes at `TB_JOBS=2` beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 6143cf0 |
-| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 10.1 minutes at `TB_JOBS=2` beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 6143cf0 |
+| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.6 minutes at `TB_JOBS=2` on two cores beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 05888ed |
 | Line coverage of `rtl/` | 90% in every file | 873 of 874 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
 | Branch coverage of `rtl/` | 90% in every file | 1,649 of 1,654 points (99.7%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 012f350 |
@@ -181,7 +183,7 @@ above (timing guide, Constraints).
 | `mw_cmd` | 32,238 | 0 | 0 | 1,242.0 | 836.1 | 9871bc7 |
 | `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 836.1 | 9871bc7 |
 | `mw_seq` | 40,131 | 6 | 0 | 1,338.0 | 817.7 | 6143cf0 |
-| `mw_fetch` | 391,526 | 349 | 0 | 1,143.8 | 500.9 | 6143cf0 |
+| `mw_fetch` | 392,092 | 349 | 0 | 1,175.6 | 500.9 | bd754fc |
 | `mw_rd_mgr` | 10,763 | 0 | 0 | 1,502.0 | 676.3 | 9871bc7 |
 | `mw_decode` | 137,679 | 0 | 0 | 772.2 | 463.6 | 9871bc7 |
 | `mw_lane` | 46,375 | 0 | 0 | 1,045.9 | 702.1 | 6143cf0 |
@@ -195,7 +197,7 @@ above (timing guide, Constraints).
 | `mw_ecc_enc`, x and y word | 138 and 156 | 0 | 0 | Port 704.8 and 704.0 | No `rst_n` | 9871bc7 |
 | `mw_ecc_dec`, x and y word | 431 and 485 | 0 | 0 | Port 338.7 and 345.2 | No `rst_n` | 9871bc7 |
 
-The rows on 9871bc7 are of units whose `rtl/` there is the current one. The
+The rows on 9871bc7 and 6143cf0 are of units whose `rtl/` there is the current one. The
 tightest port paths are those of `mw_decode` (50.5 ps, `s_str_data` to
 `m_str_pop`) and `mw_ybuf` (84.8 ps, `job_beta` to the writeback's burst
 address), both against the 750 ps budgets at each end.
