@@ -156,7 +156,7 @@ changes and say so where they stand.
 | y bit-identical to the reference model, large | Every test | 193 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-large` in `.ci/run` | 9ba2610 |
 | y bit-identical to the reference model, small | Every test | 252 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-small` in `.ci/run` | 9ba2610 |
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 9ba2610 |
-| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 9.6 minutes at `TB_JOBS=2` beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 6143cf0 |
+| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 6.5 minutes at `TB_JOBS=2` on two cores beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 05888ed |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.6 minutes at `TB_JOBS=2` on two cores beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 05888ed |
 | Line coverage of `rtl/` | 90% in every file | 873 of 874 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
 | Branch coverage of `rtl/` | 90% in every file | 1,649 of 1,654 points (99.7%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
@@ -170,7 +170,7 @@ changes and say so where they stand.
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 29 minutes 36 seconds in a clean clone with an empty HOME and a warm compiler cache, beside three layouts and the 200-seed regressions on the same eight cores: small 252/0, large 193/0, model check 354/354, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the README, the timing guide, the design review and a layout setting that was taken back | `.ci/run` | 9ba2610 |
-| CI on two cores | At most 90 minutes | Not run on the current tree. The eight-core run on 9ba2610 summed 139 CPU-minutes of recipes, so two cores need about 70 minutes or more. On aa60516: 54 minutes 6 seconds (about 99 CPU-minutes of recipes) in a clean clone pinned with `taskset` to two cores, with an empty HOME and compiler cache, beside layouts on the other six cores. Every suite, proof and mutant row passed, but `make model-check` failed on four new fatal stop cases with a planted column, which the checker judged against OK instead of the plant's status. 9215105 fixes the checker, and `make model-check` then passed 344 of 344 | `.ci/run` | aa60516 |
+| CI on two cores | About half an hour | Not met: 65 minutes 39 seconds on 94e420d, whose RTL lacks only the fetch's entry reset, in a clean clone pinned with `taskset` to two cores, with an empty HOME and so a cold compiler cache, beside layouts and synthesis runs on the other six cores. Every suite, proof and mutant row passed (small 252/0, large 193/0, watch 52/52 each, 11 of 11 proofs, 100 mutant rows with 85 killed, 14 proved, 1 waived, 0 failed). The mutant rows took 3,182 CPU-seconds of the 7,812 summed | `.ci/run` | 94e420d |
 
 Every unit is also synthesized alone in the large build and timed at the
 slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets and
@@ -261,7 +261,8 @@ release.
 | Issue | Reason |
 |---|---|
 | Layout incomplete | The layouts of the current RTL are not all run. The small build's `mw_seq` on 0bf9cbf ends 1.9 ps short of hold at the fast corner on one input-to-flop path (`s_job_ttaddr[8]` to `ttaddr_reg[8]`), a first attempt; the same unit on 16f571e, before the column check counters, met (39,311 cells, setup 627.4 and 790.4 ps, hold 41.1 and 2.9 ps). The large build's `mw_seq` was laid out on the RTL before those counters (cc888e7), and its run on 0bf9cbf was stopped by the machine's memory in detailed routing and not finished. The small build's `mw_lane` and `mw_comb` were not run, and the x buffer banks of both builds are laid out on the RTL before their write path per half (see Layout). With a write path per half, both builds' `mw_xbuf_bank` stopped in hold repair after clock tree synthesis at the flow's limit of buffers in two attempts each on the current RTL: the small one at 20% of its instances (649 buffers, 292 endpoints short) and at 30% (973), the large one at 20% (1,006 buffers, 500 endpoints short) and at 30% (1,508). `mw_seq` large meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` with a hold repair budget of 30% of its instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
-| Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, which would bring the two-core CI to about 80 minutes. That sum was not measured, so coverage was left out of `.ci/run` for this release. |
+| Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, and `.ci/run` already takes 66 minutes on two cores (Measured results), so coverage is left out of `.ci/run` and run on its own. |
+| CI above half an hour on two cores | The requirements aim CI at half an hour. It takes about 30 minutes on eight cores and 66 minutes on two, most of it in the 100 mutant rows (3,182 of 7,812 CPU-seconds) and the mutant proofs (1,388). |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
