@@ -1059,8 +1059,9 @@ with the ``THROUGH`` and ``BETWEEN`` patterns below::
         u_cmd:u_fetch u_cmd:u_wr_mgr"
 
 The netlist maps ``mw_fp_mul`` once for the four lanes and the four
-writeback multipliers of the y buffer. On 6143cf0 Yosys took 16 minutes 46
-seconds at 822 MiB on two cores shared with layout runs.
+writeback multipliers of the y buffer. On bd754fc Yosys took 30 minutes 40
+seconds at 826 MiB and OpenSTA 8 minutes 25 seconds at 3.2 GiB, on cores
+shared with layout and synthesis runs.
 
 .. list-table::
    :header-rows: 1
@@ -1071,9 +1072,9 @@ seconds at 822 MiB on two cores shared with layout runs.
      - ``make synth UNIT=mw_spmv_top BUILD_KIND=small``, then ``make -C syn
        sta`` as above
    * - Commit
-     - 6143cf0
+     - bd754fc
    * - Cells
-     - 947,537
+     - 947,690
    * - Macros
      - 208
    * - WNS, TNS (ps)
@@ -1082,7 +1083,7 @@ seconds at 822 MiB on two cores shared with layout runs.
      - 716.2 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
        ``u_decode/g_front[3].left[31]``, 36 cells
    * - Worst path from ``rst_n``
-     - 478.2 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``, 26 cells
+     - 491.1 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``, 26 cells
    * - Worst clock gating check (10 gates, none unconstrained)
      - 721.5 ps, ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]`` to
        the enable of the fetch's gate (``g_gate[0]``)
@@ -1095,13 +1096,13 @@ seconds at 822 MiB on two cores shared with layout runs.
      - 717.7 ps, through ``u_decode/m_str_pop``
    * - Between units, worst five
      - ``u_fetch`` to ``u_decode`` 716.2 ps (the worst register path),
-       ``u_seq`` to ``u_ybuf`` 966.1 ps, ``u_seq`` to ``u_fetch``
-       1,029.4 ps, ``u_decode`` to ``u_fetch`` 1,129.5 ps, ``u_fetch`` to
+       ``u_seq`` to ``u_ybuf`` 979.1 ps, ``u_seq`` to ``u_fetch``
+       1,028.3 ps, ``u_decode`` to ``u_fetch`` 1,129.5 ps, ``u_fetch`` to
        ``u_seq`` 1,258.6 ps. The other 18 pairs of the list end 1,295.0 ps
        or more clear.
 
 ``check_setup`` reports no unconstrained endpoint, and the reset network
-that the run takes as ideal holds 747 cells. The largest instances of the
+that the run takes as ideal holds 752 cells. The largest instances of the
 same run are listed below, with no total for the row accumulators (see
 Hierarchy and shared modules).
 
@@ -1111,13 +1112,13 @@ Hierarchy and shared modules).
    * - Instance
      - Cells
    * - ``u_ybuf``
-     - 164,035 (``u_wb`` 140,946, ``u_upd`` 11,818)
+     - 164,046 (``u_wb`` 140,946, ``u_upd`` 11,888)
    * - ``u_fetch``
-     - 111,994 (each of its two ``u_mgr`` 10,921)
+     - 111,975 (each of its two ``u_mgr`` 10,921)
    * - ``u_xbuf``
-     - 91,900 (``g_replica[0].u_replica`` 83,089)
+     - 91,862 (``g_replica[0].u_replica`` 83,074)
    * - ``u_comb``
-     - 62,681
+     - 62,664
    * - ``g_lane[0..3].u_racc``, each
      - ``u_pool`` 20,279, ``u_rob`` 19,654
    * - ``g_lane[0..3].u_lane``, each

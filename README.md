@@ -163,7 +163,7 @@ changes and say so where they stand.
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 012f350 |
 | Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 9ba2610 |
 | Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 9ba2610 |
-| Synthesis, whole small build | No negative slack at 2,500 ps | 947,537 cells, 208 macros, WNS 0, register 716.2 ps, port 449.8 ps, `rst_n` 478.2 ps, clock gates 721.5 ps, worst path between units 716.2 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small` | 6143cf0 |
+| Synthesis, whole small build | No negative slack at 2,500 ps | 947,690 cells, 208 macros, WNS 0, register 716.2 ps, port 449.8 ps, `rst_n` 491.1 ps, clock gates 721.5 ps, worst path between units 716.2 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make -C syn sta` with the timing guide's patterns | bd754fc |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL with `rst_n` cut (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Not all met: the small build's `mw_seq` on the current RTL ends 1.9 ps short of hold at the fast corner, and every other layout in the table meets. Some units are past the machine's memory or not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
