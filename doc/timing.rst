@@ -1399,14 +1399,14 @@ and detailed routing left no DRC violation.
      - 0bf9cbf
    * - ``mw_seq``
      - Small
-     - Not met, 1.9 ps of hold at BC
-     - 40,200
+     - Met
+     - 45,020
      - 0
-     - 517.8, 714.3
-     - 34.7, -1.9
-     - 11,210, 46.2%
-     - 5.99, 9.52
-     - 0bf9cbf
+     - 513.1, 710.6
+     - 36.8, 10.5
+     - 11,210, 49.3%
+     - 6.08, 9.65
+     - 19dca87
    * - ``mw_racc``
      - Large
      - Met
@@ -1497,9 +1497,9 @@ swapped out at its peak reads lower than its full size.
      - not recorded
    * - ``mw_seq``
      - Small
-     - 107, beside ``mw_lane`` and the testbench suites
-     - 10.6
-     - 6,047, 26
+     - 57 in detailed routing, beside ``mw_lane`` small and synthesis runs
+     - 11.4
+     - 6,047, 4,846
    * - ``mw_cmd``
      - Large
      - 48, beside ``mw_lane``
@@ -1531,11 +1531,13 @@ earlier run in the same folder and tree, which the machine's memory had
 stopped in detailed routing.
 
 The small build's ``mw_seq`` keeps its table in flops, has no macro and
-takes neither the macro placement nor the hold hook. On 0bf9cbf its worst
-hold path at the fast corner runs from ``s_job_ttaddr[8]`` to
-``ttaddr_reg[8]`` and ends 1.9 ps short, the only failing endpoint. A run on
-16f571e, before the column check counters, met with 39,311 cells, setup
-627.4 and 790.4 ps and hold 41.1 and 2.9 ps.
+takes neither the macro placement nor the macro hold hook. It repairs hold
+to 10 ps after clock tree synthesis and to 20 ps after global routing (see
+Hold margins), where 4,477 endpoints were short of the larger margin. Its
+worst hold path at the fast corner, 10.5 ps, runs from ``rst_n`` to
+``u_walk/walk_col_rem_reg[14]``. The run on 19dca87 took its steps up to
+clock tree synthesis from a run of 0bf9cbf in the same folder, whose
+``mw_seq`` RTL and settings for those steps are the same.
 
 The worst setup path of the small build's ``mw_decode`` runs from
 ``s_str_data[138]`` to ``m_str_pop[9]``, an input to output path through the
