@@ -221,13 +221,13 @@ notes and hold repair.
 | `mw_fp_mul` | Both | Met | 27,555, 0 | 546.3, 1,504.1 | 42.9, 6.9 | 0, 0 | 8,055, 41.0% | 8.0, 13.1 | Not recorded | 182533b |
 | `mw_ybuf_bank` | Large | Met | 10,491, 24 | 899.0, 1,466.5 | 94.1, 14.0 | 0, 0 | 28,796, 31.2% | 30.6, 31.6 | Not recorded | 43647c5 |
 | `mw_ybuf_bank` | Small | Met | 6,725, 12 | 943.6, 1,493.3 | 85.4, 11.4 | 0, 0 | 14,592, 31.7% | 15.6, 16.2 | Not recorded | 34dc8db |
-| `mw_xbuf_bank` | Large | Met on the RTL before the write path per half | 5,919, 12 | 1,103.8, 1,429.2 | 78.8, 14.0 | 0, 0 | 14,320, 31.6% | 14.7, 14.9 | Not recorded | 34dc8db |
-| `mw_xbuf_bank` | Small | Met on the RTL before the write path per half | 3,925, 6 | 1,355.2, 1,539.3 | 91.1, 7.7 | 0, 0 | 10,879, 21.4% | 7.41, 7.51 | 2.7 GB | c24d1ca |
+| `mw_xbuf_bank` | Large | Met | 6,805, 12 | 1,175.4, 1,462.0 | 69.9, 6.6 | 0, 0 | 14,320, 32.1% | 14.7, 14.9 | 3.4 GB | 0f4ca9a |
+| `mw_xbuf_bank` | Small | Met | 4,518, 6 | 1,342.7, 1,542.9 | 75.0, 11.5 | 0, 0 | 10,879, 21.8% | 7.42, 7.52 | 2.4 GB | 0f4ca9a |
 | `mw_cmd` | Large | Met | 37,254, 0 | 156.9, 588.5 | 57.8, 7.3 | 0, 0 | 11,440, 44.0% | 4.42, 6.97 | 10.8 GB | f33e452 |
 | `mw_cmd` | Small | Met | 26,365, 0 | 153.1, 565.4 | 49.8, 4.4 | 0, 0 | 7,848, 44.7% | 3.06, 4.82 | 8.5 GB | f33e452 |
 | `mw_pwr` | Both | Laid out inside `mw_cmd` | 467 cells alone (37a4229). A run of it alone stopped in hold repair at the flow's limit of 137 buffers and was not repeated | | | | | | | f33e452 |
-| `mw_seq` | Large | Met on the RTL before the column check counters | 53,104, 6 | 519.5, 739.3 | 54.2, 4.4 | 0, 0 | 15,520, 47.8% | 24.3, 30.6 | 14.5 GB | cc888e7 |
-| `mw_seq` | Small | Not met, 1.9 ps of hold at BC | 40,200, 0 | 517.8, 714.3 | 34.7, -1.9 | 0 and -1.9 (BC hold), 0 | 11,210, 46.2% | 5.99, 9.52 | 10.6 GB | 0bf9cbf |
+| `mw_seq` | Large | Met | 55,504, 6 | 473.4, 720.4 | 51.5, 5.6 | 0, 0 | 16,455, 47.4% | 24.3, 30.6 | 15.3 GB | ac8866f |
+| `mw_seq` | Small | Met | 45,020, 0 | 513.1, 710.6 | 36.8, 10.5 | 0, 0 | 11,210, 49.3% | 6.08, 9.65 | 11.4 GB | 19dca87 |
 | `mw_rd_mgr` | Both | Met | 14,399, 0 | 404.8, 699.3 | 57.2, 12.0 | 0, 0 | 3,766, 47.7% | 1.73, 2.73 | 4.9 GB | ca97306 |
 | `mw_wr_mgr` | Both | Met | 14,406, 0 | 662.6, 813.6 | 44.1, 4.3 | 0, 0 | 3,661, 48.2% | 2.21, 3.51 | 4.8 GB | 3d4318c (small), a6c4c05 (large) |
 | `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | | | | | | | |
@@ -248,7 +248,12 @@ c24d1ca is the release tree with the small x buffer bank's utilization and
 the write manager's hold margin added to `syn/config.mk`. ca97306, cc888e7,
 3d4318c and a6c4c05 hold minor revision 1's RTL (360e838), and the last three
 add the hold repair settings of `mw_seq` and `mw_wr_mgr`. f33e452 adds the
-pending resume mask of `mw_cmd` (9b383a8).
+pending resume mask of `mw_cmd` (9b383a8). 0bf9cbf, ac8866f and 19dca87
+hold the current `rtl/` of `mw_seq` and `mw_lane` with their column check
+counters (985f0c0), and 19dca87 adds the small sequencer's hold repair to
+20 ps after global routing. 0f4ca9a holds the x buffer bank's write path
+per half (32db535) and its budget of hold buffers. The unit of each of
+these rows has the same `rtl/` in the current tree.
 
 ## Known issues
 
