@@ -158,9 +158,9 @@ changes and say so where they stand.
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 9ba2610 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 6.5 minutes at `TB_JOBS=2` on two cores beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 05888ed |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.6 minutes at `TB_JOBS=2` on two cores beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 05888ed |
-| Line coverage of `rtl/` | 90% in every file | 873 of 874 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
-| Branch coverage of `rtl/` | 90% in every file | 1,649 of 1,654 points (99.7%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 012f350 |
-| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 012f350 |
+| Line coverage of `rtl/` | 90% in every file | 884 of 885 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 94e420d |
+| Branch coverage of `rtl/` | 90% in every file | 1,669 of 1,672 points (99.8%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 94e420d |
+| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 94e420d |
 | Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 9ba2610 |
 | Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 9ba2610 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 947,690 cells, 208 macros, WNS 0, register 716.2 ps, port 449.8 ps, `rst_n` 491.1 ps, clock gates 721.5 ps, worst path between units 716.2 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make -C syn sta` with the timing guide's patterns | bd754fc |
@@ -277,7 +277,7 @@ release.
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
 | Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, the throughput and power runs, the 200-seed regressions, the whole small build's synthesis and the unit synthesis of `mw_seq`, `mw_lane`, `mw_xbuf` and `mw_fetch` ran on the current RTL. `make coverage` and the small build's gate-level run are of the RTL before the pending resume mask (012f350 and caf3bb2) and were not run again. |
 | Whole large build not synthesized on the current RTL | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA. A run on 3790f45, before the x load into both halves, finished its synthesis but was not timed, and the figures are of release 1.0's RTL with `rst_n` cut. The paths between the large build's units are therefore timed by no run on the current RTL. In the small build they are timed whole on 6143cf0 (worst 716.2 ps, `u_fetch` to `u_decode`), and the large build's units alone meet their 750 ps port budgets, which do not split a cycle between two units (timing guide, Constraints). |
-| Branches missed in files above 90% | Every file meets 90% in `make coverage` on 012f350, with 5 of 1,654 branch points missed. Three of them are now reached by tests added since, each shown by a coverage run of its bench or case alone: a held-off descriptor request in `mw_cmd_dsc.v` (`test-dsc`), the saturation of the ECC event count in `mw_cmd_regs.v` (`small_cov_ecc_count_saturation`) and a block-format continuation of length zero in `mw_decode_entry.v` (`small_cov_continuation_zero_block`, a planted error, since the stream format allows lengths of 1 to 8 only). `make coverage` was not run again. Two branches of `mw_seq.v` cannot be reached. A table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm of the error priority always wins over the table read error arm, and the end state never waits on `end_fire` because the command processor holds `s_end_ready` high while a job is in the datapath. |
+| Branches missed in files above 90% | `make coverage` on 94e420d misses 3 of 1,672 branch points and 1 of 885 line points. One is the all-zero arm of `mw_fp_lzc.v` (row above). The `HALVES` of 1 arm of the beat half in `mw_xbuf.v` is never built, because both builds use two halves. The table read error arm of the error priority in `mw_seq.v` (its line and its branch) cannot be reached: a table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm always wins. The coverage run was of the RTL before the fetch's entry reset (3696210), which adds only reset assignments. |
 | Column fault cases depend on timing | `column_range_second_tile` and `column_range_row_tile` reach the state in which the lane's previous tile end still waits for x only at their seeds and shapes, and nothing checks that a run reaches it. As the first job after reset the small case does not reach it, so each planted job follows an OK job. The unit and detail of a `LENGTH_MISMATCH` record are not modelled. |
 | Attribute race checks | The bound checkers hold each manager to the attributes of the cycle before a burst's valid rises, stricter than the specification's rule, which the memory model applies (old or new values in the cycle after an `AXI_ATTR` write). Record writes are checked by the memory model only, and the directed read race covers the last read port only. |
 | Back-to-back row tile cases depend on the packer | `issued_back_to_back` writes each row tile as one burst only because its seeds place y at offset 0 or 128 in a 256-byte window. The case fails, not passes, if that changes, because it requires at least one pair of issued pulses in consecutive cycles. |
