@@ -324,13 +324,15 @@ much clear of the check.
        the fast corner on the path through its own enable multiplexer,
        after routing had moved it.
    * - ``mw_seq`` (small build)
-     - 13 ps
+     - 10 ps after clock tree synthesis, 20 ps after global routing
      - Repaired to 10 ps, the input-to-flop path from ``s_job_ttaddr[8]`` to
        ``ttaddr_reg[8]`` ended 1.9 ps short at the fast corner, because
        detailed routing moved the clock skew between that flop and the
-       reference flop of the port delays. At 20 ps the repair after clock
-       tree synthesis held about 50 input-to-flop paths at 13.6 ps and more
-       and stopped at the flow's limit of buffers.
+       reference flop of the port delays. With 13 ps or 20 ps for both
+       repairs, the repair after clock tree synthesis stopped at the flow's
+       limit of buffers (6,827) with paths such as ``s_job_beta[12]`` to
+       ``job_beta[12]`` still 6.4 ps below zero. The larger margin therefore
+       applies after global routing only (``syn/pnr_grt_hold_margin.tcl``).
    * - ``mw_ybuf_bank`` (large build), ``mw_xbuf_replica``
      - 30 ps
      - Repaired to 10 ps, the large y buffer bank ended 4.8 ps short at the
@@ -358,8 +360,14 @@ much clear of the check.
        the flow's limit of buffers with every endpoint 4.5 ps or more above
        zero.
 
-Three units need more than a margin, each through a hook of the flow that
+Four units need more than a margin, each through a hook of the flow that
 ``syn/config.mk`` names for that unit alone:
+
+* The small build's ``mw_seq`` raises ``HOLD_SLACK_MARGIN`` to
+  ``MW_GRT_HOLD_MARGIN`` (20 ps) for the repair after global routing.
+  ``syn/pnr_grt_hold_margin.tcl`` runs before that step
+  (``PRE_GLOBAL_ROUTE_TCL``), so the repair after clock tree synthesis keeps
+  the default 10 ps.
 
 * The x buffer bank repairs hold after clock tree synthesis with a budget
   of 50% of the instances, for the reason in its row above, through the
