@@ -1186,7 +1186,8 @@ of ``dv/models/`` for simulation.
      - Builds ``mw_clk_gate`` from the ASAP7 clock gate cell
        ``ICGx1_ASAP7_75t_R`` instead of its latch model, and
        ``mw_fanout_buf`` from the ASAP7 buffer ``BUFx12f_ASAP7_75t_R``
-       instead of a wire
+       instead of a wire, and ``mw_reset_gate`` from the ASAP7 AND cell
+       ``AND2x2_ASAP7_75t_R`` instead of an AND expression
 
 Timing constraints
 ~~~~~~~~~~~~~~~~~~

@@ -1808,9 +1808,12 @@ burst sizing registers (``lane_ptr_reg``, ``xl_addr_reg``, ``xl_left_reg``,
 ``xo_addr_reg``, ``xo_left_reg``, ``yl_addr_reg``, ``yl_left_reg``, ``req_beats_reg``, ``req_part_reg``), whose
 values enter the next state of a busy flag or a credit counter. The x chunk
 entries (``xl_entry_reg``, ``xo_entry_reg``) are reset because the x buffer
-decodes the half of a beat's entry into ``s_xld_ready``, and the synthesized
-next entry combines the old entry with its inverse also when a load is taken,
-which a gate-level run from unknown flops leaves unknown. The divider
+decodes the half of a beat's entry into ``s_xld_ready``. The synthesized next
+entry combines the old entry with its inverse, and synthesis can fold the
+reset into that logic, where a gate-level run from unknown flops keeps the
+entry unknown through reset and every load. Their next value therefore passes
+through ``mw_reset_gate``, which is an AND cell per bit in the ASAP7 flow and
+clears the flop's input whatever the old value is. The divider
 quotient is reset because ``cols_valid_reg`` sets itself after reset, before
 the first job, and ``cols_reg`` then holds a known value. The status of
 every record queue entry and the held descriptor's control word and status
@@ -2264,6 +2267,8 @@ Leaf modules
       en, we, all (write every slice), row, wdata[WIDTH], sleep[SLICES],
       read_valid, read_row, rdata[WIDTH]
    mw_clk_gate                        en, test_en, gclk
+   mw_reset_gate #(WIDTH)             q = d & rst_n, one AND cell per bit
+      rst_n, d[WIDTH], q[WIDTH]       with MW_ASAP7_CELLS
    mw_sync #(WIDTH, RESET_VALUE)      d[WIDTH], q[WIDTH]
    mw_fp_add                          in_valid, prec, a[64], b[64],
                                       out_valid, out_data[64]

@@ -618,22 +618,46 @@ module mw_fetch #(
     end
   end
 
-  // Reset the entries as well, because the x buffer decodes the half of each
-  // beat's entry into its ready. The synthesized next entry combines the old
-  // entry with its inverse also when a load is taken, so an unknown old entry
-  // would stay unknown in a gate-level run.
+  // Choose the next entries
+  reg  [ENTRY_W-1:0] xl_entry_next;
+  reg  [ENTRY_W-1:0] xo_entry_next;
+  wire [ENTRY_W-1:0] xl_entry_gated;
+  wire [ENTRY_W-1:0] xo_entry_gated;
+
+  always @* begin
+    xl_entry_next = xl_entry_reg;
+    xo_entry_next = xo_entry_reg;
+    if (xl_take) begin
+      xl_entry_next = s_xload_base;
+      if (xl_split) xo_entry_next = HALF;
+    end else if (xl_push && xo_valid_reg) begin
+      xl_entry_next = xo_entry_reg;
+      xo_entry_next = xl_entry_step;
+    end else if (xl_push) begin
+      xl_entry_next = xl_entry_step;
+    end
+  end
+
+  // Reset the entries through gate cells of their own
+  // The x buffer decodes the half of each beat's entry into its ready, so an
+  // entry must be known from reset on. Synthesis combines the old entry with
+  // its inverse in the next entry, and with the reset folded into that logic
+  // a gate-level run keeps an unknown entry bit through reset and every load.
+  mw_reset_gate #(
+      .WIDTH(2 * ENTRY_W)
+  ) u_entry_reset (
+      .rst_n(rst_n),
+      .d    ({xo_entry_next, xl_entry_next}),
+      .q    ({xo_entry_gated, xl_entry_gated})
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
       xl_entry_reg <= {ENTRY_W{1'b0}};
       xo_entry_reg <= {ENTRY_W{1'b0}};
-    end else if (xl_take) begin
-      xl_entry_reg <= s_xload_base;
-      if (xl_split) xo_entry_reg <= HALF;
-    end else if (xl_push && xo_valid_reg) begin
-      xl_entry_reg <= xo_entry_reg;
-      xo_entry_reg <= xl_entry_step;
-    end else if (xl_push) begin
-      xl_entry_reg <= xl_entry_step;
+    end else begin
+      xl_entry_reg <= xl_entry_gated;
+      xo_entry_reg <= xo_entry_gated;
     end
   end
 

@@ -43,6 +43,7 @@ rtl/mw_ram_1r1w.v
 rtl/mw_ram_sp.v
 rtl/mw_ram_stack.v
 rtl/mw_rd_mgr.v
+rtl/mw_reset_gate.v
 rtl/mw_seq.v
 rtl/mw_seq_store.v
 rtl/mw_seq_tbl.v

@@ -7,6 +7,7 @@ FETCH_SEEDS := dv/tests/cases/fetch_seeds.txt
 FETCH_SRC := \
 	rtl/mw_fetch.v \
 	rtl/mw_fanout_buf.v \
+	rtl/mw_reset_gate.v \
 	rtl/mw_fetch_stream.v \
 	rtl/mw_fetch_stage.v \
 	rtl/mw_fetch_block.v \
