@@ -166,7 +166,7 @@ changes and say so where they stand.
 | Synthesis, whole small build | No negative slack at 2,500 ps | 947,690 cells, 208 macros, WNS 0, register 716.2 ps, port 449.8 ps, `rst_n` 491.1 ps, clock gates 721.5 ps, worst path between units 716.2 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make -C syn sta` with the timing guide's patterns | bd754fc |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL with `rst_n` cut (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
-| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Not all met: the small build's `mw_seq` on the current RTL ends 1.9 ps short of hold at the fast corner, and every other layout in the table meets. Some units are past the machine's memory or not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
+| Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every layout in the table meets, each on its unit's current RTL. The units of the table that are not laid out are past the machine's memory or, for the small build's `mw_comb`, not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
 | CI on eight cores | About half an hour | Passed in 29 minutes 36 seconds in a clean clone with an empty HOME and a warm compiler cache, beside three layouts and the 200-seed regressions on the same eight cores: small 252/0, large 193/0, model check 354/354, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the README, the timing guide, the design review and a layout setting that was taken back | `.ci/run` | 9ba2610 |
@@ -232,8 +232,7 @@ notes and hold repair.
 | `mw_wr_mgr` | Both | Met | 14,406, 0 | 662.6, 813.6 | 44.1, 4.3 | 0, 0 | 3,661, 48.2% | 2.21, 3.51 | 4.8 GB | 3d4318c (small), a6c4c05 (large) |
 | `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | | | | | | | |
 | `mw_decode` | Small | Met | 35,786, 0 | 33.3, 539.6 | 63.5, 6.2 | 0, 0 | 10,430, 44.5% | 3.97, 6.27 | 10.1 GB | 3d4318c |
-| `mw_lane` | Large | Met | 51,119, 0 | 401.9, 670.5 | 55.5, 7.0 | 0, 0 | 15,059, 42.7% | 4.01, 6.26 | 13.8 GB | 0bf9cbf |
-| `mw_lane` | Small | Not laid out | 46,401 cells with its multiplier (d8841a7), not run, because the machine's memory went to the runs above | | | | | | | |
+| `mw_lane` | Both | Met | 51,119, 0 | 401.9, 670.5 | 55.5, 7.0 | 0, 0 | 15,059, 42.7% | 4.01, 6.26 | 13.8 and 13.9 GB | 0bf9cbf (large), 94e420d (small) |
 | `mw_racc` | Large | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.5 GB | c24d1ca |
 | `mw_racc` | Small | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.3 GB | a6c4c05 |
 | `mw_comb` | Large | Not laid out | 309,155 cells (f8751bf), past the memory of the machine | | | | | | | |
@@ -265,7 +264,7 @@ release.
 
 | Issue | Reason |
 |---|---|
-| Layout incomplete | The layouts of the current RTL are not all run. The small build's `mw_seq` on 0bf9cbf ends 1.9 ps short of hold at the fast corner on one input-to-flop path (`s_job_ttaddr[8]` to `ttaddr_reg[8]`), a first attempt; the same unit on 16f571e, before the column check counters, met (39,311 cells, setup 627.4 and 790.4 ps, hold 41.1 and 2.9 ps). The large build's `mw_seq` was laid out on the RTL before those counters (cc888e7), and its run on 0bf9cbf was stopped by the machine's memory in detailed routing and not finished. The small build's `mw_lane` and `mw_comb` were not run, and the x buffer banks of both builds are laid out on the RTL before their write path per half (see Layout). With a write path per half, both builds' `mw_xbuf_bank` stopped in hold repair after clock tree synthesis at the flow's limit of buffers in two attempts each on the current RTL: the small one at 20% of its instances (649 buffers, 292 endpoints short) and at 30% (973), the large one at 20% (1,006 buffers, 500 endpoints short) and at 30% (1,508). `mw_seq` large meets with a hold repair after global routing that gives its macro clock pins 90 ps of hold uncertainty, and `mw_wr_mgr` with a hold repair budget of 30% of its instances after clock tree synthesis, each a flow setting for that unit in `syn/config.mk` (timing guide, Hold margins). The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and the whole top levels are past the machine's memory. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. |
+| Layout incomplete | The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and both whole top levels, and the small build's `mw_xbuf_replica`, `mw_xbuf`, `mw_ybuf` and `mw_fetch`, are past the machine's memory, so their paths are timed in synthesis only, without wires or clock skew. The small build's `mw_comb` (62,522 cells) was not run: it is larger than `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, and the machine's memory went to the other layouts. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. Four layouts meet only with a flow setting of their own in `syn/config.mk` (timing guide, Hold margins): the large `mw_seq` with 90 ps of hold uncertainty at its macro clock pins for the repair after global routing, the small `mw_seq` with its hold repaired to 20 ps after global routing, `mw_wr_mgr` with a hold buffer budget of 30% and `mw_xbuf_bank` with one of 50%. The thinnest hold slacks are 5.6 ps (large `mw_seq`) and 6.6 ps (large `mw_xbuf_bank`) at the fast corner. |
 | Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, and `.ci/run` already takes 66 minutes on two cores (Measured results), so coverage is left out of `.ci/run` and run on its own. |
 | CI above half an hour on two cores | The requirements aim CI at half an hour. It takes about 30 minutes on eight cores and 66 minutes on two, most of it in the 100 mutant rows (3,182 of 7,812 CPU-seconds) and the mutant proofs (1,388). |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
