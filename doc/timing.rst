@@ -1396,7 +1396,7 @@ and detailed routing left no DRC violation.
      - 3.97, 6.27
      - 3d4318c
    * - ``mw_lane``
-     - Large
+     - Both
      - Met
      - 51,119
      - 0
@@ -1404,7 +1404,7 @@ and detailed routing left no DRC violation.
      - 55.5, 7.0
      - 15,059, 42.7%
      - 4.01, 6.26
-     - 0bf9cbf
+     - 0bf9cbf (large), 94e420d (small)
    * - ``mw_seq``
      - Small
      - Met
@@ -1448,8 +1448,8 @@ it. 0bf9cbf adds the column check counters of ``mw_lane`` and ``mw_seq``
 (985f0c0) and gives the sequencer's macro settings to the large build only,
 and ac8866f has the same ``rtl/`` and layout settings for ``mw_seq``.
 0f4ca9a holds the x buffer bank's write path per half (32db535) and its hold
-buffer budget. The write manager, the read manager and the row accumulator gave the
-same figures in both builds' runs.
+buffer budget. The write manager, the read manager, the lane and the row accumulator gave
+the same figures in both builds' runs.
 
 The runs of this table that record their time and memory are below, with
 the hold buffers that the repair after clock tree synthesis and the repair
@@ -1502,6 +1502,11 @@ swapped out at its peak reads lower than its full size.
      - Large
      - 104, beside ``mw_seq`` of both builds and the testbench suites
      - 13.8
+     - not recorded
+   * - ``mw_lane``
+     - Small
+     - 77, beside ``mw_seq`` small, synthesis runs and OpenSTA
+     - 13.9
      - not recorded
    * - ``mw_seq``
      - Small
@@ -1924,9 +1929,9 @@ Limits
 The synthesis figures have no wire delay, clock skew or reset tree, and hold
 is checked only in layout.
 
-The whole large build ran on 02b2e02 and was not run again on caf3bb2, so
-in the large build the stop net from ``mw_cmd`` to the fetch and the write
-manager is timed only at the ports of the unit runs. The top level with
+The paths between units are timed only by the whole-build runs (Small build,
+whole and Large build, whole), with ideal clocks and no wires, because
+neither top level fits the machine for layout. The top level with
 black boxes ran on ed34d55, which lacks the read burst framing of
 ``mw_rd_mgr``, the write counters of ``mw_wr_mgr`` stepped as one sum and
 the watchdog.
@@ -1934,10 +1939,11 @@ the watchdog.
 A layout takes about 18 GB for 60,000 cells on ASAP7, so layout runs unit by
 unit on a machine of 24 GB shared with other work. Layout results lists the
 units laid out and their status. ``mw_decode``, ``mw_comb``, ``mw_xbuf``,
-``mw_ybuf``, ``mw_fetch`` and both top levels of the large build do not fit
-the machine. ``mw_pwr`` alone, the x buffer replica and lane, the SECDED
-units alone and the small build's ``mw_lane`` and ``mw_comb`` were not run
-to the end.
+``mw_ybuf``, ``mw_fetch`` and both top levels of the large build, and the x
+buffer replica, ``mw_xbuf``, ``mw_ybuf`` and ``mw_fetch`` of the small
+build, do not fit the machine. ``mw_pwr`` alone, the x buffer's lane and the
+SECDED units alone were not run to the end, and the small build's
+``mw_comb`` was not run.
 
 The large build is not simulated at gate level.
 
