@@ -1507,7 +1507,7 @@ swapped out at its peak reads lower than its full size.
      - Small
      - 77, beside ``mw_seq`` small, synthesis runs and OpenSTA
      - 13.9
-     - not recorded
+     - 4,729, 5
    * - ``mw_seq``
      - Small
      - 57 in detailed routing, beside ``mw_lane`` small and synthesis runs
@@ -1560,8 +1560,9 @@ at the slow corner.
 ``mw_cmd`` is laid out with ``mw_pwr`` and the Q-channel synchronizer and
 no clock gate. Its worst setup path runs from ``s_apb_paddr[9]`` to
 ``s_apb_prdata[25]`` and passes both port budgets. ``mw_lane`` holds its
-multiplier, and its worst setup path runs from ``abort`` to
-``s_ljob_ready``.
+multiplier, and its worst setup path runs from ``rst_n`` to
+``s_ljob_ready``. The lane and its multiplier take no build parameter, so
+both builds' runs lay out the same netlist.
 
 ``mw_pwr`` is laid out inside ``mw_cmd`` in both builds. A run of it alone
 on f33e452 stopped in hold repair after clock tree synthesis at the flow's
