@@ -552,6 +552,14 @@ builds hold the RTL below.
    * - caf3bb2
      - The release RTL with the transfer watchdog, with the ``rtl/`` and
        ``syn/`` of 360e838
+   * - 9871bc7, 6143cf0, 94e420d
+     - Minor revision 1 with the pending resume mask, the column check
+       counters and the x load into both halves, and ``rst_n`` timed in
+       synthesis
+   * - bd754fc
+     - The same with the fetch's x chunk entries reset
+   * - 2bb148d
+     - The current RTL, with that reset through AND cells of its own
 
 Units
 ~~~~~
@@ -1143,21 +1151,26 @@ Hierarchy and shared modules).
 Large build, whole
 ^^^^^^^^^^^^^^^^^^
 
-The large build is synthesized whole like the small build. The figures
-below are of release 1.0's RTL, timed with ``rst_n`` cut, and the run was
-not repeated on the current RTL, so no run times the large build's paths
-between units on it (see the README's known issues)::
+The large build is synthesized whole, with no black boxes, and timed again
+with the same ``THROUGH`` and ``BETWEEN`` patterns as the small build::
 
-    make synth UNIT=mw_spmv_top \
+    make synth UNIT=mw_spmv_top
+    make -C syn sta UNIT=mw_spmv_top \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*" \
-      BETWEEN="u_seq:u_fetch u_decode:u_fetch u_fetch:u_decode u_fetch:u_fetch"
+      BETWEEN="u_cmd:u_seq u_seq:u_cmd u_seq:u_fetch u_fetch:u_seq \
+        u_decode:u_fetch u_fetch:u_decode u_seq:u_decode u_fetch:g_lane[0] \
+        u_decode:g_lane[0] g_lane[0]:u_xbuf u_xbuf:g_lane[0] g_lane[0]:u_comb \
+        u_comb:u_ybuf u_decode:u_ybuf u_seq:u_ybuf u_ybuf:u_seq u_ybuf:u_fetch \
+        u_fetch:u_ybuf u_fetch:u_xbuf u_ybuf:u_wr_mgr u_wr_mgr:u_cmd \
+        u_cmd:u_fetch u_cmd:u_wr_mgr"
 
-With shared modules the netlist holds 70 modules, and Yosys maps each of
-them once. The 24 multipliers (16 lanes and 8 writeback rows) take about a
-fifth of the cells. The sequencer's ``abort`` leaves a flop and reaches each
-unit through its own ``mw_fanout_buf``, because hierarchical synthesis
-inserts no buffer on a net that crosses a module boundary (see the
-microarchitecture guide).
+With shared modules Yosys maps each distinct module once. The 24
+multipliers (16 lanes and 8 writeback multipliers of the y buffer) take
+about a fifth of the cells. The sequencer's ``abort`` leaves a flop and
+reaches each unit through its own ``mw_fanout_buf``, because hierarchical
+synthesis inserts no buffer on a net that crosses a module boundary (see the
+microarchitecture guide). The run is of bd754fc, whose RTL lacks only the
+AND cells of the fetch's entry reset (0c59dc8).
 
 .. list-table::
    :header-rows: 1
@@ -1165,91 +1178,77 @@ microarchitecture guide).
    * - Figure
      - Value
    * - Make target
-     - ``make synth UNIT=mw_spmv_top``
+     - ``make synth UNIT=mw_spmv_top``, then ``make -C syn sta`` as above
    * - Commit
-     - 02b2e02 (the release RTL)
+     - bd754fc
    * - Cells
-     - 3,306,316
+     - 3,352,670
    * - Macros
      - 951
    * - WNS, TNS (ps)
      - 0, 0
    * - Worst register path
-     - 330.1 ps, ``u_comb/g_adder[1].tag_ctx_reg[33]`` to
-       ``u_comb/ctx_next_reg[38][1]``, 45 cells
-   * - Worst port path
-     - 495.2 ps, ``s_apb_paddr[7]`` to ``s_apb_prdata[25]``, 10 cells
+     - 304.6 ps, ``u_comb/ctx_next_reg[53][4]`` to
+       ``u_comb/ctx_next_reg[35][2]``, 47 cells
+   * - Worst path from ``rst_n``
+     - 326.4 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``, 28 cells
    * - Worst clock gating check (22 gates, none unconstrained)
-     - 537.3 ps, ``u_fetch/g_port[1].g_lane[1].u_str/credit_reg[29]`` to
-       the enable of the fetch's gate, 37 cells
+     - 667.1 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
+       the enable of the fetch's gate (``g_gate[0]``)
+   * - Worst port path
+     - 483.9 ps, ``s_apb_paddr[9]`` to ``s_apb_prdata[9]``, 11 cells
    * - Fetch credit
-     - 768.2 ps, from ``u_seq/abort`` through ``u_fetch/s_credit_valid``
-       to ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[32]``, 19 cells
+     - 685.9 ps, from ``rst_n`` through ``u_fetch/s_credit_valid`` to
+       ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[36]``
    * - Structure pop
-     - 537.3 ps, through ``u_decode/m_str_pop``, the worst clock gating
-       check
-   * - Between units
-     - ``u_seq`` to ``u_fetch`` 768.2 ps (the fetch credit path),
-       ``u_decode`` to ``u_fetch`` 1,009.5 ps, ``u_fetch`` to ``u_decode``
-       488.1 ps, inside ``u_fetch`` 582.6 ps
+     - 601.7 ps, through ``u_decode/m_str_pop``, from
+       ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
+       ``u_fetch/g_port[7].g_lane[1].u_str/u_stage/g_two_regs.head1_reg[100]``
+   * - Between units, worst five
+     - ``u_fetch`` to ``u_decode`` 538.9 ps, ``u_seq`` to ``u_ybuf``
+       652.8 ps, ``u_fetch`` to ``u_xbuf`` 890.4 ps, ``u_seq`` to
+       ``u_fetch`` 938.8 ps, ``u_seq`` to ``u_cmd`` 964.4 ps. The other 18
+       pairs of the list end 1,014.9 ps or more clear.
    * - Run time and peak memory
-     - Yosys 1 hour 5 minutes at 1.7 GiB, OpenSTA 14 minutes at 11.6 GiB
+     - Yosys 1 hour 2 minutes at 1.8 GiB on two cores, OpenSTA 29 minutes at
+       12.3 GiB, both beside layout and synthesis runs
 
-The worst path from ``u_fetch`` to ``u_decode`` runs from
-``u_fetch/g_port[1].g_lane[0].u_str/credit_reg[29]`` to
-``u_decode/g_front[10].left[28]`` through 39 cells, and the worst path
-inside ``u_fetch`` runs from the same register through 40 cells into
-``u_fetch/g_port[6].g_lane[1].u_str/u_stage/g_two_regs.head1_reg[105]``.
-The worst path from ``u_decode`` to ``u_fetch`` ends at the same register.
-The only unconstrained endpoints are the expected ones of Constraints.
+The worst path between units runs from
+``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
+``u_decode/g_front[10].left[27]`` through 39 cells, and the structure pop
+path starts at the same register, passes through the decoder and ends in the
+stage of a structure stream of the fetch. The worst path from ``u_seq`` to
+``u_ybuf`` runs from ``u_seq/job_prec`` to the register that ends the worst
+``rst_n`` path, through 30 cells, and the worst path from ``u_fetch`` to
+``u_xbuf`` runs from ``u_fetch/g_port[2].u_xld/u_stage/g_ram.ob_cnt[1]`` to
+``u_xbuf/beat_sum_reg[6]`` through 31 cells. The ``abort`` of ``u_seq``
+starts the worst paths into ``u_fetch``, ``u_cmd`` and ``u_decode``. The
+reset network that the run takes as ideal holds 2,265 cells.
 
-The largest instances of the same run are listed below, again with no total
-for the row accumulators. The counts that the summary's breakdown leaves out
-(``u_cmd``, ``u_wr_mgr``, the read managers, the multipliers and the parts
-of the row accumulators) are summed from the modules of the netlist. The top
-level's own logic, with the clock gates and the rest of the row
-accumulators, is 17,762 cells.
+The largest instances of the same run are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
      - Cells
-     - Macros
-   * - ``u_fetch``
-     - 388,898 (each of its eight ``u_mgr`` 10,729)
-     - 349
    * - ``u_xbuf``
-     - 372,550 (each ``g_replica[i].u_replica`` 168,523)
-     - 384 (192 per replica)
+     - 432,681 (each ``g_replica[i].u_replica`` 194,515)
+   * - ``u_fetch``
+     - 395,067
    * - ``u_ybuf``
-     - 328,920 (``u_wb`` 265,206)
-     - 207
+     - 329,238 (``u_wb`` 265,056)
    * - ``u_comb``
-     - 308,669
-     - 5
+     - 308,116
    * - ``u_decode``
-     - 137,245 (``u_scan`` 44,926)
-     - 0
+     - 136,020 (``u_scan`` 44,926)
    * - ``g_lane[0..15].u_lane``, each
-     - 46,592 (``u_mul`` 27,280)
-     - 0
-   * - ``g_lane[0..15].u_racc``, each
-     - ``u_pool`` 20,432, ``u_rob`` 19,665, ``u_ctx`` 6,334, and two
-       adders of 5,773
-     - 0
+     - 46,662
    * - ``u_seq``
-     - 37,640
-     - 6
-   * - ``u_cmd``
-     - 31,081
-     - 0
-   * - ``u_wr_mgr``
-     - 10,447
-     - 0
+     - 40,000
 
-Because of OpenSTA's peak memory, you must not run this target beside
-another job of similar size.
+Because of OpenSTA's peak memory, you must not run the timing beside another
+job of similar size.
 
 Layout results
 ~~~~~~~~~~~~~~
