@@ -552,10 +552,12 @@ builds hold the RTL below.
    * - caf3bb2
      - The release RTL with the transfer watchdog, with the ``rtl/`` and
        ``syn/`` of 360e838
-   * - 9871bc7, 6143cf0, 94e420d
-     - Minor revision 1 with the pending resume mask, the column check
-       counters and the x load into both halves, and ``rst_n`` timed in
-       synthesis
+   * - 9871bc7
+     - Minor revision 1 with the pending resume mask, and ``rst_n`` timed in
+       synthesis. The units timed on it have their current ``rtl/`` there
+   * - 6143cf0, 94e420d
+     - The same with the column check counters and the x load into both
+       halves
    * - bd754fc
      - The same with the fetch's x chunk entries reset
    * - 2bb148d
