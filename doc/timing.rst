@@ -1077,9 +1077,9 @@ with the ``THROUGH`` and ``BETWEEN`` patterns below::
         u_cmd:u_fetch u_cmd:u_wr_mgr"
 
 The netlist maps ``mw_fp_mul`` once for the four lanes and the four
-writeback multipliers of the y buffer. On bd754fc Yosys took 30 minutes 40
-seconds at 826 MiB and OpenSTA 8 minutes 25 seconds at 3.2 GiB, on cores
-shared with layout and synthesis runs.
+writeback multipliers of the y buffer. On 2bb148d Yosys took 23 minutes 11
+seconds at 831 MiB and OpenSTA 4 minutes 12 seconds at 3.6 GiB, on cores
+shared with CI and synthesis runs.
 
 .. list-table::
    :header-rows: 1
@@ -1090,37 +1090,41 @@ shared with layout and synthesis runs.
      - ``make synth UNIT=mw_spmv_top BUILD_KIND=small``, then ``make -C syn
        sta`` as above
    * - Commit
-     - bd754fc
+     - 2bb148d
    * - Cells
-     - 947,690
+     - 947,624
    * - Macros
      - 208
    * - WNS, TNS (ps)
      - 0, 0
    * - Worst register path
-     - 716.2 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
-       ``u_decode/g_front[3].left[31]``, 36 cells
+     - 705.7 ps, the clock gating check below, 35 cells
    * - Worst path from ``rst_n``
-     - 491.1 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``, 26 cells
+     - 473.0 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``, 26 cells
    * - Worst clock gating check (10 gates, none unconstrained)
-     - 721.5 ps, ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]`` to
-       the enable of the fetch's gate (``g_gate[0]``)
+     - 705.7 ps, ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]``
+       through ``u_decode/m_str_pop`` to the enable of the fetch's gate
+       (``g_gate[0]``)
    * - Worst port path
      - 449.8 ps, ``s_apb_paddr[8]`` to ``s_apb_prdata[10]``, 11 cells
    * - Fetch credit
      - 852.9 ps, from ``rst_n`` through ``u_fetch/s_credit_valid`` to
        ``u_fetch/g_port[0].g_lane[0].u_val/credit_reg[37]``
    * - Structure pop
-     - 717.7 ps, through ``u_decode/m_str_pop``
+     - 705.7 ps, through ``u_decode/m_str_pop``, the clock gating check
    * - Between units, worst five
-     - ``u_fetch`` to ``u_decode`` 716.2 ps (the worst register path),
-       ``u_seq`` to ``u_ybuf`` 979.1 ps, ``u_seq`` to ``u_fetch``
-       1,028.3 ps, ``u_decode`` to ``u_fetch`` 1,129.5 ps, ``u_fetch`` to
-       ``u_seq`` 1,258.6 ps. The other 18 pairs of the list end 1,295.0 ps
+     - ``u_fetch`` to ``u_decode`` 774.8 ps,
+       ``u_seq`` to ``u_ybuf`` 961.0 ps, ``u_seq`` to ``u_fetch``
+       1,030.5 ps, ``u_decode`` to ``u_fetch`` 1,158.3 ps, ``u_seq`` to
+       ``u_cmd`` 1,236.8 ps. The other 18 pairs of the list end 1,256.3 ps
        or more clear.
 
+The worst path between units runs from
+``u_fetch/g_port[1].g_lane[0].u_str/credit_reg[1]`` to
+``u_decode/g_front[1].count[14]`` through 35 cells.
+
 ``check_setup`` reports no unconstrained endpoint, and the reset network
-that the run takes as ideal holds 752 cells. The largest instances of the
+that the run takes as ideal holds 750 cells. The largest instances of the
 same run are listed below, with no total for the row accumulators (see
 Hierarchy and shared modules).
 
@@ -1130,13 +1134,13 @@ Hierarchy and shared modules).
    * - Instance
      - Cells
    * - ``u_ybuf``
-     - 164,046 (``u_wb`` 140,946, ``u_upd`` 11,888)
+     - 163,978 (``u_wb`` 140,946, ``u_upd`` 11,820)
    * - ``u_fetch``
-     - 111,975 (each of its two ``u_mgr`` 10,921)
+     - 112,022 (each of its two ``u_mgr`` 10,921)
    * - ``u_xbuf``
-     - 91,862 (``g_replica[0].u_replica`` 83,074)
+     - 91,979 (``g_replica[0].u_replica`` 83,168)
    * - ``u_comb``
-     - 62,664
+     - 62,572
    * - ``g_lane[0..3].u_racc``, each
      - ``u_pool`` 20,279, ``u_rob`` 19,654
    * - ``g_lane[0..3].u_lane``, each
@@ -1144,7 +1148,7 @@ Hierarchy and shared modules).
    * - ``u_seq``
      - 31,885 (``u_tbl`` 19,869)
    * - ``u_decode``
-     - 30,618
+     - 30,532
    * - ``u_cmd``
      - 22,327
    * - ``u_wr_mgr``

@@ -133,43 +133,43 @@ OpenROAD flow with the ASAP7 platform.
 
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
-initial state. The current RTL is `rtl/` of commit 3696210, and every later
-commit changes only the documents and the layout settings of single units in
-`syn/config.mk`. It differs from minor revision 1's first RTL (360e838) in
-four places: `mw_cmd` masks a pending resume after a fatal stop (9b383a8),
-`mw_lane` and `mw_seq` name the tile of a column fault from tile ends counted
-at the column check (985f0c0), `mw_xbuf` and `mw_fetch` write a whole-tile x
-load into both halves of the buffer at once (32db535), and `mw_fetch`
-resets its x chunk entries so that the gate-level run stays known
-(3696210). 6143cf0 and 94e420d hold the RTL before the last change, which
-alters no behaviour. Figures on earlier commits are of the RTL before those
-changes and say so where they stand.
+initial state. The current RTL is `rtl/` of commit 2bb148d, and every later
+commit changes only the documents. It differs from minor revision 1's first
+RTL (360e838) in four places: `mw_cmd` masks a pending resume after a fatal
+stop (9b383a8), `mw_lane` and `mw_seq` name the tile of a column fault from
+tile ends counted at the column check (985f0c0), `mw_xbuf` and `mw_fetch`
+write a whole-tile x load into both halves of the buffer at once (32db535),
+and `mw_fetch` resets its x chunk entries through AND cells of their own so
+that the gate-level run stays known (3696210 and 0c59dc8, merged in
+2bb148d). 6143cf0, 94e420d and bd754fc hold the RTL before the last change,
+which alters no behaviour. Figures on earlier commits are of the RTL before
+those changes and say so where they stand.
 
 | Target | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Row-interleaved throughput, large | At least 85% of peak | 85.80% (14,568 cycles) with β = 0.5 and the same with β = 0, x tile of 16,384 columns (N = W = H = 16,384) | `make throughput` | 05888ed |
-| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) with β = 0.5 and 96.60% (51,759) with β = 0, x tile of 4,096 columns (N = W = H = 4,096) | `make throughput` | 05888ed |
-| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles), column tiles of 8,192 | `make throughput` | 05888ed |
-| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles), column tiles of 2,048 | `make throughput` | 05888ed |
-| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the six throughput runs (262 of 9,336,765, small block) | `make power` | 05888ed |
-| Last enable after engine idle | Within 32 cycles | 3 cycles in the six throughput runs | `make power` | 05888ed |
-| y bit-identical to the reference model, large | Every test | 193 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-large` in `.ci/run` | 9ba2610 |
-| y bit-identical to the reference model, small | Every test | 252 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-small` in `.ci/run` | 9ba2610 |
-| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 9ba2610 |
-| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 6.5 minutes at `TB_JOBS=2` on two cores beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 05888ed |
-| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 3.6 minutes at `TB_JOBS=2` on two cores beside layouts, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 05888ed |
+| Row-interleaved throughput, large | At least 85% of peak | 85.80% (14,568 cycles) with β = 0.5 and the same with β = 0, x tile of 16,384 columns (N = W = H = 16,384) | `make throughput` | 2bb148d |
+| Row-interleaved throughput, small | At least 85% of peak | 96.49% (51,818 cycles) with β = 0.5 and 96.60% (51,759) with β = 0, x tile of 4,096 columns (N = W = H = 4,096) | `make throughput` | 2bb148d |
+| Block-interleaved throughput, large | At least 80% of peak | 81.27% (15,380 cycles), column tiles of 8,192 | `make throughput` | 2bb148d |
+| Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles), column tiles of 2,048 | `make throughput` | 2bb148d |
+| Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the six throughput runs (262 of 9,336,765, small block) | `make power` | 2bb148d |
+| Last enable after engine idle | Within 32 cycles | 3 cycles in the six throughput runs | `make power` | 2bb148d |
+| y bit-identical to the reference model, large | Every test | 193 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-large` in `.ci/run` | 2bb148d |
+| y bit-identical to the reference model, small | Every test | 252 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-small` in `.ci/run` | 2bb148d |
+| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 2bb148d |
+| Random regression, large | 200 seeds pass | 200 passed, 0 failed, 10.2 minutes at `TB_JOBS=2` beside CI and synthesis runs, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 2bb148d |
+| Random regression, small | 200 seeds pass | 200 passed, 0 failed, 7.7 minutes at `TB_JOBS=2` beside CI and synthesis runs, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 2bb148d |
 | Line coverage of `rtl/` | 90% in every file | 884 of 885 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 94e420d |
 | Branch coverage of `rtl/` | 90% in every file | 1,669 of 1,672 points (99.8%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 94e420d |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 94e420d |
-| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 9ba2610 |
-| Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 9ba2610 |
-| Synthesis, whole small build | No negative slack at 2,500 ps | 947,690 cells, 208 macros, WNS 0, register 716.2 ps, port 449.8 ps, `rst_n` 491.1 ps, clock gates 721.5 ps, worst path between units 716.2 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make -C syn sta` with the timing guide's patterns | bd754fc |
-| Synthesis, whole large build | No negative slack at 2,500 ps | 3,306,316 cells, 951 macros, WNS 0, register 330.1 ps, port 495.2 ps, clock gates 537.3 ps, on release 1.0's RTL with `rst_n` cut (not run again, see Known issues) | `make synth UNIT=mw_spmv_top` | 02b2e02 |
+| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 2bb148d |
+| Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 2bb148d |
+| Synthesis, whole small build | No negative slack at 2,500 ps | 947,624 cells, 208 macros, WNS 0, register 705.7 ps (a clock gate enable), port 449.8 ps, `rst_n` 473.0 ps, clock gates 705.7 ps, worst path between units 774.8 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make -C syn sta` with the timing guide's patterns | 2bb148d |
+| Synthesis, whole large build | No negative slack at 2,500 ps | 3,352,670 cells, 951 macros, WNS 0, register 304.6 ps, port 483.9 ps, `rst_n` 326.4 ps, clock gates 667.1 ps, worst path between units 538.9 ps (`u_fetch` to `u_decode`), on the RTL without the AND cells of the fetch's entry reset | `make synth UNIT=mw_spmv_top`, then `make -C syn sta` with the timing guide's patterns | bd754fc |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every layout in the table meets, each on its unit's current RTL. The units of the table that are not laid out are past the machine's memory or, for the small build's `mw_comb`, not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
-| Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the netlist of the row above: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400 | `make gate UNIT=mw_spmv_top BUILD_KIND=small` | caf3bb2 |
+| Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the whole small netlist of 2bb148d: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400, 3 minutes 26 seconds at 8.1 GiB | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 2bb148d |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
-| CI on eight cores | About half an hour | Passed in 29 minutes 36 seconds in a clean clone with an empty HOME and a warm compiler cache, beside three layouts and the 200-seed regressions on the same eight cores: small 252/0, large 193/0, model check 354/354, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the README, the timing guide, the design review and a layout setting that was taken back | `.ci/run` | 9ba2610 |
+| CI on eight cores | About half an hour | Passed in 24 minutes 4 seconds in a clean clone with an empty HOME and so a cold compiler cache, beside synthesis, OpenSTA and the 200-seed regressions on the same eight cores: small 252/0, large 193/0, watch 52/52 each, model check 354/354, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the documents | `.ci/run` | 2bb148d |
 | CI on two cores | About half an hour | Not met: 65 minutes 39 seconds on 94e420d, whose RTL lacks only the fetch's entry reset, in a clean clone pinned with `taskset` to two cores, with an empty HOME and so a cold compiler cache, beside layouts and synthesis runs on the other six cores. Every suite, proof and mutant row passed (small 252/0, large 193/0, watch 52/52 each, 11 of 11 proofs, 100 mutant rows with 85 killed, 14 proved, 1 waived, 0 failed). The mutant rows took 3,182 CPU-seconds of the 7,812 summed | `.ci/run` | 94e420d |
 
 Every unit is also synthesized alone in the large build and timed at the
@@ -183,7 +183,7 @@ above (timing guide, Constraints).
 | `mw_cmd` | 32,238 | 0 | 0 | 1,242.0 | 836.1 | 9871bc7 |
 | `mw_pwr` | 467 | 0 | 0 | 2,112.3 | 836.1 | 9871bc7 |
 | `mw_seq` | 40,131 | 6 | 0 | 1,338.0 | 817.7 | 6143cf0 |
-| `mw_fetch` | 392,092 | 349 | 0 | 1,175.6 | 500.9 | bd754fc |
+| `mw_fetch` | 391,741 | 349 | 0 | 1,143.4 | 500.9 | 2bb148d |
 | `mw_rd_mgr` | 10,763 | 0 | 0 | 1,502.0 | 676.3 | 9871bc7 |
 | `mw_decode` | 137,679 | 0 | 0 | 772.2 | 463.6 | 9871bc7 |
 | `mw_lane` | 46,375 | 0 | 0 | 1,045.9 | 702.1 | 6143cf0 |
@@ -274,8 +274,9 @@ release.
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost), and only for held data reads and held descriptor, record and y write transfers, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
-| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, the throughput and power runs, the 200-seed regressions, the whole small build's synthesis and the unit synthesis of `mw_seq`, `mw_lane`, `mw_xbuf` and `mw_fetch` ran on the current RTL. `make coverage` and the small build's gate-level run are of the RTL before the pending resume mask (012f350 and caf3bb2) and were not run again. |
-| Whole large build not synthesized on the current RTL | `make synth UNIT=mw_spmv_top` needs about 1 hour 20 minutes and 12 GB in OpenSTA. A run on 3790f45, before the x load into both halves, finished its synthesis but was not timed, and the figures are of release 1.0's RTL with `rst_n` cut. The paths between the large build's units are therefore timed by no run on the current RTL. In the small build they are timed whole on 6143cf0 (worst 716.2 ps, `u_fetch` to `u_decode`), and the large build's units alone meet their 750 ps port budgets, which do not split a cycle between two units (timing guide, Constraints). |
+| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, the throughput and power runs, the 200-seed regressions, the whole small build's synthesis, its gate-level run and the unit synthesis of `mw_fetch` ran on the current RTL. `make coverage` ran on 94e420d and the whole large build on bd754fc, whose RTL lacks only the fetch's entry reset or its AND cells, which change no behaviour. The unit synthesis rows and layouts of other units are of commits whose `rtl/` of that unit is the current one. |
+| Whole large build timed before the last reset change | The whole large build was synthesized and timed on bd754fc (worst path between units 538.9 ps, `u_fetch` to `u_decode`), before the fetch's entry reset went through AND cells of their own (0c59dc8). The run takes about 1 hour 30 minutes and 12.3 GB in OpenSTA, and it was not repeated. Its paths between units are timed with ideal clocks and no wires, because no top level fits the machine for layout. |
+| Reset folded into next-state logic | Synthesis may fold a synchronous reset into next-state logic in which a flop's old value meets its own inverse. Silicon then resets correctly, but a gate-level run from unknown flops keeps the flop unknown. The fetch's x chunk entries did this, and they now reset through AND cells of their own (`mw_reset_gate`). Only the small build's gate-level run of the whole netlist finds such a flop, and it is not part of CI because it needs a whole synthesis first. |
 | Branches missed in files above 90% | `make coverage` on 94e420d misses 3 of 1,672 branch points and 1 of 885 line points. One is the all-zero arm of `mw_fp_lzc.v` (row above). The `HALVES` of 1 arm of the beat half in `mw_xbuf.v` is never built, because both builds use two halves. The table read error arm of the error priority in `mw_seq.v` (its line and its branch) cannot be reached: a table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm always wins. The coverage run was of the RTL before the fetch's entry reset (3696210), which adds only reset assignments. |
 | Column fault cases depend on timing | `column_range_second_tile` and `column_range_row_tile` reach the state in which the lane's previous tile end still waits for x only at their seeds and shapes, and nothing checks that a run reaches it. As the first job after reset the small case does not reach it, so each planted job follows an OK job. The unit and detail of a `LENGTH_MISMATCH` record are not modelled. |
 | Attribute race checks | The bound checkers hold each manager to the attributes of the cycle before a burst's valid rises, stricter than the specification's rule, which the memory model applies (old or new values in the cycle after an `AXI_ATTR` write). Record writes are checked by the memory model only, and the directed read race covers the last read port only. |
