@@ -230,18 +230,18 @@ notes and hold repair.
 | `mw_seq` | Small | Met | 45,020, 0 | 513.1, 710.6 | 36.8, 10.5 | 0, 0 | 11,210, 49.3% | 6.08, 9.65 | 11.4 GB | 19dca87 |
 | `mw_rd_mgr` | Both | Met | 14,399, 0 | 404.8, 699.3 | 57.2, 12.0 | 0, 0 | 3,766, 47.7% | 1.73, 2.73 | 4.9 GB | ca97306 |
 | `mw_wr_mgr` | Both | Met | 14,406, 0 | 662.6, 813.6 | 44.1, 4.3 | 0, 0 | 3,661, 48.2% | 2.21, 3.51 | 4.8 GB | 3d4318c (small), a6c4c05 (large) |
-| `mw_decode` | Large | Not laid out | 136,571 cells (1a634d7), past the memory of the machine | | | | | | | |
+| `mw_decode` | Large | Not laid out | 136,020 cells in the whole large build (bd754fc), past the memory of the machine | | | | | | | |
 | `mw_decode` | Small | Met | 35,786, 0 | 33.3, 539.6 | 63.5, 6.2 | 0, 0 | 10,430, 44.5% | 3.97, 6.27 | 10.1 GB | 3d4318c |
 | `mw_lane` | Both | Met | 51,119, 0 | 401.9, 670.5 | 55.5, 7.0 | 0, 0 | 15,059, 42.7% | 4.01, 6.26 | 13.8 and 13.9 GB | 0bf9cbf (large), 94e420d (small) |
 | `mw_racc` | Large | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.5 GB | c24d1ca |
 | `mw_racc` | Small | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.3 GB | a6c4c05 |
-| `mw_comb` | Large | Not laid out | 309,155 cells (f8751bf), past the memory of the machine | | | | | | | |
-| `mw_comb` | Small | Not laid out | 62,522 cells (d8841a7), above the 59,542 of `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, not run for lack of time | | | | | | | |
-| `mw_xbuf_replica` | Large, small | Not laid out | 288,188 and 109,619 cells alone (f33e452), past the memory of the machine | | | | | | | |
-| `mw_xbuf` | Large, small | Not laid out | 364,882 cells (593a145) and 77,005 (d8841a7), past the memory of the machine | | | | | | | |
-| `mw_ybuf` | Large, small | Not laid out | 329,909 cells (9490dca) and 164,432 (d8841a7), past the memory of the machine | | | | | | | |
-| `mw_fetch` | Large, small | Not laid out | 384,599 cells (9490dca) and 108,419 (d8841a7), past the memory of the machine | | | | | | | |
-| `mw_spmv_top` | Large, small | Not laid out | 3,295,974 cells (a2dc226) and 929,000 (3f31e02), past the memory of the machine | | | | | | | |
+| `mw_comb` | Large | Not laid out | 308,116 cells in the whole large build (bd754fc), past the memory of the machine | | | | | | | |
+| `mw_comb` | Small | Not laid out | 62,572 cells in the whole small build (2bb148d), above the 59,542 of `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, and not run because the machine's memory went to the layouts above | | | | | | | |
+| `mw_xbuf_replica` | Large, small | Not laid out | 194,515 and 83,168 cells in the whole builds (bd754fc, 2bb148d), past the memory of the machine | | | | | | | |
+| `mw_xbuf` | Large, small | Not laid out | 432,681 and 91,979 cells in the whole builds (bd754fc, 2bb148d), past the memory of the machine | | | | | | | |
+| `mw_ybuf` | Large, small | Not laid out | 329,238 and 163,978 cells in the whole builds (bd754fc, 2bb148d), past the memory of the machine | | | | | | | |
+| `mw_fetch` | Large, small | Not laid out | 391,741 cells alone (2bb148d) and 112,022 in the whole small build (2bb148d), past the memory of the machine | | | | | | | |
+| `mw_spmv_top` | Large, small | Not laid out | 3,352,670 cells (bd754fc) and 947,624 (2bb148d), past the memory of the machine | | | | | | | |
 
 c24d1ca is the release tree with the small x buffer bank's utilization and
 the write manager's hold margin added to `syn/config.mk`. ca97306, cc888e7,
