@@ -2064,8 +2064,8 @@ AXI subordinates and APB sequence. ``make gate-rtl`` runs it on the RTL and
 Its checks are under Gate-level simulation in the timing guide, and its
 results under Gate-level results in the same guide. ``make test``, and so
 CI, runs ``make gate-rtl``. The netlist run needs a synthesized netlist, so
-it is not part of CI. The netlist run passed on caf3bb2 and was not run
-again on the current RTL. ``make gate-rtl`` passed in the CI run of 9ba2610.
+it is not part of CI. The netlist run passes on the small build's netlist of
+2bb148d, and ``make gate-rtl`` passes in the CI run of the same commit.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2088,7 +2088,11 @@ precision unknown. ``cmd_port_reg`` of ``mw_ybuf_store`` is reset to port 0
 because silicon could fail without it. The tag sweep after reset writes
 ``word_reg[cmd_port_reg]`` into every bank row, and in the small build, with
 one update port, any other value selects no word, so the first job after
-power-up could fail its ECC check on an empty row.
+power-up could fail its ECC check on an empty row. The x chunk entries of
+``mw_fetch`` (``xl_entry_reg`` and ``xo_entry_reg``) reset through the AND
+cells of ``mw_reset_gate``, because synthesis folded their reset into logic
+that meets the old entry with its inverse, and the bench then kept an entry
+bit unknown through reset and every x load.
 
 The x buffer computes ``s_xld_ready`` of a port from the entry and count of
 that port's beat, also while the port offers none. The fetch's x beat stage
