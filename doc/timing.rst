@@ -1599,15 +1599,15 @@ Gate-level results
        SoftFloat vectors matched at 6 cycles.
    * - Small build's synthesized top level
      - ``make gate UNIT=mw_spmv_top BUILD_KIND=small``
-     - caf3bb2
+     - 2bb148d
      - Pass. The 17 control output bits are known after reset, the doorbell
        comes at cycle 40, the interrupt at cycle 382, the record gives 278
        cycles in the datapath, and every y row and the record match the
-       model at cycle 400, as in the RTL run. The whole run takes 4 minutes
-       35 seconds and peaks at 7.9 GiB.
+       model at cycle 400, as in the RTL run. The whole run takes 3 minutes
+       26 seconds and peaks at 8.1 GiB.
    * - Small build's RTL
      - ``make gate-rtl``
-     - caf3bb2
+     - 2bb148d
      - Pass. Interrupt at cycle 382, the record gives 278 cycles in the
        datapath, and every y row and the record match the model at
        cycle 400.
