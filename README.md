@@ -158,9 +158,9 @@ those changes and say so where they stand.
 | Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 2bb148d |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 10.2 minutes at `TB_JOBS=2` beside CI and synthesis runs, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 2bb148d |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 7.7 minutes at `TB_JOBS=2` beside CI and synthesis runs, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 2bb148d |
-| Line coverage of `rtl/` | 90% in every file | 884 of 885 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 9f2cff3 | 94e420d |
-| Branch coverage of `rtl/` | 90% in every file | 1,669 of 1,672 points (99.8%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 9f2cff3 | 94e420d |
-| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 94e420d |
+| Line coverage of `rtl/` | 90% in every file | 885 of 886 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 0c59dc8 | 2bb148d |
+| Branch coverage of `rtl/` | 90% in every file | 1,671 of 1,674 points (99.8%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 0c59dc8 | 2bb148d |
+| Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 2bb148d |
 | Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 2bb148d |
 | Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 2bb148d |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 947,624 cells, 208 macros, WNS 0, register 705.7 ps (a clock gate enable), port 449.8 ps, `rst_n` 473.0 ps, clock gates 705.7 ps, worst path between units 774.8 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make -C syn sta` with the timing guide's patterns | 2bb148d |
@@ -274,10 +274,10 @@ release.
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost), and only for held data reads and held descriptor, record and y write transfers, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
-| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, the throughput and power runs, the 200-seed regressions, the whole small build's synthesis, its gate-level run and the unit synthesis of `mw_fetch` ran on the current RTL. `make coverage` ran on 94e420d and the whole large build on bd754fc, whose RTL lacks only the fetch's entry reset or its AND cells, which change no behaviour. The unit synthesis rows and layouts of other units are of commits whose `rtl/` of that unit is the current one. |
+| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, coverage, the throughput and power runs, the 200-seed regressions, the whole small build's synthesis, its gate-level run and the unit synthesis of `mw_fetch` ran on the current RTL. The whole large build ran on bd754fc, whose RTL lacks only the AND cells of the fetch's entry reset, which change no behaviour. The unit synthesis rows and layouts of other units are of commits whose `rtl/` of that unit is the current one. |
 | Whole large build timed before the last reset change | The whole large build was synthesized and timed on bd754fc (worst path between units 538.9 ps, `u_fetch` to `u_decode`), before the fetch's entry reset went through AND cells of their own (0c59dc8). The run takes about 1 hour 30 minutes and 12.3 GB in OpenSTA, and it was not repeated. Its paths between units are timed with ideal clocks and no wires, because no top level fits the machine for layout. |
 | Reset folded into next-state logic | Synthesis may fold a synchronous reset into next-state logic in which a flop's old value meets its own inverse. Silicon then resets correctly, but a gate-level run from unknown flops keeps the flop unknown. The fetch's x chunk entries did this, and they now reset through AND cells of their own (`mw_reset_gate`). Only the small build's gate-level run of the whole netlist finds such a flop, and it is not part of CI because it needs a whole synthesis first. |
-| Branches missed in files above 90% | `make coverage` on 94e420d misses 3 of 1,672 branch points and 1 of 885 line points. One is the all-zero arm of `mw_fp_lzc.v` (row above). The `HALVES` of 1 arm of the beat half in `mw_xbuf.v` is never built, because both builds use two halves. The table read error arm of the error priority in `mw_seq.v` (its line and its branch) cannot be reached: a table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm always wins. The coverage run was of the RTL before the fetch's entry reset (3696210), which adds only reset assignments. |
+| Branches missed in files above 90% | `make coverage` on 2bb148d misses 3 of 1,674 branch points and 1 of 886 line points. One is the all-zero arm of `mw_fp_lzc.v` (row above). The `HALVES` of 1 arm of the beat half in `mw_xbuf.v` is never built, because both builds use two halves. The table read error arm of the error priority in `mw_seq.v` (its line and its branch) cannot be reached: a table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm always wins. |
 | Column fault cases depend on timing | `column_range_second_tile` and `column_range_row_tile` reach the state in which the lane's previous tile end still waits for x only at their seeds and shapes, and nothing checks that a run reaches it. As the first job after reset the small case does not reach it, so each planted job follows an OK job. The unit and detail of a `LENGTH_MISMATCH` record are not modelled. |
 | Attribute race checks | The bound checkers hold each manager to the attributes of the cycle before a burst's valid rises, stricter than the specification's rule, which the memory model applies (old or new values in the cycle after an `AXI_ATTR` write). Record writes are checked by the memory model only, and the directed read race covers the last read port only. |
 | Back-to-back row tile cases depend on the packer | `issued_back_to_back` writes each row tile as one burst only because its seeds place y at offset 0 or 128 in a 256-byte window. The case fails, not passes, if that changes, because it requires at least one pair of issued pulses in consecutive cycles. |
