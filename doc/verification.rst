@@ -3031,12 +3031,12 @@ cases leave empty. They run in the CI suites like any other case.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage TB_JOBS=2`` on commit
-012f350, whose ``rtl/`` is that of minor revision 1, on a machine shared with
-a CI run, a regression and a layout. It built both coverage harnesses and the
-ten unit benches, ran the unit tests, the small CI suite (212 cases) and the
-large CI suite (155 cases), and took 52 minutes. Its report, read with the
-waivers of 9f2cff3, ends with ``coverage: PASS``.
+The figures below come from one run of ``make coverage TB_JOBS=6
+TB_COMPILE_JOBS=6`` on commit 2bb148d, the current RTL, on a machine shared
+with other runs. It built both coverage harnesses and the ten unit benches,
+ran the unit tests, the small CI suite (252 cases) and the large CI suite
+(193 cases), and took 18 minutes. Its report, read with the waivers of
+0c59dc8, ends with ``coverage: PASS``.
 
 .. list-table::
    :header-rows: 1
@@ -3046,13 +3046,14 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
      - Result
    * - Files of ``rtl/`` at or above 90% of line and branch points
      - 90% lines and branches in every file
-     - 56 of the 57 files with points; all points together 873 of 874 lines (99.9%)
-       and 1,649 of 1,654 branches (99.7%); ``mw_fp_lzc.v`` branches 75% (3 of
+     - 56 of the 57 files with points; all points together 885 of 886 lines (99.9%)
+       and 1,671 of 1,674 branches (99.8%); ``mw_fp_lzc.v`` branches 75% (3 of
        4), listed as known
    * - Files without a line or branch point
      -
      - ``mw_comb_scan.v``, ``mw_ecc_dec.v``, ``mw_ecc_enc.v``,
-       ``mw_fanout_buf.v``, ``mw_fp_csa.v`` and ``mw_spmv_top.v``, listed as known
+       ``mw_fanout_buf.v``, ``mw_fp_csa.v``, ``mw_reset_gate.v`` and
+       ``mw_spmv_top.v``, listed as known
    * - Functional bins
      - Every bin hit
      - 111 of 119 hit, the other 8 listed as known because they cannot be hit by
@@ -3075,13 +3076,13 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
      - 100% (28 of 28)
    * - ``mw_cmd_dsc.v``
      - 100% (24 of 24)
-     - 96.4% (27 of 28)
+     - 100% (28 of 28)
    * - ``mw_cmd_regs.v``
      - 100% (47 of 47)
-     - 98.3% (59 of 60)
+     - 100% (60 of 60)
    * - ``mw_cmd_wdog.v``
      - 100% (2 of 2)
-     - No point
+     - no point
    * - ``mw_comb.v``
      - 100% (47 of 47)
      - 100% (88 of 88)
@@ -3102,7 +3103,7 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
      - 100% (72 of 72)
    * - ``mw_decode_entry.v``
      - 100% (4 of 4)
-     - 96.4% (27 of 28)
+     - 100% (28 of 28)
    * - ``mw_decode_item.v``
      - 100% (16 of 16)
      - 100% (30 of 30)
@@ -3119,8 +3120,8 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
      - 100% (12 of 12)
      - 100% (12 of 12)
    * - ``mw_fetch.v``
-     - 100% (27 of 27)
-     - 100% (40 of 40)
+     - 100% (33 of 33)
+     - 100% (52 of 52)
    * - ``mw_fetch_block.v``
      - 100% (8 of 8)
      - 100% (14 of 14)
@@ -3140,16 +3141,16 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
      - 100% (12 of 12)
      - 100% (64 of 64)
    * - ``mw_fp_lzc.v``
-     - No point
+     - no point
      - 75.0% (3 of 4)
    * - ``mw_fp_mul.v``
      - 100% (12 of 12)
      - 100% (40 of 40)
    * - ``mw_fp_round.v``
-     - No point
+     - no point
      - 100% (12 of 12)
    * - ``mw_fp_unpack.v``
-     - No point
+     - no point
      - 100% (10 of 10)
    * - ``mw_lane.v``
      - 100% (31 of 31)
@@ -3182,8 +3183,8 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
      - 100% (11 of 11)
      - 100% (30 of 30)
    * - ``mw_seq.v``
-     - 97.4% (38 of 39)
-     - 97.1% (33 of 34)
+     - 97.6% (40 of 41)
+     - 97.2% (35 of 36)
    * - ``mw_seq_store.v``
      - 100% (13 of 13)
      - 100% (42 of 42)
@@ -3206,8 +3207,8 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
      - 100% (13 of 13)
      - 100% (34 of 34)
    * - ``mw_xbuf.v``
-     - 100% (34 of 34)
-     - 100% (62 of 62)
+     - 100% (36 of 36)
+     - 98.5% (65 of 66)
    * - ``mw_xbuf_bank.v``
      - 100% (3 of 3)
      - 100% (6 of 6)
@@ -3215,8 +3216,8 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
      - 100% (26 of 26)
      - 100% (30 of 30)
    * - ``mw_xbuf_replica.v``
-     - 100% (17 of 17)
-     - 100% (20 of 20)
+     - 100% (19 of 19)
+     - 100% (22 of 22)
    * - ``mw_ybuf.v``
      - 100% (10 of 10)
      - 100% (26 of 26)
@@ -3235,6 +3236,12 @@ waivers of 9f2cff3, ends with ``coverage: PASS``.
    * - ``mw_ybuf_wb.v``
      - 100% (33 of 33)
      - 100% (74 of 74)
+
+The missed line and branch of ``mw_seq.v`` are the table read error arm of
+the error priority. A table beat with an error raises the read manager's
+registered error flag in the cycle the sequencer can first take it, so the
+read manager's arm always wins. The missed branch of ``mw_xbuf.v`` is the arm
+for a buffer of one half, which neither build has.
 
 The uncovered branch of ``mw_fp_lzc.v`` is the all-zero arm of the count
 (source line 39). The adder and the multiplier append ones below the value
