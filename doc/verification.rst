@@ -2483,7 +2483,7 @@ counterexample with the Yosys simulator (``vcd_sim``), because yices broke off
 while replaying one on the large build's x buffer.
 
 Every row that no test kills is listed below. All are ``proof`` rows but
-M48, which is waived. In the CI run of commit 9ba2610 every one of them
+M48, which is waived. In the CI run of commit 2bb148d every one of them
 proved (M48 survived its test), and ``make mutants`` gave 100 rows, 85
 killed, 14 proved, 1 waived and 0 failed. Unless the row says otherwise, the
 times are those of each proof line in ``make mutants MUTANT_ONLY="M13 M18
@@ -2688,7 +2688,7 @@ checkers of ``dv/chk/`` and run in the Verilator tests.
        at most 32 writes between AW and B
      - ``abc pdr``, prove
 
-Every proof passed in the CI run of commit 9ba2610 (11 of 11). The times
+Every proof passed in the CI run of commit 2bb148d (11 of 11). The times
 below were measured with ``make formal -j2`` on commit 7748b77, whose RTL is
 that of the release, on 6 cores shared with other jobs, where the whole run
 took 2 minutes 1 second.
