@@ -235,9 +235,9 @@ and codes of this section and the memory formats below.
      - ``TIMEOUT``
      - RW
      - 0x100000
-     - Cycles without progress before a job fails with ``TIMEOUT`` or a
-       watched transfer stops the engine (see Watchdog); 0 disables every
-       watch
+     - [31:0] cycles without progress before a job fails with ``TIMEOUT``
+       or a watched transfer stops the engine (see Watchdog); 0 disables
+       every watch
    * - 0x048
      - ``ECC_STATUS``
      - W1C
@@ -275,12 +275,14 @@ and codes of this section and the memory formats below.
      - ``CNT_NNZ_LO``, ``_HI``
      - RO
      - 0
-     - Nonzeros multiplied
+     - Nonzeros multiplied: products that reached the row accumulators,
+       added at each job's end
    * - 0x06C, 0x070
      - ``CNT_BUSY_LO``, ``_HI``
      - RO
      - 0
-     - Cycles with a job in the datapath
+     - Cycles with a job in the datapath. It advances by exactly the cycles
+       of each record.
    * - 0x074, 0x078
      - ``CNT_RD_BYTES_LO``, ``_HI``
      - RO
@@ -385,7 +387,9 @@ counted under exactly one of four classes, in this order of priority:
 ``CNT_LANE_BUSY`` is formed as the sum of the other four lane counters, so
 the five reads agree whenever the lane is not busy. Over a job that completes
 with ``OK``, ``CNT_LANE_NNZ`` of lane ``l`` equals the nonzeros dealt to lane
-``l``, and an aborted job can leave it lower.
+``l``, and an aborted job can leave it lower. The lane counters count
+multiplies started, so after an aborted job the sum of the lane multiply
+counters can exceed ``CNT_NNZ`` by up to the products dropped in flight.
 ``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` count words as read from a bank: a
 read shared by several lanes of one replica counts once, and each replica
 counts its own reads. ``ECC_STATUS[15:0]`` counts the same corrected words
@@ -423,12 +427,16 @@ Each descriptor gets exactly one record, in ring order, and ``CRING_WR``
 advances after the record's write response. An error response to a record
 write is a fatal stop (see Fatal stop) and does not advance ``CRING_WR``. ``IRQ_STATUS.DONE`` is set on that
 response when the descriptor had its ``IRQ`` flag set, and ``IRQ_STATUS.ERROR``
-when the record's status is not ``OK``.
+when the record's status is not ``OK``. ``CRING_WR``, ``STATUS[15:8]`` and the
+``IRQ_STATUS`` bits of a record read their new values from the second cycle
+after its write response handshake, and ``irq`` rises in the third.
 
-A job's reads begin once the previous job's writeback has issued its last
-burst, so only write responses and the record of one job can overlap the
-next job. A descriptor with ``FENCE`` starts only after every earlier job's
-record has its write response.
+A job's reads begin once the previous job's writeback presents the address
+of its last burst, before that address is accepted. The acceptance of that
+address, the write data of the job's bursts, their responses and the record
+of that one job can therefore overlap the next job. A descriptor with
+``FENCE`` starts only after every earlier job's record has its write
+response.
 
 After a record with a status other than ``OK``, the ring halts:
 ``STATUS.HALTED`` is set as soon as the error is detected, while the job
@@ -437,8 +445,11 @@ pending takes effect once they have their write responses. A descriptor
 that was fetched but had not started is discarded, so software may rewrite
 any entry from ``DRING_CONS`` on while the ring is halted. Writing
 ``CTRL.RESUME`` leaves the halted state, and the engine fetches and validates
-that entry again. Clearing ``ENABLE`` stops new fetches after the current
-job; the job in the datapath completes.
+that entry again. Clearing ``ENABLE`` stops new fetches, and the job in the
+datapath completes. A fetched descriptor that has not started is discarded
+and fetched again once ``ENABLE`` is set. A fetch in flight is read to its
+last beat before it is discarded, and a descriptor already offered to the
+datapath when the write takes effect still starts.
 
 Memory formats
 --------------
@@ -482,10 +493,10 @@ Descriptor
      - Reserved
    * - 0x20
      - 8
-     - α (binary32 in bits 31:0)
+     - α (in binary32, bits 31:0, with bits 63:32 ignored)
    * - 0x28
      - 8
-     - β (binary32 in bits 31:0)
+     - β (in binary32, bits 31:0, with bits 63:32 ignored)
    * - 0x30
      - 8
      - x address
@@ -600,7 +611,8 @@ Completion record
      - Cycles from the job's start in the datapath to its end
    * - 0x18
      - 8
-     - Nonzeros multiplied
+     - Nonzeros multiplied: products that reached the row accumulators, as
+       ``CNT_NNZ`` counts them
 
 Tiles and the dealing rule
 --------------------------
@@ -1008,10 +1020,11 @@ record is pending, the ring is empty, disabled or
 halted, no descriptor fetch is in flight and no AXI transaction is
 outstanding. Otherwise it denies (``qdeny`` high) until ``qreq_n`` rises. The
 decision and the start of any descriptor fetch or resume are taken from the
-same registered state, and a register write in the deciding cycle (a
-doorbell or a resume that the registered state does not show yet) gets a
-deny. No descriptor fetch or resume starts while a request is pending or
-accepted. A job that is running when a request arrives keeps its traffic and
+same registered state. The deciding cycle is the cycle before ``qaccept_n``
+falls or ``qdeny`` rises, and an APB write whose setup or access phase falls
+in it gets a deny, because the registered state does not show a doorbell or
+a resume that it carries. No descriptor fetch or resume starts while a
+request is pending or accepted. A job that is running when a request arrives keeps its traffic and
 the request is denied. ``qactive`` is
 high while work is pending, and also follows ``s_apb_psel`` through a
 combinational OR, so that a register access while the clock is stopped asks
