@@ -558,10 +558,9 @@ builds hold the RTL below.
    * - 6143cf0, 94e420d
      - The same with the column check counters and the x load into both
        halves
-   * - bd754fc
-     - The same with the fetch's x chunk entries reset
    * - 2bb148d
-     - The current RTL, with that reset through AND cells of its own
+     - The current RTL, with the fetch's x chunk entries reset through AND
+       cells of their own
 
 Units
 ~~~~~
@@ -1158,10 +1157,10 @@ Large build, whole
 ^^^^^^^^^^^^^^^^^^
 
 The large build is synthesized whole, with no black boxes, and timed again
-with the same ``THROUGH`` and ``BETWEEN`` patterns as the small build::
+with the same ``THROUGH`` and ``BETWEEN`` patterns as the small build,
+given to ``make synth`` so that its own timing step reports them::
 
-    make synth UNIT=mw_spmv_top
-    make -C syn sta UNIT=mw_spmv_top \
+    make synth UNIT=mw_spmv_top \
       THROUGH="u_fetch/s_credit_valid u_decode/m_str_pop*" \
       BETWEEN="u_cmd:u_seq u_seq:u_cmd u_seq:u_fetch u_fetch:u_seq \
         u_decode:u_fetch u_fetch:u_decode u_seq:u_decode u_fetch:g_lane[0] \
@@ -1175,8 +1174,8 @@ multipliers (16 lanes and 8 writeback multipliers of the y buffer) take
 about a fifth of the cells. The sequencer's ``abort`` leaves a flop and
 reaches each unit through its own ``mw_fanout_buf``, because hierarchical
 synthesis inserts no buffer on a net that crosses a module boundary (see the
-microarchitecture guide). The run is of bd754fc, whose RTL lacks only the
-AND cells of the fetch's entry reset (0c59dc8).
+microarchitecture guide). The run is of a checkout whose ``rtl/`` and
+``syn/`` are those of 2bb148d.
 
 .. list-table::
    :header-rows: 1
@@ -1184,22 +1183,22 @@ AND cells of the fetch's entry reset (0c59dc8).
    * - Figure
      - Value
    * - Make target
-     - ``make synth UNIT=mw_spmv_top``, then ``make -C syn sta`` as above
+     - ``make synth UNIT=mw_spmv_top`` with the patterns above
    * - Commit
-     - bd754fc
+     - 2bb148d
    * - Cells
-     - 3,352,670
+     - 3,347,749
    * - Macros
      - 951
    * - WNS, TNS (ps)
      - 0, 0
    * - Worst register path
-     - 304.6 ps, ``u_comb/ctx_next_reg[53][4]`` to
-       ``u_comb/ctx_next_reg[35][2]``, 47 cells
+     - 294.2 ps, ``u_comb/g_adder[0].tag_ctx_reg[33]`` to
+       ``u_comb/ctx_next_reg[42][4]``, 48 cells
    * - Worst path from ``rst_n``
-     - 326.4 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``, 28 cells
+     - 337.4 ps, to ``u_ybuf/u_wb/group_addr_reg[47]``, 28 cells
    * - Worst clock gating check (22 gates, none unconstrained)
-     - 667.1 ps, ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
+     - 640.1 ps, ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]`` to
        the enable of the fetch's gate (``g_gate[0]``)
    * - Worst port path
      - 483.9 ps, ``s_apb_paddr[9]`` to ``s_apb_prdata[9]``, 11 cells
@@ -1207,21 +1206,21 @@ AND cells of the fetch's entry reset (0c59dc8).
      - 685.9 ps, from ``rst_n`` through ``u_fetch/s_credit_valid`` to
        ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[36]``
    * - Structure pop
-     - 601.7 ps, through ``u_decode/m_str_pop``, from
-       ``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
+     - 592.7 ps, through ``u_decode/m_str_pop``, from
+       ``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]`` to
        ``u_fetch/g_port[7].g_lane[1].u_str/u_stage/g_two_regs.head1_reg[100]``
    * - Between units, worst five
-     - ``u_fetch`` to ``u_decode`` 538.9 ps, ``u_seq`` to ``u_ybuf``
-       652.8 ps, ``u_fetch`` to ``u_xbuf`` 890.4 ps, ``u_seq`` to
-       ``u_fetch`` 938.8 ps, ``u_seq`` to ``u_cmd`` 964.4 ps. The other 18
-       pairs of the list end 1,014.9 ps or more clear.
+     - ``u_fetch`` to ``u_decode`` 536.4 ps, ``u_seq`` to ``u_ybuf``
+       668.3 ps, ``u_seq`` to ``u_fetch`` 869.3 ps, ``u_fetch`` to
+       ``u_xbuf`` 890.5 ps, ``u_seq`` to ``u_cmd`` 936.8 ps. The other 18
+       pairs of the list end 1,001.6 ps or more clear.
    * - Run time and peak memory
-     - Yosys 1 hour 2 minutes at 1.8 GiB on two cores, OpenSTA 29 minutes at
-       12.3 GiB, both beside layout and synthesis runs
+     - Yosys 29 minutes 51 seconds at 1.9 GiB, OpenSTA 14 minutes at
+       12.4 GiB, beside simulation runs
 
 The worst path between units runs from
-``u_fetch/g_port[0].g_lane[0].u_str/credit_reg[1]`` to
-``u_decode/g_front[10].left[27]`` through 39 cells, and the structure pop
+``u_fetch/g_port[0].g_lane[1].u_str/credit_reg[1]`` to
+``u_decode/g_front[3].count[14]`` through 38 cells, and the structure pop
 path starts at the same register, passes through the decoder and ends in the
 stage of a structure stream of the fetch. The worst path from ``u_seq`` to
 ``u_ybuf`` runs from ``u_seq/job_prec`` to the register that ends the worst
@@ -1229,7 +1228,7 @@ stage of a structure stream of the fetch. The worst path from ``u_seq`` to
 ``u_xbuf`` runs from ``u_fetch/g_port[2].u_xld/u_stage/g_ram.ob_cnt[1]`` to
 ``u_xbuf/beat_sum_reg[6]`` through 31 cells. The ``abort`` of ``u_seq``
 starts the worst paths into ``u_fetch``, ``u_cmd`` and ``u_decode``. The
-reset network that the run takes as ideal holds 2,265 cells.
+reset network that the run takes as ideal holds 2,271 cells.
 
 The largest instances of the same run are listed below.
 
@@ -1239,17 +1238,17 @@ The largest instances of the same run are listed below.
    * - Instance
      - Cells
    * - ``u_xbuf``
-     - 432,681 (each ``g_replica[i].u_replica`` 194,515)
+     - 432,835 (each ``g_replica[i].u_replica`` 194,592)
    * - ``u_fetch``
-     - 395,067
+     - 395,290
    * - ``u_ybuf``
-     - 329,238 (``u_wb`` 265,056)
+     - 326,948 (``u_wb`` 263,320)
    * - ``u_comb``
-     - 308,116
+     - 307,347
    * - ``u_decode``
-     - 136,020 (``u_scan`` 44,926)
+     - 137,552 (``u_scan`` 44,926)
    * - ``g_lane[0..15].u_lane``, each
-     - 46,662
+     - 46,445
    * - ``u_seq``
      - 40,000
 

@@ -141,7 +141,7 @@ tile ends counted at the column check (985f0c0), `mw_xbuf` and `mw_fetch`
 write a whole-tile x load into both halves of the buffer at once (32db535),
 and `mw_fetch` resets its x chunk entries through AND cells of their own so
 that the gate-level run stays known (3696210 and 0c59dc8, merged in
-2bb148d). 6143cf0, 94e420d and bd754fc hold the RTL before the last change,
+2bb148d). 6143cf0 and 94e420d hold the RTL before the last change,
 which alters no behaviour. Figures on earlier commits are of the RTL before
 those changes and say so where they stand.
 
@@ -164,7 +164,7 @@ those changes and say so where they stand.
 | Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 2bb148d |
 | Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 2bb148d |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 947,624 cells, 208 macros, WNS 0, register 705.7 ps (a clock gate enable), port 449.8 ps, `rst_n` 473.0 ps, clock gates 705.7 ps, worst path between units 774.8 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make -C syn sta` with the timing guide's patterns | 2bb148d |
-| Synthesis, whole large build | No negative slack at 2,500 ps | 3,352,670 cells, 951 macros, WNS 0, register 304.6 ps, port 483.9 ps, `rst_n` 326.4 ps, clock gates 667.1 ps, worst path between units 538.9 ps (`u_fetch` to `u_decode`), on the RTL without the AND cells of the fetch's entry reset | `make synth UNIT=mw_spmv_top`, then `make -C syn sta` with the timing guide's patterns | bd754fc |
+| Synthesis, whole large build | No negative slack at 2,500 ps | 3,347,749 cells, 951 macros, WNS 0, register 294.2 ps, port 483.9 ps, `rst_n` 337.4 ps, clock gates 640.1 ps, worst path between units 536.4 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top` with the timing guide's patterns | 2bb148d |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every layout in the table meets, each on its unit's current RTL. The units of the table that are not laid out are past the machine's memory or, for the small build's `mw_comb`, not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the whole small netlist of 2bb148d: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400, 3 minutes 26 seconds at 8.1 GiB | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 2bb148d |
@@ -230,18 +230,18 @@ notes and hold repair.
 | `mw_seq` | Small | Met | 45,020, 0 | 513.1, 710.6 | 36.8, 10.5 | 0, 0 | 11,210, 49.3% | 6.08, 9.65 | 11.4 GB | 19dca87 |
 | `mw_rd_mgr` | Both | Met | 14,399, 0 | 404.8, 699.3 | 57.2, 12.0 | 0, 0 | 3,766, 47.7% | 1.73, 2.73 | 4.9 GB | ca97306 |
 | `mw_wr_mgr` | Both | Met | 14,406, 0 | 662.6, 813.6 | 44.1, 4.3 | 0, 0 | 3,661, 48.2% | 2.21, 3.51 | 4.8 GB | 3d4318c (small), a6c4c05 (large) |
-| `mw_decode` | Large | Not laid out | 136,020 cells in the whole large build (bd754fc), past the memory of the machine | | | | | | | |
+| `mw_decode` | Large | Not laid out | 137,552 cells in the whole large build (2bb148d), past the memory of the machine | | | | | | | |
 | `mw_decode` | Small | Met | 35,786, 0 | 33.3, 539.6 | 63.5, 6.2 | 0, 0 | 10,430, 44.5% | 3.97, 6.27 | 10.1 GB | 3d4318c |
 | `mw_lane` | Both | Met | 51,119, 0 | 401.9, 670.5 | 55.5, 7.0 | 0, 0 | 15,059, 42.7% | 4.01, 6.26 | 13.8 and 13.9 GB | 0bf9cbf (large), 94e420d (small) |
 | `mw_racc` | Large | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.5 GB | c24d1ca |
 | `mw_racc` | Small | Met | 59,542, 0 | 440.8, 780.7 | 42.9, 3.4 | 0, 0 | 17,733, 41.6% | 5.84, 9.19 | 17.3 GB | a6c4c05 |
-| `mw_comb` | Large | Not laid out | 308,116 cells in the whole large build (bd754fc), past the memory of the machine | | | | | | | |
+| `mw_comb` | Large | Not laid out | 307,347 cells in the whole large build (2bb148d), past the memory of the machine | | | | | | | |
 | `mw_comb` | Small | Not laid out | 62,572 cells in the whole small build (2bb148d), above the 59,542 of `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, and not run because the machine's memory went to the layouts above | | | | | | | |
-| `mw_xbuf_replica` | Large, small | Not laid out | 194,515 and 83,168 cells in the whole builds (bd754fc, 2bb148d), past the memory of the machine | | | | | | | |
-| `mw_xbuf` | Large, small | Not laid out | 432,681 and 91,979 cells in the whole builds (bd754fc, 2bb148d), past the memory of the machine | | | | | | | |
-| `mw_ybuf` | Large, small | Not laid out | 329,238 and 163,978 cells in the whole builds (bd754fc, 2bb148d), past the memory of the machine | | | | | | | |
+| `mw_xbuf_replica` | Large, small | Not laid out | 194,592 and 83,168 cells in the whole builds (2bb148d), past the memory of the machine | | | | | | | |
+| `mw_xbuf` | Large, small | Not laid out | 432,835 and 91,979 cells in the whole builds (2bb148d), past the memory of the machine | | | | | | | |
+| `mw_ybuf` | Large, small | Not laid out | 326,948 and 163,978 cells in the whole builds (2bb148d), past the memory of the machine | | | | | | | |
 | `mw_fetch` | Large, small | Not laid out | 391,741 cells alone (2bb148d) and 112,022 in the whole small build (2bb148d), past the memory of the machine | | | | | | | |
-| `mw_spmv_top` | Large, small | Not laid out | 3,352,670 cells (bd754fc) and 947,624 (2bb148d), past the memory of the machine | | | | | | | |
+| `mw_spmv_top` | Large, small | Not laid out | 3,347,749 and 947,624 cells (2bb148d), past the memory of the machine | | | | | | | |
 
 c24d1ca is the release tree with the small x buffer bank's utilization and
 the write manager's hold margin added to `syn/config.mk`. ca97306, cc888e7,
@@ -274,8 +274,7 @@ release.
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
 | Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost), and only for held data reads and held descriptor, record and y write transfers, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
-| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, coverage, the throughput and power runs, the 200-seed regressions, the whole small build's synthesis, its gate-level run and the unit synthesis of `mw_fetch` ran on the current RTL. The whole large build ran on bd754fc, whose RTL lacks only the AND cells of the fetch's entry reset, which change no behaviour. The unit synthesis rows and layouts of other units are of commits whose `rtl/` of that unit is the current one. |
-| Whole large build timed before the last reset change | The whole large build was synthesized and timed on bd754fc (worst path between units 538.9 ps, `u_fetch` to `u_decode`), before the fetch's entry reset went through AND cells of their own (0c59dc8). The run takes about 1 hour 30 minutes and 12.3 GB in OpenSTA, and it was not repeated. Its paths between units are timed with ideal clocks and no wires, because no top level fits the machine for layout. |
+| Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, coverage, the throughput and power runs, the 200-seed regressions, both whole builds' synthesis, the small build's gate-level run and the unit synthesis of `mw_fetch` ran on the current RTL. The unit synthesis rows and layouts of other units are of commits whose `rtl/` of that unit is the current one. |
 | Reset folded into next-state logic | Synthesis may fold a synchronous reset into next-state logic in which a flop's old value meets its own inverse. Silicon then resets correctly, but a gate-level run from unknown flops keeps the flop unknown. The fetch's x chunk entries did this, and they now reset through AND cells of their own (`mw_reset_gate`). Only the small build's gate-level run of the whole netlist finds such a flop, and it is not part of CI because it needs a whole synthesis first. |
 | Branches missed in files above 90% | `make coverage` on 2bb148d misses 3 of 1,674 branch points and 1 of 886 line points. One is the all-zero arm of `mw_fp_lzc.v` (row above). The `HALVES` of 1 arm of the beat half in `mw_xbuf.v` is never built, because both builds use two halves. The table read error arm of the error priority in `mw_seq.v` (its line and its branch) cannot be reached: a table beat with an error raises the read manager's registered error flag in the cycle the sequencer can first take it, so the read manager's arm always wins. |
 | Column fault cases depend on timing | `column_range_second_tile` and `column_range_row_tile` reach the state in which the lane's previous tile end still waits for x only at their seeds and shapes, and nothing checks that a run reaches it. As the first job after reset the small case does not reach it, so each planted job follows an OK job. The unit and detail of a `LENGTH_MISMATCH` record are not modelled. |
