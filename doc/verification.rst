@@ -201,7 +201,7 @@ A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
 name is unique across the files. A case gives ``build``, ``seed``, optional
 ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
 ``resume``, ``block``, ``sleep``, ``sleep_write``, ``power``, ``counters``,
-``attr``, ``gate``, ``stall``, ``regress``), an optional ``reset_reads`` (the read bursts a
+``attr``, ``enable``, ``order``, ``gate``, ``stall``, ``regress``), an optional ``reset_reads`` (the read bursts a
 ``reset`` or ``reset_idle`` run waits for before it asserts ``rst_n``, 4 by
 default), optional ``plusargs`` (harness options that the top-level runner
 appends to the plain run, after its own) and a
@@ -888,6 +888,18 @@ to the design review.
        and, in a second run, of a read burst of the last read port
      - AXI attributes
      -
+   * - ``enable_clear``
+     - Three jobs, the first over 16 (small) or 12 (large) tiles, for the
+       ``enable`` and ``enable_fetch`` runs, which clear ``ENABLE`` while the
+       first job runs and the second job's descriptor is fetched or its read
+       is in flight
+     - Command processor
+     -
+   * - ``order_last_burst``
+     - Two jobs posted together, with the AW of the first job's last y burst
+       held for 300 cycles, for the ``order`` run
+     - Command processor
+     -
    * - ``throughput_row``, ``throughput_row_beta_zero``
      - Row-interleaved throughput matrix, binary64, α = 1.5 with β = 0.5,
        and the same matrix with β = 0, so that y_old is not read
@@ -1046,6 +1058,66 @@ mode that reuses the address of the case's injected read error. The
      - The new tag in the record, y equal to the reference model run on the
        rewritten descriptor, and the packed y region left unchanged.
 
+Ring control and job order
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/cases/enable.json`` (tag ``enable``) and
+``dv/tests/cases/order.json`` (tag ``order``) check two rules of Operation in
+the interface specification: what clearing ``ENABLE`` does to a descriptor
+fetched ahead, and when a job's reads may begin. Each run also makes every
+check of a plain run on the records and on y.
+
+The testbench tells the reads of one job apart by address. The packer places
+a job's lane table, tile table, streams, x and y in that order in the job's
+own region, and the testbench checks that order, so a read that overlaps the
+range from the lane table to the end of y belongs to that job. Descriptor
+reads are those in the ring. A read counts from the cycle in which its
+``arvalid`` rises, which includes a new address presented right after the
+handshake of the one before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Expected
+   * - ``enable``
+     - The three jobs are posted at once. ``ENABLE`` is cleared 64 cycles
+       after job 1's descriptor has been read to its last beat, while job 0
+       runs. 2,000 cycles after job 0's record has been read, the testbench
+       rewrites descriptor 1 as in ``rewrite`` (new tag, doubled α, y moved
+       with y_old copied) and sets ``ENABLE`` again.
+     - Job 0 completes with its record while ``ENABLE`` is clear. Until
+       ``ENABLE`` is set, no read of job 1 and no descriptor read rises from
+       the second cycle after the write's access phase, and ``DRING_CONS``
+       reads 1. After it, entry 1 is read again before any read of job 1,
+       the record carries the new tag, y at the new address equals the
+       reference model run on the rewritten descriptor, the packed y region
+       is unchanged, and job 2 completes.
+   * - ``enable_fetch``
+     - As ``enable``, but the memory model holds the data of job 1's
+       descriptor read from its acceptance. ``ENABLE`` is cleared 100 cycles
+       after that, and the data are released 100 cycles after the write.
+     - No beat of the read arrives before the write, and the read completes
+       with all four beats. The rest is as for ``enable``.
+   * - ``order``
+     - Job 0's watch holds the AW of its last y burst for 300 cycles
+       (``y_address``, ``element`` ``last``, ``release`` 300, ``TIMEOUT``
+       2,000), and job 1 is posted with job 0, so its descriptor is fetched
+       ahead.
+     - Job 1's first read (lane table, tile table, stream, x or y_old) rises
+       no earlier than the cycle in which the held address is presented and
+       no later than its release, so before it is accepted. No y burst of
+       job 0 follows the held one. y and the records are checked as in any
+       run.
+
+A descriptor already offered to the datapath when the ``ENABLE`` write takes
+effect still starts, so the write races with the hand-off from job 0 to
+job 1. The ``enable`` and ``enable_fetch`` runs avoid that race and do not
+test it. Each fails unless job 0's last y burst address, which hands the
+datapath on, is presented at least 1,000 cycles after the write. Neither run
+dumps y for the SciPy check, because the rewritten job is not the packed one.
+
 Watchdog
 ~~~~~~~~
 
@@ -1072,6 +1144,10 @@ The ``transfer`` key of the job's ``watch`` names it.
      - The B of the job's record is not returned
    * - ``y_response``
      - The B of the y burst that holds ``element`` is not returned
+   * - ``y_address``
+     - The AW of the y burst that holds ``element`` is not accepted. It
+       needs a ``release``, because a y burst taken after a stop would count
+       as a write after it.
    * - ``record_error``
      - Nothing is held. The B of the job's record returns SLVERR.
 
@@ -1996,6 +2072,11 @@ runs marked below also use random backpressure.
    * - Tagged ``attr``
      - ``attr <case>`` (with backpressure), two full checked runs of the
        case, each with one ``AXI_ATTR`` race
+   * - Tagged ``enable``
+     - ``enable <case>`` and ``enable_fetch <case>`` (with backpressure),
+       each a full run of the case with a rewritten descriptor
+   * - Tagged ``order``
+     - ``order <case>`` (with backpressure), a full checked run of the case
    * - Any other case
      - ``run <case>`` (with backpressure, and then the case's ``plusargs``,
        such as the harness settings of a random regression case's seed)

@@ -648,7 +648,7 @@ def pack_job(job, job_index, image, allocator, build, rng_seed, desc_addr=None):
         setup["expect_unit"] = 0
     if job.get("or_no_record"):
         setup["or_no_record"] = True
-    if "watch" in job and job["watch"]["transfer"] == "y_response":
+    if "watch" in job and job["watch"]["transfer"] in ("y_response", "y_address"):
         item = {"kind": "bresp", "target": "y", "element": job["watch"].get("element", 0)}
         setup["watch_addr"] = inject_address(item, regions, stream_addr, lanes, size, m, n, tile_count)
     if "slow_lane" in job:
@@ -822,7 +822,7 @@ def hold_read(spec, regions, stream_addr, lanes, size, m, n, tile_count):
 
 
 WATCH_TRANSFERS = ("descriptor_address", "descriptor_data", "record_address", "record_data", "record_response",
-                   "y_response", "record_error")
+                   "y_response", "y_address", "record_error")
 
 
 def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring_size):
@@ -851,6 +851,9 @@ def watch_transfer(spec, index, setup, dring_base, dring_size, cring_base, cring
              "fatal": transfer == "record_error" or (release == 0 and not edge)}
     if release == 0 and timeout == 0 and transfer != "record_error":
         raise ValueError("a transfer held until the fatal stop needs a TIMEOUT")
+    # A y burst accepted after the stop would count as a write after it
+    if transfer == "y_address" and release == 0:
+        raise ValueError("a held y burst address needs a release time")
     if edge and (release != 0 or not transfer.startswith(("descriptor_data", "record_response"))):
         raise ValueError("a release at the TIMEOUT edge takes no release time and needs a held data beat or response")
     if late and (release != 0 or transfer not in ("descriptor_data", "y_response")):

@@ -119,6 +119,17 @@ def plan(suite, build, definitions, chosen, seed):
                                                          f"+seed={seed}"] + depth, False))
             continue
 
+        # The enable runs rewrite a descriptor, so only the testbench's reference model checks y
+        if "enable" in tags:
+            for mode in ("enable", "enable_fetch"):
+                runs.append(Run(f"{mode} {name}", name, [f"+mode={mode}", "+latency=random", "+bp=1",
+                                                         f"+seed={seed}"] + extra, False))
+            continue
+        if "order" in tags:
+            runs.append(Run(f"order {name}", name, ["+mode=order", "+latency=random", "+bp=1", f"+seed={seed}"]
+                            + extra, True))
+            continue
+
         # The sleep and counter modes include a full checked run of the case
         if "sleep_write" in tags:
             runs.append(Run(f"sleep_write {name}", name, ["+mode=sleep_write", "+latency=random", "+bp=1",

@@ -41,6 +41,7 @@ static bool load_watch(const JsonValue &item, size_t index, WatchHold &watch, st
       {"descriptor_address", HoldKind::kReadAddress}, {"descriptor_data", HoldKind::kReadData},
       {"record_address", HoldKind::kWriteAddress},    {"record_data", HoldKind::kWriteData},
       {"record_response", HoldKind::kWriteResponse},  {"y_response", HoldKind::kWriteResponse},
+      {"y_address", HoldKind::kWriteAddress},
   };
   if (watch.present) {
     error = "a second held transfer, and only one job of a case may hold one";

@@ -12,6 +12,7 @@
 
 #include "mw_ref_model.h"
 #include "tb_cover.h"
+#include "tb_order.h"
 #include "tb_run.h"
 #include "tb_watch.h"
 
@@ -19,6 +20,7 @@ namespace {
 
 const char *kUsage =
     "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|ecc_regs|qchan|lost|delay|rewrite|\n"
+    "  enable|enable_fetch|order|\n"
     "  sleep|sleep_write|qidle|reset_idle|counters|cnt_regs|attr] [+sleep=0|1] [+bound=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
     "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+grace=CYCLES]\n"
     "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2] [+issued_pairs=COUNT]\n";
@@ -720,27 +722,37 @@ void test_delay(const Options &options, const CaseSetup &setup) {
               "), with job " + std::to_string(index) + " stalled on the held read");
 }
 
-// Rewrite the descriptor after a failed job while the ring is halted, then resume
-void test_rewrite(const Options &options, const CaseSetup &setup, const std::string &base) {
-  size_t failing = read_error_job(setup);
-  size_t index = failing + 1;
-  if (index >= setup.jobs.size()) throw TestFailure{setup.name + " has no job after the failing one"};
-  CaseSetup rewritten = setup;
-  JobInfo &job = rewritten.jobs[index];
-  uint64_t entry = setup.dring_base + (index % setup.dring_size) * MW_DESC_BYTES;
-  uint64_t old_y = job.y_addr;
-  uint64_t y_span = (job.y_bytes() + kBeatBytes - 1) / kBeatBytes * kBeatBytes;
+// Descriptor of one job rewritten with a new tag, a doubled alpha and y moved to free memory 8 MiB up
+struct RewrittenJob {
+  CaseSetup setup;
+  size_t index = 0;
+  uint64_t entry = 0;
+  uint64_t old_y = 0;
+  uint64_t new_y = 0;
+  uint64_t y_span = 0;
+  uint8_t descriptor[MW_DESC_BYTES] = {};
+};
+
+// Expect the rewritten job's tag, y and nonzeros from the reference model run on the packed image
+RewrittenJob rewrite_job(const CaseSetup &setup, size_t index, const std::string &base) {
+  RewrittenJob rewrite;
+  rewrite.setup = setup;
+  rewrite.index = index;
+  JobInfo &job = rewrite.setup.jobs[index];
+  rewrite.entry = setup.dring_base + (index % setup.dring_size) * MW_DESC_BYTES;
+  rewrite.old_y = job.y_addr;
+  rewrite.y_span = (job.y_bytes() + kBeatBytes - 1) / kBeatBytes * kBeatBytes;
 
   // Move y to a free part of the job's own region, double alpha and change the tag
-  uint64_t new_y = old_y + 0x800000;
-  for (uint64_t i = 0; i < y_span; i++) {
-    if (setup.image.read(new_y + i) != 0) throw TestFailure{"no free room for y at " + hex(new_y)};
+  rewrite.new_y = rewrite.old_y + 0x800000;
+  for (uint64_t i = 0; i < rewrite.y_span; i++) {
+    if (setup.image.read(rewrite.new_y + i) != 0) throw TestFailure{"no free room for y at " + hex(rewrite.new_y)};
   }
   for (const auto &other : setup.jobs) {
-    if (new_y < other.y_addr + other.y_bytes() && new_y + y_span > other.y_addr)
+    if (rewrite.new_y < other.y_addr + other.y_bytes() && rewrite.new_y + rewrite.y_span > other.y_addr)
       throw TestFailure{"new y region overlaps the y of another job"};
   }
-  uint8_t descriptor[MW_DESC_BYTES];
+  uint8_t *descriptor = rewrite.descriptor;
   for (unsigned i = 0; i < MW_DESC_BYTES; i++) descriptor[i] = setup.image.read(job.desc_addr + i);
   uint32_t new_tag = job.tag ^ 0x5A000000U;
   uint64_t alpha = 0;
@@ -760,27 +772,53 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
   }
   std::memcpy(descriptor + MW_DESC_TAG, &new_tag, 4);
   std::memcpy(descriptor + MW_DESC_ALPHA, &alpha, 8);
-  std::memcpy(descriptor + MW_DESC_Y_ADDR, &new_y, 8);
+  std::memcpy(descriptor + MW_DESC_Y_ADDR, &rewrite.new_y, 8);
 
   // Model the rewritten job on the packed image with old y copied to the new region
   MwMem model;
   std::string error;
   if (!model.load_img(base + ".img", &error)) throw TestFailure{"reference model cannot load the image: " + error};
-  std::vector<uint8_t> y_old(y_span);
-  model.read(old_y, y_old.data(), y_span);
-  model.write(new_y, y_old.data(), y_span);
+  std::vector<uint8_t> y_old(rewrite.y_span);
+  model.read(rewrite.old_y, y_old.data(), rewrite.y_span);
+  model.write(rewrite.new_y, y_old.data(), rewrite.y_span);
   model.write(job.desc_addr, descriptor, MW_DESC_BYTES);
   MwJobResult result = mw_ref_run_job(model, job.desc_addr, Sim::kLanes, Sim::kTileEntries);
   if (result.status != MW_ST_OK)
     throw TestFailure{"reference model fails the rewritten job with status " + std::to_string(result.status)};
   job.tag = new_tag;
-  job.y_addr = new_y;
+  job.y_addr = rewrite.new_y;
   job.nnz = result.nnz;
   job.expected_y.resize(job.y_bytes());
-  model.read(new_y, job.expected_y.data(), job.expected_y.size());
+  model.read(rewrite.new_y, job.expected_y.data(), job.expected_y.size());
+  return rewrite;
+}
 
-  auto sim = fresh_sim(options, &rewritten);
-  CaseRun run(*sim, rewritten, options);
+// Copy y_old to the new region, then write the descriptor into its ring entry
+void apply_rewrite(Sim &sim, const RewrittenJob &rewrite) {
+  const JobInfo &job = rewrite.setup.jobs[rewrite.index];
+  sim.note("rewriting descriptor " + std::to_string(rewrite.index) + ": tag " + hex(job.tag) + ", y " +
+           hex(rewrite.new_y) + ", alpha doubled");
+  for (uint64_t i = 0; i < rewrite.y_span; i++) sim.memory.write(rewrite.new_y + i, sim.memory.read(rewrite.old_y + i));
+  for (unsigned i = 0; i < MW_DESC_BYTES; i++) sim.memory.write(rewrite.entry + i, rewrite.descriptor[i]);
+}
+
+// The old y region is left as packed
+void check_old_y(Sim &sim, const CaseSetup &setup, const RewrittenJob &rewrite) {
+  for (uint64_t i = 0; i < rewrite.y_span; i++) {
+    if (sim.memory.read(rewrite.old_y + i) != setup.image.read(rewrite.old_y + i))
+      sim.fail("old y region of job " + std::to_string(rewrite.index) + " written at " + hex(rewrite.old_y + i));
+  }
+}
+
+// Rewrite the descriptor after a failed job while the ring is halted, then resume
+void test_rewrite(const Options &options, const CaseSetup &setup, const std::string &base) {
+  size_t failing = read_error_job(setup);
+  size_t index = failing + 1;
+  if (index >= setup.jobs.size()) throw TestFailure{setup.name + " has no job after the failing one"};
+  RewrittenJob rewrite = rewrite_job(setup, index, base);
+
+  auto sim = fresh_sim(options, &rewrite.setup);
+  CaseRun run(*sim, rewrite.setup, options);
   bool done = false;
   run.set_before_resume([&]() {
     if (done) return;
@@ -789,19 +827,127 @@ void test_rewrite(const Options &options, const CaseSetup &setup, const std::str
     if (consumer != index % setup.dring_size)
       sim->fail("halted with DRING_CONS " + std::to_string(consumer) + ", expected " +
                 std::to_string(index % setup.dring_size));
-    sim->note("rewriting descriptor " + std::to_string(index) + ": tag " + hex(new_tag) + ", y " + hex(new_y) +
-              ", alpha doubled");
-    for (uint64_t i = 0; i < y_span; i++) sim->memory.write(new_y + i, sim->memory.read(old_y + i));
-    for (unsigned i = 0; i < MW_DESC_BYTES; i++) sim->memory.write(entry + i, descriptor[i]);
+    apply_rewrite(*sim, rewrite);
   });
   run.run_to_end();
   if (!done) sim->fail("the ring never halted for the rewrite");
+  check_old_y(*sim, setup, rewrite);
+}
 
-  // The old y region is left as packed
-  for (uint64_t i = 0; i < y_span; i++) {
-    if (sim->memory.read(old_y + i) != setup.image.read(old_y + i))
-      sim->fail("old y region of job " + std::to_string(index) + " written at " + hex(old_y + i));
+// Cycles that ENABLE stays clear after the record of the running job, with no read of the held job
+const uint64_t kDisabledCycles = 2000;
+
+// Least distance from the ENABLE write to the running job's last y burst address, which hands the
+// datapath to the next job. A descriptor offered to the datapath as the write takes effect still
+// starts, so the write is kept well away from that offer.
+const uint64_t kHandOffMargin = 1000;
+
+// Cycles from the acceptance of a descriptor read held in flight to the ENABLE write, and from that
+// write to the release of its data
+const uint64_t kFetchHold = 100;
+
+// Cycles after a descriptor's last beat before ENABLE is cleared, for its validation
+const uint64_t kValidateCycles = 64;
+
+// Clear ENABLE while job 0 runs and job 1's descriptor has been fetched, or while its read is in flight,
+// then rewrite that descriptor and set ENABLE again
+void test_enable(const Options &options, const CaseSetup &setup, const std::string &base, bool in_flight) {
+  const size_t held = 1;
+  const size_t beats = MW_DESC_BYTES / kBeatBytes;
+  if (setup.jobs.size() < 3) throw TestFailure{setup.name + " needs a job after the one whose descriptor is held"};
+  RewrittenJob rewrite = rewrite_job(setup, held, base);
+  const std::string name = "descriptor " + std::to_string(held);
+
+  auto sim = fresh_sim(options, &rewrite.setup);
+  CaseRun run(*sim, rewrite.setup, options);
+  EnableProbe probe(*sim, rewrite.setup, held);
+  if (in_flight) sim->axi.set_hold(HoldKind::kReadData, probe.entry(), 0);
+  run.start();
+
+  // Wait until the descriptor is fetched, or its read accepted with the data held
+  if (in_flight) {
+    if (!wait_for(*sim, [&]() { return sim->axi.hold().taken; }, 200000))
+      sim->fail(name + " at " + hex(probe.entry()) + " was never read");
+    sim->note(name + " read accepted at cycle " + std::to_string(sim->axi.hold().taken_cycle) + ", its data held");
+    sim->steps(kFetchHold);
+  } else {
+    if (!wait_for(*sim, [&]() { return probe.entry_beats().size() >= beats; }, 200000))
+      sim->fail(name + " at " + hex(probe.entry()) + " was never read to its last beat");
+    sim->note(name + " read by cycle " + std::to_string(probe.entry_beats().back()));
+    sim->steps(kValidateCycles);
   }
+  uint32_t consumer = sim->read(MW_REG_DRING_CONS) & MW_RING_INDEX_MASK;
+  if (consumer != held)
+    sim->fail("DRING_CONS reads " + std::to_string(consumer) + " before ENABLE is cleared, expected " +
+              std::to_string(held) + " with job 0 running");
+  sim->write(MW_REG_CTRL, run.ctrl_bits());
+  uint64_t cleared = sim->apb_last().end_cycle;
+  sim->note("ENABLE cleared at cycle " + std::to_string(cleared));
+  if (in_flight && !probe.entry_beats().empty())
+    sim->fail(name + " returned data before ENABLE was cleared, so its read was not in flight");
+
+  // Let the read in flight complete
+  if (in_flight) {
+    sim->steps(kFetchHold);
+    sim->axi.release_hold(sim->cycle());
+    if (!wait_for(*sim, [&]() { return sim->axi.hold().done; }, 20000))
+      sim->fail(name + "'s read in flight did not complete within 20000 cycles of its release");
+    if (probe.entry_beats().size() < beats)
+      sim->fail(name + "'s read in flight returned " + std::to_string(probe.entry_beats().size()) + " beats");
+    sim->note(name + "'s read in flight completed at cycle " + std::to_string(sim->axi.hold().done_cycle));
+  }
+
+  // With job 0's record read, wait with ENABLE clear, then rewrite the descriptor and set ENABLE
+  uint64_t enabled = 0;
+  run.set_after_record([&](size_t index, int) {
+    if (index + 1 != held || enabled != 0) return;
+    sim->note("job 0's record read with ENABLE clear, waiting " + std::to_string(kDisabledCycles) + " cycles");
+    sim->steps(kDisabledCycles);
+    for (const auto &rise : probe.ring_rises(cleared + 2, sim->cycle()))
+      sim->fail("descriptor read while ENABLE is clear: " + EnableProbe::describe(rise));
+    for (const auto &rise : probe.job_rises(0, sim->cycle()))
+      sim->fail("read of job " + std::to_string(held) + " before ENABLE is set again: " + EnableProbe::describe(rise));
+    uint32_t now = sim->read(MW_REG_DRING_CONS) & MW_RING_INDEX_MASK;
+    if (now != held)
+      sim->fail("DRING_CONS reads " + std::to_string(now) + " with ENABLE clear, expected " + std::to_string(held));
+    apply_rewrite(*sim, rewrite);
+    sim->write(MW_REG_CTRL, MW_CTRL_ENABLE | run.ctrl_bits());
+    enabled = sim->apb_last().end_cycle;
+    sim->note("ENABLE set at cycle " + std::to_string(enabled));
+  });
+  run.finish();
+  if (enabled == 0) sim->fail("job 0's record never came");
+
+  // The entry is read again, and the held job reads nothing before that read
+  uint64_t again = 0;
+  for (uint64_t cycle : probe.entry_reads()) {
+    if (again == 0 && cycle > enabled) again = cycle;
+  }
+  if (again == 0) sim->fail(name + " at " + hex(probe.entry()) + " was not read again after ENABLE was set");
+  sim->note(name + " read again at cycle " + std::to_string(again));
+  for (const auto &rise : probe.job_rises(0, again))
+    sim->fail("read of job " + std::to_string(held) + " before its descriptor was read again: " +
+              EnableProbe::describe(rise));
+  check_old_y(*sim, setup, rewrite);
+
+  // Keep the clear away from the hand-off to the held job
+  if (probe.hand_off() < cleared + kHandOffMargin)
+    sim->fail("job 0's last y burst address was presented at cycle " + std::to_string(probe.hand_off()) +
+              ", less than " + std::to_string(kHandOffMargin) + " cycles after ENABLE was cleared at cycle " +
+              std::to_string(cleared) + ", so the case does not keep the clear away from the hand-off");
+  sim->note("job 0's last y burst address presented at cycle " + std::to_string(probe.hand_off()) + ", " +
+            std::to_string(probe.hand_off() - cleared) + " cycles after ENABLE was cleared");
+}
+
+// Hold the AW of a job's last y burst and run the case, with the next job's first read judged against it
+void test_order(const Options &options, const CaseSetup &setup) {
+  auto sim = fresh_sim(options, &setup);
+  CaseRun run(*sim, setup, options);
+  WatchRun watch(*sim, setup, run);
+  OrderProbe order(*sim, setup, run);
+  run.run_to_end(dump_path(options, setup));
+  watch.finish();
+  order.finish();
 }
 
 // Run a case twice, with SLEEP_EN set and then clear, each against the reference model
@@ -1419,6 +1565,10 @@ int main(int argc, char **argv) {
         run_test(name, [&]() { test_delay(options, setup); });
       } else if (options.mode == "rewrite") {
         run_test(name, [&]() { test_rewrite(options, setup, base); });
+      } else if (options.mode == "enable" || options.mode == "enable_fetch") {
+        run_test(name, [&]() { test_enable(options, setup, base, options.mode == "enable_fetch"); });
+      } else if (options.mode == "order") {
+        run_test(name, [&]() { test_order(options, setup); });
       } else if (options.mode == "sleep") {
         run_test(name, [&]() { test_sleep(options, setup); });
       } else if (options.mode == "sleep_write") {
