@@ -201,7 +201,8 @@ A file in ``dv/tests/cases/`` holds ``{"cases": {<name>: <case>}}``, and a case
 name is unique across the files. A case gives ``build``, ``seed``, optional
 ring sizes and bases, optional ``tags`` (``throughput``, ``reset``,
 ``resume``, ``block``, ``sleep``, ``sleep_write``, ``power``, ``counters``,
-``attr``, ``enable``, ``order``, ``gate``, ``stall``, ``regress``), an optional ``reset_reads`` (the read bursts a
+``attr``, ``enable``, ``order``, ``gate``, ``stall``, ``regress``), an
+optional ``reset_reads`` (the read bursts a
 ``reset`` or ``reset_idle`` run waits for before it asserts ``rst_n``, 4 by
 default), optional ``plusargs`` (harness options that the top-level runner
 appends to the plain run, after its own) and a
@@ -1117,6 +1118,8 @@ job 1. The ``enable`` and ``enable_fetch`` runs avoid that race and do not
 test it. Each fails unless job 0's last y burst address, which hands the
 datapath on, is presented at least 1,000 cycles after the write. Neither run
 dumps y for the SciPy check, because the rewritten job is not the packed one.
+The ``order`` cases hold their AW through the watch keys below but are not
+tagged ``watch``.
 
 Watchdog
 ~~~~~~~~
