@@ -1496,6 +1496,17 @@ run any case with ``SLEEP_EN`` set by adding ``+sleep=1`` to a plain run.
        ``CNT_LANE_SEL`` holds bits 3:0 with byte strobes, ``CNT_CLEAR``
        reads 0, and 0x0A4 and 0x0FC stay unmapped
 
+Every top-level run that ends without a fatal stop, every regression seed
+included, reads ``CNT_BUSY`` (low half first) when it programs the rings and
+again once ``STATUS.BUSY`` reads 0 after the last record. The difference
+must equal the sum of the cycle fields (byte 0x10) of the run's records,
+because ``CNT_BUSY`` advances by exactly the cycles of each record. A
+``counters`` run writes ``CNT_CLEAR`` with the engine idle before its last
+job, so its reading at the end is compared with that job's cycles alone. A
+run that ends in a fatal stop or is cut short by a reset is not judged. The
+difference matched in all 1,567 judged runs of the CI suites of both builds
+and seeds 1 to 40 of each build's regression.
+
 The ``power_idle`` case is in the row format only, because the runs test
 the power and reset handshakes rather than the stream format. No top-level
 run comes near 2\ :sup:`32` events, so the wrap of the counters is tested in
@@ -1711,40 +1722,85 @@ checks each in every run that meets it.
        H + ``TIMEOUT`` + 3 to E + ``TIMEOUT`` + 3.
    * - A record's interrupt
      - ``IRQ_STATUS.DONE`` (descriptor ``IRQ`` flag) and ``ERROR`` (status
-       not ``OK``) are set on the record's write response, and ``irq`` is a
-       registered level
+       not ``OK``) are set on the record's write response. ``CRING_WR``,
+       ``STATUS[15:8]`` and these bits read their new values from the second
+       cycle after the B handshake, and ``irq`` rises in the third
      - Every record is judged on its own, as described below. ``DONE`` and
        ``ERROR`` must read exactly the bits that the record sets, and clear
-       after the testbench writes them back. ``irq`` must rise within 4
-       cycles of the response's handshake when the record sets an enabled
-       bit, and must stay low until the read otherwise.
-
-The specification gives no cycle count from a write response to
-``IRQ_STATUS``, so the 4 cycles are the testbench's own allowance, the same
-that an injected error response has to stop the write port.
+       after the testbench writes them back. When the record sets an enabled
+       bit, ``irq`` must be low in the first and second cycles after the
+       handshake and high in the third. Otherwise it must stay low up to the
+       third cycle or the reading, whichever is later. A register read with
+       its access phase in the first cycle after the handshake must show the
+       old value, and one in the second cycle the new value.
 
 The record interrupt check (``dv/tb/tb_irq.h``) runs in every top-level run
-that posts jobs. From the 4th cycle after a record's write response it reads
-``IRQ_STATUS``, writes the ``DONE`` and ``ERROR`` bits it found back to clear
-them and reads the register again. These transfers take the APB bus ahead of
-the test's own next transfer, so a check ends about ten cycles after its
-response. Until the check of one record has ended, the memory model keeps
-the write response of the next record back. Both bits are therefore clear at
-every record's response, and whatever the reading finds was set by that
-record alone, even for records close together or a job that ends with an
-error. The interrupt handler of the testbench clears only ``FATAL``. After a
-fatal stop a late response changes no register, so a reading that also shows
-``FATAL``, or that follows the handler's clear of ``FATAL``, may lack the
-record's bits but must not show others. A response
-that was kept back adds its cycles to the job's completion bound.
+that posts jobs. It reads ``IRQ_STATUS`` with its access phase in the second
+cycle after a record's B handshake or later, writes the ``DONE`` and
+``ERROR`` bits it found back to clear them and reads the register again.
+These transfers take the APB bus ahead of the test's own next transfer, so a
+check ends about ten cycles after its response. Until the check of one
+record has ended, the memory model keeps the write response of the next
+record back. Both bits are therefore clear at every record's response, and
+whatever the reading finds was set by that record alone, even for records
+close together or a job that ends with an error. The interrupt handler of
+the testbench clears only ``FATAL``. After a fatal stop a late response
+changes no register, so a reading that also shows ``FATAL``, or that follows
+the handler's clear of ``FATAL``, may lack the record's bits but must not
+show others, and the pin is then not judged.
 
-Each run prints how many records were judged, how many set each bit, the
-largest delay from a response to the rise of ``irq``, and the records whose
-response was kept back with the cycles in all. With the memory latencies of
-the suites, a record's write takes more than the check, so no response has
-been kept back in the runs so far. A copy of the harness that started its
-reading 500 cycles late, which no make target builds, kept responses back
-and passed.
+An APB read samples ``prdata`` in its access phase, so one read can show
+only one side of the change. The check therefore places one more read beside
+the cycle in which a record's values appear, and the records that get such a
+read take turns. For the first of them and every second one after it, the
+memory model presents the response only when a read queued in the handshake
+cycle would start its setup phase in the next cycle. The read's access phase
+then falls in the second cycle after the handshake, and it must show the new
+value. For the others the read is queued first and the response is presented
+in the read's setup phase, so the access phase falls in the first cycle after
+the handshake and must show the old value. A read that completes before the
+handshake, because a backpressure gap held the response back in the read's
+setup phase, must also show the old value, and the read is then placed
+again. Every placed read is judged by the cycle in which it actually fell,
+and the run fails when a record's placed read missed its cycle, unless
+``bready`` was low when the response was presented or a fatal stop waived
+the record's new values.
+
+The placed register rotates over ``CRING_WR``, ``STATUS`` and
+``IRQ_STATUS`` and skips a register whose old and new values are equal, as
+``STATUS[15:8]`` is when the record has the status of the record before it
+and ``IRQ_STATUS`` when the record sets no bit. ``CRING_WR`` always changes.
+``STATUS`` is also skipped for a run's first record, because an earlier run
+may have left its old value. The old values are the record's slot index, the
+status of the record before and ``DONE`` and ``ERROR`` clear, and the new
+values are the next slot index, the record's status and its bits. A response
+whose cycle a watchdog case sets, or that passes the memory model's freeze,
+is never kept back to place a read, and its placed read, if it has one, need
+not fall on its cycle. An error response gets no placed read, because it is
+a fatal stop with its own timing (see Fatal stop in the interface
+specification). Its ``IRQ_STATUS`` is read from the 4th cycle after the
+handshake and ``irq`` may rise within 4 cycles, and the fatal stop cases
+judge that response to the cycle. A response kept back for the record
+before or to place a read adds its cycles to the job's completion bound.
+
+Each run prints how many records were judged, how many set each bit, for how
+many ``irq`` rose in the third cycle, the placed reads that fell on their
+cycle by register and by old or new value, the placed reads that came before
+the handshake or off their cycle, those waived after a fatal stop, and the
+cycles that responses were kept back for the record before and to place a
+read. The CI suites of both builds and seeds 1 to 40 of each build's
+regression judged 5,139 records. ``irq`` rose in the third cycle for the
+5,099 of them that set an enabled bit without a fatal stop, and 5,132 placed
+reads fell on their cycle (2,108 old values and 3,024 new ones). None fell
+off its cycle, 85 came before the handshake and were placed again, and
+placing held responses back 2,266 cycles in all. With the memory latencies
+of the suites, a record's write takes more than the check, so no response
+has been kept back for the record before in the runs so far. A copy of the
+harness that started its reading 500 cycles late, which no make target
+builds, kept responses back and passed. Copies of the harness built by hand
+with the new value expected from the first or the third cycle, or with
+``irq`` expected in the second or the fourth, failed on ``small_ring`` and
+``small_resume_after_error``.
 
 The late limit of a held read cannot be tighter than the ports allow. The job
 watch also restarts on every product that a lane retires and every tile

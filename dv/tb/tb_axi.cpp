@@ -304,9 +304,12 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
     bool gap = config_.backpressure && chance(config_.gap_percent);
     if (!write_responses_.empty() && write_responses_.front().held && hold_.prompt && hold_.released) gap = false;
     bool ready = !write_responses_.empty() && write_responses_.front().ready_cycle <= cycle && !gap;
-    if (ready && events_.hold_response && events_.hold_response(write_responses_.front().aw)) ready = false;
     if (ready && write_responses_.front().held && !hold_.released) ready = false;
     if (frozen_ && !open) ready = false;
+    if (ready && events_.hold_response) {
+      const WriteBurst &head = write_responses_.front();
+      if (events_.hold_response(head.aw, head.resp, head.held || frozen_)) ready = false;
+    }
     if (ready) {
       write_drive_.bvalid = true;
       write_drive_.bresp = write_responses_.front().resp;

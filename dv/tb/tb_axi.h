@@ -136,8 +136,9 @@ struct AxiEvents {
   std::function<void(const AxiAddress &aw, const std::vector<AxiWriteBeat> &beats, uint64_t cycle)>
       on_write_burst;
   std::function<void(const AxiAddress &aw, unsigned resp, uint64_t cycle)> on_write_response;
-  // Return true to keep the response of the burst at the head back for this cycle
-  std::function<bool(const AxiAddress &aw)> hold_response;
+  // Return true to keep the response of the burst at the head back for this cycle. Asked only in a cycle in
+  // which the response would otherwise be presented, with its code and whether the case sets its cycle.
+  std::function<bool(const AxiAddress &aw, unsigned resp, bool timed)> hold_response;
   std::function<void(const std::string &message)> on_error;
 };
 

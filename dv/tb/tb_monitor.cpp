@@ -232,6 +232,7 @@ void JobMonitor::on_write_response(const AxiAddress &aw, unsigned resp, uint64_t
   if (owner.kind == kBurstRecord) {
     traces_[owner.job].record_done = true;
     traces_[owner.job].record_done_cycle = cycle;
+    traces_[owner.job].record_resp = resp;
     records_done_++;
     return;
   }

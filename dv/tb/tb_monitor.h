@@ -20,6 +20,7 @@ struct JobTrace {
   bool record_issued = false;
   bool record_done = false;
   uint64_t record_done_cycle = 0;
+  unsigned record_resp = 0;
   uint8_t record[MW_RECORD_BYTES] = {};
   bool fence_checked = false;
 };

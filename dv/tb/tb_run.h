@@ -46,10 +46,9 @@ static const uint64_t kBoundPerBeat = 16;
 static const uint64_t kBoundPerProduct = 2;
 static const uint64_t kBoundPerRow = 4;
 
-// The record's write response sets IRQ_STATUS, which the registered irq follows
-// The specification gives no cycle count for this, so the pin gets the same four cycles that an
-// injected error response has to reach the write port.
-static const uint64_t kIrqCycles = RecordIrq::kRiseCycles;
+// Cycles from the cause of a fatal stop to irq where the case does not set the cause's cycle, the same
+// four that an injected error response has to reach the write port
+static const uint64_t kIrqCycles = RecordIrq::kErrorCycles;
 
 // Cycles between the STATUS reads that watch a held read
 static const uint64_t kHoldPoll = 4;
@@ -135,6 +134,7 @@ class CaseRun {
     }
     sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | ctrl_bits_);
     jobs_counted_ = sim_.read(MW_REG_CNT_JOBS);
+    busy_counted_ = read_busy();
     ecc_counted_ = sim_.read(MW_REG_CNT_ECC_CORR);
     if (sim_.read(MW_REG_DRING_SIZE) != setup_.dring_size || sim_.read(MW_REG_CRING_SIZE) != setup_.cring_size)
       sim_.fail("ring size registers do not hold the programmed values");
@@ -277,8 +277,12 @@ class CaseRun {
     sample_interval_ = interval;
   }
 
-  // Keep the final CNT_JOBS check valid after CTRL.CNT_CLEAR
-  void counters_cleared() { jobs_counted_ = 0U - static_cast<uint32_t>(records_read_); }
+  // Keep the final CNT_JOBS and CNT_BUSY checks valid after CTRL.CNT_CLEAR, which is written with the engine idle
+  void counters_cleared() {
+    jobs_counted_ = 0U - static_cast<uint32_t>(records_read_);
+    busy_counted_ = 0;
+    busy_from_ = records_read_;
+  }
   void set_before_resume(const std::function<void()> &action) { before_resume_ = action; }
   // Leave the ring halted after an error record, for a test that writes RESUME itself
   void set_auto_resume(bool value) { auto_resume_ = value; }
@@ -622,6 +626,7 @@ class CaseRun {
                 std::to_string(job.expect_status));
     statuses_[index] = status;
     record_nnz_[index] = nnz;
+    record_cycles_[index] = cycles;
     check_detail(index, status, name);
     if (status == MW_ST_COLUMN_RANGE && status == job.expect_status) check_column_range(job, cycles, nnz, name);
     if (job.hold && status == MW_ST_TIMEOUT) {
@@ -733,12 +738,32 @@ class CaseRun {
       sim_.fail("DRING_CONS does not reach DRING_PROD");
     if ((sim_.read(MW_REG_CNT_JOBS) - jobs_counted_) != setup_.jobs.size())
       sim_.fail("CNT_JOBS did not count every record");
+    check_busy();
     if (halted_) {
       if (!(status & MW_STATUS_HALTED)) sim_.fail("STATUS.HALTED not set after the final error record");
       monitor_.set_quiet(true);
       sim_.steps(500);
       monitor_.set_quiet(false);
     }
+  }
+
+  // Read CNT_BUSY, low half first
+  uint64_t read_busy() {
+    uint64_t value = sim_.read(MW_REG_CNT_BUSY_LO);
+    return value | (static_cast<uint64_t>(sim_.read(MW_REG_CNT_BUSY_HI)) << 32);
+  }
+
+  // CNT_BUSY advances by exactly the cycles of each record, so over the run it moves by their sum
+  void check_busy() {
+    uint64_t cycles = 0;
+    for (size_t index = busy_from_; index < setup_.jobs.size(); index++) cycles += record_cycles_[index];
+    uint64_t counted = read_busy() - busy_counted_;
+    std::string since = busy_from_ == 0 ? "the start" : "the CNT_CLEAR before job " + std::to_string(busy_from_);
+    sim_.note("CNT_BUSY moved by " + std::to_string(counted) + " since " + since + ", the records of that time give " +
+              std::to_string(cycles) + " cycles");
+    if (counted != cycles)
+      sim_.fail("CNT_BUSY moved by " + std::to_string(counted) + " from " + since + " to the idle engine after the " +
+                "last record, expected " + std::to_string(cycles) + ", the sum of the cycles of the records");
   }
 
   // Every record's interrupt was judged before the run ends
@@ -782,6 +807,9 @@ class CaseRun {
   uint64_t hold_quiet_since_ = 0;
   std::vector<int> statuses_ = std::vector<int>(setup_.jobs.size(), -1);
   std::vector<uint64_t> record_nnz_ = std::vector<uint64_t>(setup_.jobs.size(), 0);
+  std::vector<uint64_t> record_cycles_ = std::vector<uint64_t>(setup_.jobs.size(), 0);
+  uint64_t busy_counted_ = 0;
+  size_t busy_from_ = 0;
   bool halted_ = false;
   bool fatal_expected_ = false;
   bool fatal_seen_ = false;

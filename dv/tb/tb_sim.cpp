@@ -214,13 +214,16 @@ void Sim::start_queued() {
   apb_state_ = kApbSetup;
 }
 
-void Sim::apb_queue(bool write, uint32_t addr, uint32_t wdata, const std::function<void(const ApbTransfer &)> &done) {
+uint64_t Sim::apb_queue(bool write, uint32_t addr, uint32_t wdata,
+                        const std::function<void(const ApbTransfer &)> &done) {
   QueuedTransfer queued;
   queued.transfer.write = write;
   queued.transfer.addr = addr;
   queued.transfer.wdata = wdata;
   queued.done = done;
+  queued.number = ++apb_queued_count_;
   apb_queue_.push_back(queued);
+  return queued.number;
 }
 
 // Keep a queued transfer that is on the bus, so that its phases complete, but drop its callback

@@ -77,9 +77,17 @@ class Sim {
   void wait_apb(uint64_t limit = 20000);
 
   // Transfers of the cycle hooks. Each starts once the bus is free and ahead of the next transfer of the
-  // test, and its callback runs in the cycle it completes.
-  void apb_queue(bool write, uint32_t addr, uint32_t wdata, const std::function<void(const ApbTransfer &)> &done);
+  // test, and its callback runs in the cycle it completes. The returned number names the transfer.
+  uint64_t apb_queue(bool write, uint32_t addr, uint32_t wdata, const std::function<void(const ApbTransfer &)> &done);
   void apb_drop_queue();
+
+  // The queued transfer with this number is in its setup phase in the current cycle
+  bool apb_in_setup(uint64_t number) const {
+    return apb_queued_active_ && apb_state_ == kApbSetup && apb_queued_.number == number;
+  }
+
+  // A transfer queued in the current cycle starts its setup phase in the next one
+  bool apb_starts_next() const { return rst_n_ && apb_queue_.empty() && apb_state_ != kApbSetup; }
 
   // Q-channel and interrupt
   void set_qreq_n(bool value) { qreq_n_ = value; }
@@ -127,8 +135,10 @@ class Sim {
   struct QueuedTransfer {
     ApbTransfer transfer;
     std::function<void(const ApbTransfer &)> done;
+    uint64_t number = 0;
   };
   std::deque<QueuedTransfer> apb_queue_;
+  uint64_t apb_queued_count_ = 0;
   bool apb_queued_active_ = false;
   QueuedTransfer apb_queued_;
   std::vector<AxiReadPortIn> read_in_;

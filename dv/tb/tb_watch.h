@@ -218,9 +218,9 @@ class WatchRun {
     injections.push_back(injection);
     sim_.axi.set_injections(injections);
     auto previous = sim_.axi.events().hold_response;
-    sim_.axi.events().hold_response = [this, previous](const AxiAddress &aw) {
+    sim_.axi.events().hold_response = [this, previous](const AxiAddress &aw, unsigned resp, bool timed) {
       if (aw.addr == race_addr_ && !race_released_) return true;
-      return previous ? previous(aw) : false;
+      return previous ? previous(aw, resp, timed) : false;
     };
     sim_.note("answering the record of job " + std::to_string(job) + " with SLVERR " +
               std::to_string(watch_.race_offset) + " cycles from TIMEOUT after the last event of read port 0");
@@ -586,9 +586,9 @@ class WatchRun {
     if (watch_.race_exact && (rise != rise_cycle_ || rise != response + 3))
       sim_.fail("irq of the record error's fatal stop rose at cycle " + std::to_string(rise) + ", expected cycle " +
                 std::to_string(response + 3) + ", three cycles after its B handshake");
-    if (rise != rise_cycle_ || rise < response || rise > response + RecordIrq::kRiseCycles)
+    if (rise != rise_cycle_ || rise < response || rise > response + kIrqCycles)
       sim_.fail("irq of the record error's fatal stop rose at cycle " + std::to_string(rise) + ", outside cycles " +
-                std::to_string(response) + " to " + std::to_string(response + RecordIrq::kRiseCycles));
+                std::to_string(response) + " to " + std::to_string(response + kIrqCycles));
   }
 
   // Both watches end on the events the case set, so the earlier TIMEOUT wins and the write port watch wins a tie
