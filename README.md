@@ -272,7 +272,7 @@ release.
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
 | Mutant proofs use Yosys and SymbiYosys | eqy did not finish on these units, so the proofs use Yosys's equiv passes and SymbiYosys miters instead of eqy or mcy. |
 | Bounded and reduced proofs | The SECDED proofs are bounded at depth 8, the FIFO's RAM branch is compared in 4 of its 1,025 data bits, the Q-channel proof takes the command processor's `quiet` as an input, and the read manager's framing proof (`mw_rd_mgr-frame`) uses a 4-deep burst tracker, because with 32 entries it did not finish in 600 s. |
-| Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost), and only for held data reads and held descriptor, record and y write transfers, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. Every record's `IRQ_STATUS` bits are read, cleared and read again on their own, with the next record's write response kept back until then, but the cycles from a response to `IRQ_STATUS` are judged only against the testbench's allowance of 4, since the specification gives none. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
+| Random regression limits | A dropped and a duplicated product of equal bits in one row cannot be seen. `TIMEOUT` is drawn only in `make regress` (not in the CI seeds, for its cost), and only for held data reads and held descriptor, record and y write transfers, not for a held lane table read. The halt after a held read is bounded by the last R or W beat on any port, but retired products and tiles also restart the job watch and do not show at the ports, so a halt that comes early after such an event still passes, and the late limit adds the job's own work after that beat. The specification bounds the detection time of no other error, so the time at which a planted structure or SECDED error is detected is not checked. |
 | Counter wrap and hold tested in the counter bench only | The counter bench loads every counter, `CNT_RD_BYTES`, `CNT_WR_BYTES` and the lane counters included, short of 2^32 and the 64-bit ones short of 2^64, and drives them past it. It also raises `hold` with events running, clears while held and drops it again. No top-level simulation drives a counter past 2^32, the cycles around the fall of `hold` are not checked (the product never drops it), and an event two cycles before its rise is not judged, since the specification leaves it open. |
 | Figures of earlier RTL | The CI suites, the model check, the proofs, the mutants, coverage, the throughput and power runs, the 200-seed regressions, both whole builds' synthesis, the small build's gate-level run and the unit synthesis of `mw_fetch` ran on the current RTL. The unit synthesis rows and layouts of other units are of commits whose `rtl/` of that unit is the current one. |
 | Reset folded into next-state logic | Synthesis may fold a synchronous reset into next-state logic in which a flop's old value meets its own inverse. Silicon then resets correctly, but a gate-level run from unknown flops keeps the flop unknown. The fetch's x chunk entries did this, and they now reset through AND cells of their own (`mw_reset_gate`). Only the small build's gate-level run of the whole netlist finds such a flop, and it is not part of CI because it needs a whole synthesis first. |
@@ -280,4 +280,5 @@ release.
 | Column fault cases depend on timing | `column_range_second_tile` and `column_range_row_tile` reach the state in which the lane's previous tile end still waits for x only at their seeds and shapes, and nothing checks that a run reaches it. As the first job after reset the small case does not reach it, so each planted job follows an OK job. The unit and detail of a `LENGTH_MISMATCH` record are not modelled. |
 | Attribute race checks | The bound checkers hold each manager to the attributes of the cycle before a burst's valid rises, stricter than the specification's rule, which the memory model applies (old or new values in the cycle after an `AXI_ATTR` write). Record writes are checked by the memory model only, and the directed read race covers the last read port only. |
 | Back-to-back row tile cases depend on the packer | `issued_back_to_back` writes each row tile as one burst only because its seeds place y at offset 0 or 128 in a 256-byte window. The case fails, not passes, if that changes, because it requires at least one pair of issued pulses in consecutive cycles. |
+| `ENABLE` cleared at a job's hand-off | The `enable` and `enable_fetch` runs clear `ENABLE` at least 1,000 cycles away from the hand-off of the datapath to the fetched job, so the case in which a descriptor already offered to the datapath still starts is not tested. The `order` runs check only the first job boundary of their case. |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
