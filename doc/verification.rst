@@ -1480,6 +1480,56 @@ its end when it counted fewer than N. Both cases give ``+issued_pairs=1``.
 y and the record are checked as in any run. The cases are not tagged
 ``watch``.
 
+The cases in ``dv/tests/cases/watch_floor.json`` check the specification's
+lowest safe ``TIMEOUT`` for a job that makes progress (Watchdog). Each job is
+one dense row over every column, cut into narrow column tiles, in the
+block-interleaved format, so that the lanes finish many column tiles ahead of
+the combiner and the row tile ends with the longest known stretch without a
+job watch event. The case's ``plusargs`` set the memory and ``TIMEOUT``, which
+``+run_timeout`` writes before ``ENABLE``. ``+aw_hold=N`` and ``+w_hold=N``
+keep every AW and every W beat waiting N cycles after its valid rises, which
+makes N the memory's longest response time on the write channels. A run
+fails if the job ends with ``TIMEOUT``, and y and the record are checked as
+in any run. The cases are not tagged ``watch``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Job
+     - Memory and ``TIMEOUT``
+   * - ``small_watch_floor``
+     - 8,192 columns in tiles of 32, one row of 8,192 nonzeros and 127
+       empty rows, binary32
+     - Latency 1, no backpressure, ``TIMEOUT`` 900
+   * - ``small_watch_floor_slow_write``
+     - The same row with 1,023 empty rows, so that the row tile ends with
+       writes
+     - As above with AW and W held 500 cycles, ``TIMEOUT`` 1,900
+   * - ``large_watch_floor``
+     - 16,384 columns in tiles of 128, one row of 16,384 nonzeros and 1,023
+       empty rows, binary32
+     - Latency 1, no backpressure, ``TIMEOUT`` 3,000
+   * - ``large_watch_floor_slow_write``
+     - The same row with 63 empty rows
+     - As above with AW and W held 500 cycles, ``TIMEOUT`` 4,000
+
+The figures of the specification come from a reading of the RTL and from
+simulations that searched job shapes at a latency of 1 with a bound checker
+that is not part of the project. The longest stretches without a job watch
+event found were 2,254 cycles in the large build and 588 in the small one,
+both by shapes of this kind. Runs of the same cases with a lower
+``+run_timeout`` given to ``dv/tb/run_top.py`` fail with ``TIMEOUT`` at 2,200
+(``large_watch_floor``), 580 (``small_watch_floor``), 2,700
+(``large_watch_floor_slow_write``) and 900
+(``small_watch_floor_slow_write``). The reading bounds the backlog by the
+storage between the lanes and the combiner (the accumulator's reorder
+buffer, the combiner's value FIFO and window, and the lane's output queue)
+and by the combiner's time per column tile, 7·``LANES`` − 1 cycles for a row
+with a segment in every lane. That no other shape stores less per cycle of
+combiner work was argued and not proven, so the cases test the figures at
+the worst known shape only.
+
 Power and counters
 ~~~~~~~~~~~~~~~~~~
 

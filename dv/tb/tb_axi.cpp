@@ -289,6 +289,11 @@ void AxiMemory::drive(std::vector<AxiReadPortIn> &read_in, AxiWritePortIn &write
                          write_addresses_.size() < 32;
   write_drive_.wready = (!config_.backpressure || chance(config_.ready_percent)) &&
                         write_beats_.size() < 64;
+
+  // Keep every AW and W waiting a fixed number of cycles after its valid rises
+  if (config_.aw_hold != 0 && !(aw_waiting_ && cycle - aw_valid_since_ >= config_.aw_hold))
+    write_drive_.awready = false;
+  if (config_.w_hold != 0 && !(w_waiting_ && cycle - w_valid_since_ >= config_.w_hold)) write_drive_.wready = false;
   if (hold_aw_block_ && !hold_.released) write_drive_.awready = false;
   if (gated_ && gate_port_ == kGateWrite) write_drive_.awready = gate_open;
   bool open = open_write_;
@@ -446,6 +451,7 @@ void AxiMemory::sample(const std::vector<AxiReadPortOut> &read_out, const AxiWri
   if (w_waiting_ && (!w.valid || std::memcmp(w.data, last_w_.data, kBeatBytes) != 0 ||
                      w.strb != last_w_.strb || w.last != last_w_.last))
     fail("W dropped or changed before wready, cycle " + std::to_string(cycle));
+  if (w.valid && !w_waiting_) w_valid_since_ = cycle;
   w_waiting_ = w.valid && !write_drive_.wready;
   last_w_ = w;
   if (w.valid && write_drive_.wready) {

@@ -122,6 +122,8 @@ struct AxiConfig {
   unsigned ready_percent = 70;
   unsigned gap_percent = 20;
   unsigned bresp_hold = 0;
+  unsigned aw_hold = 0;
+  unsigned w_hold = 0;
   uint64_t slow_write_base = 0;
   uint64_t slow_write_bytes = 0;
   unsigned slow_write_extra = 0;
@@ -297,6 +299,7 @@ class AxiMemory {
   uint64_t aw_valid_since_ = 0;
   AxiWriteBeat last_w_;
   bool w_waiting_ = false;
+  uint64_t w_valid_since_ = 0;
   bool b_presenting_ = false;
   uint64_t read_bursts_ = 0;
   uint64_t read_beats_ = 0;

@@ -22,7 +22,8 @@ const char *kUsage =
     "usage: Vmw_spmv_top [+case=<build/cases/name>]... [+mode=run|throughput|reset|regs|ecc_regs|qchan|lost|delay|rewrite|\n"
     "  enable|enable_fetch|order|\n"
     "  sleep|sleep_write|qidle|reset_idle|counters|cnt_regs|attr] [+sleep=0|1] [+bound=0|1] [+seed=N] [+timeout=CYCLES] [+latency=fixed|random] [+fixed=CYCLES] [+bp=0|1] [+dump=DIR]\n"
-    "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+grace=CYCLES]\n"
+    "  [+slow_reader=CYCLES] [+record_delay=CYCLES] [+bresp_hold=CYCLES] [+aw_hold=CYCLES] [+w_hold=CYCLES]\n"
+    "  [+run_timeout=CYCLES] [+grace=CYCLES]\n"
     "  [+target=PERCENT] [+reset_reads=BURSTS] [+rand_reset=0|1|2] [+issued_pairs=COUNT]\n";
 
 int log2_of(uint64_t value) {
@@ -57,6 +58,12 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.error_grace = static_cast<unsigned>(std::stoul(value));
     } else if (key == "bresp_hold") {
       options.bresp_hold = static_cast<unsigned>(std::stoul(value));
+    } else if (key == "aw_hold") {
+      options.aw_hold = static_cast<unsigned>(std::stoul(value));
+    } else if (key == "w_hold") {
+      options.w_hold = static_cast<unsigned>(std::stoul(value));
+    } else if (key == "run_timeout") {
+      options.run_timeout = static_cast<uint32_t>(std::stoul(value));
     } else if (key == "record_delay") {
       options.record_delay = static_cast<unsigned>(std::stoul(value));
     } else if (key == "slow_reader") {
@@ -97,6 +104,8 @@ AxiConfig axi_config(const Options &options, const CaseSetup *setup) {
   config.fixed_latency = options.latency;
   config.backpressure = options.backpressure;
   config.bresp_hold = options.bresp_hold;
+  config.aw_hold = options.aw_hold;
+  config.w_hold = options.w_hold;
   if (setup != nullptr && options.record_delay != 0) {
     config.slow_write_base = setup->cring_base;
     config.slow_write_bytes = static_cast<uint64_t>(setup->cring_size) * MW_RECORD_BYTES;

@@ -29,6 +29,8 @@ struct Options {
   // An AW may still rise this many cycles after an injected error response, for the detection pipeline
   unsigned error_grace = 4;
   unsigned bresp_hold = 0;
+  unsigned aw_hold = 0;
+  unsigned w_hold = 0;
   unsigned record_delay = 0;
   unsigned slow_reader = 0;
   double target = 0.0;
@@ -36,6 +38,7 @@ struct Options {
   int rand_reset = 2;
   bool sleep = false;
   uint32_t timeout = 2000;
+  uint32_t run_timeout = 0;
   bool spec_bound = false;
 };
 
@@ -131,6 +134,9 @@ class CaseRun {
       sim_.note("holding the read burst at " + hex(held.hold_addr) + " of job " + std::to_string(hold_index_) +
                 ", TIMEOUT " + std::to_string(held.hold_timeout));
       sim_.write(MW_REG_TIMEOUT, held.hold_timeout);
+    } else if (options_.run_timeout != 0) {
+      sim_.note("TIMEOUT " + std::to_string(options_.run_timeout));
+      sim_.write(MW_REG_TIMEOUT, options_.run_timeout);
     }
     sim_.write(MW_REG_CTRL, MW_CTRL_ENABLE | ctrl_bits_);
     jobs_counted_ = sim_.read(MW_REG_CNT_JOBS);
