@@ -787,6 +787,20 @@ a job and a record written while the next job runs are watched as well.
        data pending or its response outstanding
      - Every AW, W and B handshake
 
+The job watch also counts the cycles in which the engine works with no event
+of the table. The longest such stretches come at the end of a row tile,
+while the row accumulators, the combiner and the y buffer work off column
+tiles that the lanes finished ahead of them, until the first W beat of the
+row tile. The y buffer's tag sweep of 256 cycles after reset and after every
+255th row tile is another. A job that makes progress cannot fail when
+``TIMEOUT`` is at least 3,000 in the large build or 900 in the small build,
+plus twice the memory's longest response time. The response time is the
+longest wait on any channel from a valid to its handshake, from a read
+address to its first beat, between two beats of a burst, or from the last
+beat of a write to its response. It counts twice because the data of a write
+burst can wait for the acceptance of the address before it and then for its
+own handshake.
+
 Port 0 also carries the data and table reads, whose beats return in order
 ahead of the descriptor's, so their handshakes count as the descriptor's
 progress. A count restarts when its watch starts and on each of its events,

@@ -281,4 +281,5 @@ release.
 | Attribute race checks | The bound checkers hold each manager to the attributes of the cycle before a burst's valid rises, stricter than the specification's rule, which the memory model applies (old or new values in the cycle after an `AXI_ATTR` write). Record writes are checked by the memory model only, and the directed read race covers the last read port only. |
 | Back-to-back row tile cases depend on the packer | `issued_back_to_back` writes each row tile as one burst only because its seeds place y at offset 0 or 128 in a 256-byte window. The case fails, not passes, if that changes, because it requires at least one pair of issued pulses in consecutive cycles. |
 | `ENABLE` cleared at a job's hand-off | The `enable` and `enable_fetch` runs clear `ENABLE` at least 1,000 cycles away from the hand-off of the datapath to the fetched job, so the case in which a descriptor already offered to the datapath still starts is not tested. The `order` runs check only the first job boundary of their case. |
+| Job watch without events in a row tile's drain | The row accumulators, the combiner and the y buffer raise no job watch event, so at the end of a row tile whose column tiles the lanes finished ahead of the combiner the job watch can count 2,254 cycles (large) or 588 (small) while the job makes progress. The specification therefore asks for a `TIMEOUT` of at least 3,000 (large) or 900 (small) plus twice the memory's longest response time. These figures rest on a reading that argues, without proof, that the `watch_floor` shape is the worst, and the cases check them at that shape only. |
 | Idle limit after a y tag sweep | The y buffer sweeps its row tile tags for 256 cycles after reset and after every 255th row tile, so the 32-cycle limit counts from the end of the sweep. |
