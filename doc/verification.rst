@@ -2255,7 +2255,8 @@ Its checks are under Gate-level simulation in the timing guide, and its
 results under Gate-level results in the same guide. ``make test``, and so
 CI, runs ``make gate-rtl``. The netlist run needs a synthesized netlist, so
 it is not part of CI. The netlist run passes on the small build's netlist of
-2bb148d, and ``make gate-rtl`` passes in the CI run of the same commit.
+2bb148d, and ``make gate-rtl`` passes in the CI run of 84ced81, whose RTL
+is the same.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2673,7 +2674,7 @@ counterexample with the Yosys simulator (``vcd_sim``), because yices broke off
 while replaying one on the large build's x buffer.
 
 Every row that no test kills is listed below. All are ``proof`` rows but
-M48, which is waived. In the CI run of commit 2bb148d every one of them
+M48, which is waived. In the CI run of commit 84ced81 every one of them
 proved (M48 survived its test), and ``make mutants`` gave 100 rows, 85
 killed, 14 proved, 1 waived and 0 failed. Unless the row says otherwise, the
 times are those of each proof line in ``make mutants MUTANT_ONLY="M13 M18
@@ -2878,7 +2879,7 @@ checkers of ``dv/chk/`` and run in the Verilator tests.
        at most 32 writes between AW and B
      - ``abc pdr``, prove
 
-Every proof passed in the CI run of commit 2bb148d (11 of 11). The times
+Every proof passed in the CI run of commit 84ced81 (11 of 11). The times
 below were measured with ``make formal -j2`` on commit 7748b77, whose RTL is
 that of the release, on 6 cores shared with other jobs, where the whole run
 took 2 minutes 1 second.

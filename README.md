@@ -133,8 +133,8 @@ OpenROAD flow with the ASAP7 platform.
 
 Every figure names the make target that measured it and the commit it was
 measured on. Simulation used Verilator 5.052 with assertions on and random
-initial state. The current RTL is `rtl/` of commit 2bb148d, and every later
-commit changes only the documents. It differs from minor revision 1's first
+initial state. The current RTL is `rtl/` of commit 2bb148d, and later
+commits change only the testbench, its cases and the documents. It differs from minor revision 1's first
 RTL (360e838) in four places: `mw_cmd` masks a pending resume after a fatal
 stop (9b383a8), `mw_lane` and `mw_seq` name the tile of a column fault from
 tile ends counted at the column check (985f0c0), `mw_xbuf` and `mw_fetch`
@@ -153,23 +153,23 @@ those changes and say so where they stand.
 | Block-interleaved throughput, small | At least 80% of peak | 84.99% (58,826 cycles), column tiles of 2,048 | `make throughput` | 2bb148d |
 | Datapath enable-cycles with no valid operand | Below 3% | At most 0.003% in the six throughput runs (262 of 9,336,765, small block) | `make power` | 2bb148d |
 | Last enable after engine idle | Within 32 cycles | 3 cycles in the six throughput runs | `make power` | 2bb148d |
-| y bit-identical to the reference model, large | Every test | 193 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-large` in `.ci/run` | 2bb148d |
-| y bit-identical to the reference model, small | Every test | 252 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-small` in `.ci/run` | 2bb148d |
-| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 354 of 354 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 2bb148d |
+| y bit-identical to the reference model, large | Every test | 198 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-large` in `.ci/run` | 84ced81 |
+| y bit-identical to the reference model, small | Every test | 257 passed, 0 failed, and the 52 watchdog and fatal stop cases | `make test-top-small` in `.ci/run` | 84ced81 |
+| Error bound γ_n Σ\|a_ij x_j\| against SciPy and exact sums | Every element | 362 of 362 cases, under the bound with the underflow term of the test plan's result checks | `make model-check` in `.ci/run` | 84ced81 |
 | Random regression, large | 200 seeds pass | 200 passed, 0 failed, 10.2 minutes at `TB_JOBS=2` beside CI and synthesis runs, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-large SEEDS=200` | 2bb148d |
 | Random regression, small | 200 seeds pass | 200 passed, 0 failed, 7.7 minutes at `TB_JOBS=2` beside CI and synthesis runs, with a held data read in a quarter of the seeds and a held descriptor, record or y write transfer in 3 of 16 | `make regress-small SEEDS=200` | 2bb148d |
 | Line coverage of `rtl/` | 90% in every file | 885 of 886 points (99.9%), every file at 90% or more | `make coverage`, report with the waivers of 0c59dc8 | 2bb148d |
 | Branch coverage of `rtl/` | 90% in every file | 1,671 of 1,674 points (99.8%), every file but `mw_fp_lzc.v` (75.0%, known issue) | `make coverage`, report with the waivers of 0c59dc8 | 2bb148d |
 | Functional bins | Every cover point of the test plan | 111 of 119 hit, the other 8 unreachable by design and listed | `make coverage` | 2bb148d |
-| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 2bb148d |
-| Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 2bb148d |
+| Formal proofs | Every proof passes | 11 of 11, the SECDED proofs bounded at depth 8 | `make formal` in `.ci/run` | 84ced81 |
+| Mutants | At least 30, every one killed or proved, at most two waived | 100 rows, 85 killed, 14 proved, 1 waived, 0 failed | `make mutants` in `.ci/run` | 84ced81 |
 | Synthesis, whole small build | No negative slack at 2,500 ps | 947,624 cells, 208 macros, WNS 0, register 705.7 ps (a clock gate enable), port 449.8 ps, `rst_n` 473.0 ps, clock gates 705.7 ps, worst path between units 774.8 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make -C syn sta` with the timing guide's patterns | 2bb148d |
 | Synthesis, whole large build | No negative slack at 2,500 ps | 3,347,749 cells, 951 macros, WNS 0, register 294.2 ps, port 483.9 ps, `rst_n` 337.4 ps, clock gates 640.1 ps, worst path between units 536.4 ps (`u_fetch` to `u_decode`) | `make synth UNIT=mw_spmv_top` with the timing guide's patterns | 2bb148d |
 | Synthesis, large build's units | No negative slack at 2,500 ps | Every unit meets (table below) | `make synth UNIT=<unit>` | Per unit |
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every layout in the table meets, each on its unit's current RTL. The units of the table that are not laid out are past the machine's memory or, for the small build's `mw_comb`, not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the whole small netlist of 2bb148d: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400, 3 minutes 26 seconds at 8.1 GiB | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 2bb148d |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
-| CI on eight cores | About half an hour | Passed in 24 minutes 4 seconds in a clean clone with an empty HOME and so a cold compiler cache, beside synthesis, OpenSTA and the 200-seed regressions on the same eight cores: small 252/0, large 193/0, watch 52/52 each, model check 354/354, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed). Later commits change only the documents | `.ci/run` | 2bb148d |
+| CI on eight cores | About half an hour | Passed in 19 minutes 37 seconds in a clean clone with an empty HOME and so a cold compiler cache: small 257/0, large 198/0, watch 52/52 each, model check 362/362, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed) | `.ci/run` | 84ced81 |
 | CI on two cores | About half an hour | Not met: 65 minutes 39 seconds on 94e420d, whose RTL lacks only the fetch's entry reset, in a clean clone pinned with `taskset` to two cores, with an empty HOME and so a cold compiler cache, beside layouts and synthesis runs on the other six cores. Every suite, proof and mutant row passed (small 252/0, large 193/0, watch 52/52 each, 11 of 11 proofs, 100 mutant rows with 85 killed, 14 proved, 1 waived, 0 failed). The mutant rows took 3,182 CPU-seconds of the 7,812 summed | `.ci/run` | 94e420d |
 
 Every unit is also synthesized alone in the large build and timed at the
