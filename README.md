@@ -169,8 +169,8 @@ those changes and say so where they stand.
 | Layout | Routed, no DRC violation, no negative setup or hold slack at both corners | Every layout in the table meets, each on its unit's current RTL. The units of the table that are not laid out are past the machine's memory or, for the small build's `mw_comb`, not run (see Layout and Known issues) | `make pnr UNIT=<unit>` | Per unit |
 | Gate-level run, small build | One top-level test passes and every control output is known after reset | Pass on the whole small netlist of 2bb148d: every control output known after reset, interrupt at cycle 382, the 16 rows and the record match the model at cycle 400, 3 minutes 26 seconds at 8.1 GiB | `make synth UNIT=mw_spmv_top BUILD_KIND=small`, then `make gate UNIT=mw_spmv_top BUILD_KIND=small` | 2bb148d |
 | Gate-level run, routed adder and multiplier | Every vector matches | 848 of 848 SoftFloat vectors each | `make gate UNIT=mw_fp_add`, `make gate UNIT=mw_fp_mul` | a9d1c6a, 182533b |
-| CI on eight cores | About half an hour | Passed in 19 minutes 37 seconds in a clean clone with an empty HOME and so a cold compiler cache: small 257/0, large 198/0, watch 52/52 each, model check 362/362, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed) | `.ci/run` | 84ced81 |
-| CI on two cores | About half an hour | Not met: 65 minutes 39 seconds on 94e420d, whose RTL lacks only the fetch's entry reset, in a clean clone pinned with `taskset` to two cores, with an empty HOME and so a cold compiler cache, beside layouts and synthesis runs on the other six cores. Every suite, proof and mutant row passed (small 252/0, large 193/0, watch 52/52 each, 11 of 11 proofs, 100 mutant rows with 85 killed, 14 proved, 1 waived, 0 failed). The mutant rows took 3,182 CPU-seconds of the 7,812 summed | `.ci/run` | 94e420d |
+| CI on eight cores | About half an hour | Passed in 19 minutes 37 seconds in a clean clone with an empty HOME and so a cold compiler cache: small 257/0, large 198/0 (each with its 52 watchdog and fatal stop cases), `test-watch-small` 52/52, model check 362/362, 11 of 11 proofs, 100 mutant rows (85 killed, 14 proved, 1 waived, 0 failed) | `.ci/run` | 84ced81 |
+| CI on two cores | About half an hour | Not met: 74 minutes 50 seconds in a clean clone pinned with `taskset` to two cores, with an empty HOME and so a cold compiler cache, with nothing else running. Every suite, proof and mutant row passed (small 257/0, large 198/0, `test-watch-small` 52/52, 11 of 11 proofs, 100 mutant rows with 85 killed, 14 proved, 1 waived, 0 failed). The mutant rows took 3,727 CPU-seconds of the 8,951 summed | `.ci/run` | 84ced81 |
 
 Every unit is also synthesized alone in the large build and timed at the
 slow corner at 2,500 ps, with its ports against the SDC's 750 ps budgets and
@@ -265,8 +265,8 @@ release.
 | Issue | Reason |
 |---|---|
 | Layout incomplete | The large build's `mw_decode`, `mw_comb`, `mw_xbuf` with its replicas, `mw_ybuf`, `mw_fetch` and both whole top levels, and the small build's `mw_xbuf_replica`, `mw_xbuf`, `mw_ybuf` and `mw_fetch`, are past the machine's memory, so their paths are timed in synthesis only, without wires or clock skew. The small build's `mw_comb` (62,522 cells) was not run: it is larger than `mw_racc`, whose layout peaked at 17.5 GB of the machine's 24 GB, and the machine's memory went to the other layouts. `mw_pwr` alone stopped at the flow's limit of hold buffers and is laid out inside `mw_cmd`. Four layouts meet only with a flow setting of their own in `syn/config.mk` (timing guide, Hold margins): the large `mw_seq` with 90 ps of hold uncertainty at its macro clock pins for the repair after global routing, the small `mw_seq` with its hold repaired to 20 ps after global routing, `mw_wr_mgr` with a hold buffer budget of 30% and `mw_xbuf_bank` with one of 50%. The thinnest hold slacks are 5.6 ps (large `mw_seq`) and 6.6 ps (large `mw_xbuf_bank`) at the fast corner. |
-| Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, and `.ci/run` already takes 66 minutes on two cores (Measured results), so coverage is left out of `.ci/run` and run on its own. |
-| CI above half an hour on two cores | The requirements aim CI at half an hour. It takes about 30 minutes on eight cores and 66 minutes on two, most of it in the 100 mutant rows (3,182 of 7,812 CPU-seconds) and the mutant proofs (1,388). |
+| Coverage not in CI | `make coverage` builds both harnesses again with coverage and runs both suites on them a second time. It took 29 minutes on two cores on e12406f, and `.ci/run` already takes 75 minutes on two cores (Measured results), so coverage is left out of `.ci/run` and run on its own. |
+| CI above half an hour on two cores | The requirements aim CI at half an hour. It takes about 20 minutes on eight cores and 75 minutes on two, most of it in the 100 mutant rows (3,727 of 8,951 CPU-seconds) and the mutant proofs (1,560). |
 | `mw_fp_lzc.v` branches at 75% | Its all-zero arm is never taken, because the adder and the multiplier cannot present zero and no test fills all 24 entries of the accumulator's pool. |
 | Decoder and fetch unit benches add no coverage | They never call the model's `final()`, so both units are measured by the top-level suites only. |
 | Mutant M48 waived | The large build's miter of the x buffer gives no verdict in about 16 minutes, so `test-xbuf` runs on it and it survives. |
