@@ -1633,8 +1633,9 @@ because ``CNT_BUSY`` advances by exactly the cycles of each record. A
 ``counters`` run writes ``CNT_CLEAR`` with the engine idle before its last
 job, so its reading at the end is compared with that job's cycles alone. A
 run that ends in a fatal stop or is cut short by a reset is not judged. The
-difference matched in all 1,567 judged runs of the CI suites of both builds
-and seeds 1 to 40 of each build's regression.
+difference matched in all 1,567 judged runs of ``make test-top-small``,
+``make test-top-large`` and ``make regress-small`` and ``regress-large`` with
+``SEEDS=40`` on 5a6c662, the commit that added the check.
 
 The ``power_idle`` case is in the row format only, because the runs test
 the power and reset handshakes rather than the stream format. No top-level
